@@ -395,8 +395,15 @@ Uplink stream
 A UCI job produces ceil(E/8) beats. Coded bit f(j) is in bit j mod 8 of beat
 j / 8. ``TUSER`` holds the job's tag (bits 7:0) and the number of valid bits
 of the beat (bits 11:8, 8 except possibly on the last beat). ``TLAST`` marks
-the job's last beat. Beats of one job are contiguous, and jobs leave in
-admission order.
+the job's last beat. Unused bits of the last beat are 0. Beats of one job
+are contiguous, and jobs leave in admission order.
+
+A job's ``uci_done`` reports ``ok`` once its ``TLAST`` has been taken, so
+its cycles field includes the whole stream. A job whose payload read ends
+with an error response on any beat sends nothing and reports ``error``.
+``uci_done`` records keep admission order among UCI jobs that pass the
+admission checks. The encoding itself is specified in the UCI encoder
+page.
 
 Registers
 ---------
@@ -501,8 +508,10 @@ Reset and soft reset
 
 From the first rising clock edge at which ``i_rst_n`` is low until the
 first edge at which it is high again, no port accepts a transfer: ``PREADY``, every ``TREADY``, ``AWVALID``, ``WVALID`` and
-``ARVALID`` and ``o_irq`` are low. Every register returns to its reset
-value, and all job state is cleared.
+``ARVALID``, ``o_uplink_tvalid`` and ``o_irq`` are low. Every register returns to its reset
+value, and all job state is cleared. An uplink packet in flight ends
+without ``TLAST``, so the uplink chain, which shares the reset, must drop
+the partial packet.
 
 Writing 1 to ``CTRL.SOFT_RESET`` starts a soft reset, which clears the job
 state and keeps the configuration. The block stops fetching descriptors,
