@@ -85,6 +85,135 @@ The coded-bit interleaver writes e row by row into the triangle of the
 smallest T with T(T + 1)/2 at least E and reads it column by column,
 skipping empty cells.
 
+Back end
+--------
+
+The back end copies y into a 1,024-bit register of its own when it takes a
+code, so the front end can start on the next job at once. It never builds e.
+The walker reads the interleaver's triangle straight out of y. For cell
+(i, j) it works out the index k = rowstart(i) + j into e, and bit selection
+turns k into a position of y: k mod N when repeating, k + N - E when
+puncturing, and k when shortening. Both are a 10-bit add and a mask, because
+N is a power of two.
+
+T comes from 128 compares of E against the triangle numbers in the set-up
+cycle. The walker then goes down one column at a time, 16 rows a cycle. It
+holds the index of its current cell and that row's length T - i in
+registers, and lane l (row i + l) adds l(T - i) - l(l - 1)/2 to the index
+with shift-adds. A lane is valid while its row is inside the column and its
+index is below E, so the valid lanes are always a prefix. When a column ends
+inside a cycle, the next cycle starts at row 0 of the next column. For
+example, E = 100 gives T = 14 with 5 empty cells at the end of the triangle,
+and the columns hold 12, 11, 11, 11, 10, 9 and so on down to 1 cells. Each
+column fits in one cycle, so the walk takes 14 cycles. With E = 8,192 the
+first columns need eight cycles each and the walk takes 576 cycles.
+
+Each lane picks its bit in two register stages, first one bit out of every
+32-bit group of y and then one of the 32 groups. The packer appends the
+valid lanes to a 64-bit word and writes each full word, and the last partial
+one, into the job's buffer half. Bits above E in the last word are 0.
+
+The buffer is ``rsl_ram_1r1w`` with 256 words of 64 bits, which maps to two
+128 x 64 register-file macros. Half h is words 128h to 128h + 127, and f(j)
+is bit j mod 64 of word j / 64 of the half. The halves take turns. A job
+owns its half from the moment the walker claims it until the ``TLAST`` of
+its packet is taken, so the walker can fill the other half for the next job
+while this one is streamed. An error job takes no half and no walker time.
+
+The stream reads the words of each written half, in job order, into a queue
+of three words, one read a cycle. The loader sends byte b mod 8 of the head
+word as beat b and refills the output register whenever it is empty or
+being taken, so a packet goes out at one beat a cycle while ``TREADY`` is
+high. After the last word of a half has been read, the reader moves on to
+the other half as soon as it is written. The next packet's first word is
+then already in the queue when the current ``TLAST`` is taken.
+
+Completions wait in job order in a queue of four entries. The head is
+offered at once for an error job, and for a streamed job in the cycle after
+its ``TLAST`` is taken. A stalled completion holds back only the
+completions behind it, never the stream. A code is taken when the queue has
+room and, unless it is an error job, the walker is idle.
+
+Under ``i_clear`` the walker stops at once and no new packet is started. The
+packet whose first beat is out reads its remaining words and runs to its
+``TLAST``. In the cycle after that, or at once if no packet is out, the back
+end empties its buffer halves, word queue and completion queue. This also
+holds if ``i_clear`` falls before the packet has ended.
+
+Timing
+~~~~~~
+
+Let W be the number of walk cycles, the sum over the T columns of
+ceil(c_j / 16), where c_j is the number of filled cells of column j. The
+columns hold E cells in all and c_j is at most T - j, so W lies between
+E / 16 and (E + 15T) / 16. From the cycle in which a code is taken, the
+first beat is presented W + 9 cycles later: one set-up cycle, W walk
+cycles, three lane stages, the buffer write, the read, the queue and the
+output register. This figure needs both halves free, or else the walk waits
+for the older packet's ``TLAST``.
+
+The walker needs W + 6 cycles per job and a packet needs ceil(E/8) cycles on
+the stream. Back-to-back jobs follow each other with no gap whenever the
+next job's half has been written by the time the current ``TLAST`` is taken,
+which holds in a run of equal jobs with E above 360 when the front end
+keeps up. For smaller jobs the walker is the slower one. The gap is then
+W + 6 - ceil(E/8) cycles (9 for E = 18), or up to two cycles more where the
+walk also waited for its half to be freed.
+
+The following figures were measured in a simulation of the back end alone,
+with ``TREADY`` held high. The latency was measured with the back end idle,
+and the gap in runs of equal jobs with each code offered as soon as the back
+end could take it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - E
+     - T
+     - W
+     - Code to first beat (cycles)
+     - Gap between back-to-back jobs (cycles)
+   * - 18
+     - 6
+     - 6
+     - 15
+     - 9
+   * - 64
+     - 11
+     - 11
+     - 20
+     - 9
+   * - 100
+     - 14
+     - 14
+     - 23
+     - 7
+   * - 200
+     - 20
+     - 20
+     - 29
+     - 1 to 2
+   * - 512
+     - 32
+     - 48
+     - 57
+     - 0
+   * - 1,024
+     - 45
+     - 87
+     - 96
+     - 0
+   * - 4,096
+     - 91
+     - 295
+     - 304
+     - 0
+   * - 8,192
+     - 128
+     - 576
+     - 585
+     - 0
+
 Completions and resets
 ----------------------
 

@@ -6,5 +6,7 @@ rtl/rsl_ram_1r1w.sv
 rtl/rsl_code_scatter.sv
 rtl/rsl_code_frozen.sv
 rtl/rsl_uci_front.sv
+rtl/rsl_uci_walk.sv
+rtl/rsl_uci_stream.sv
 rtl/rsl_uci_back.sv
 rtl/rsl_uci_enc.sv

@@ -1,0 +1,248 @@
+// Uplink stream of the UCI back end
+//
+// The reader fetches the words of each written buffer half in job order into
+// a three-word queue, running ahead into the next half as soon as it is
+// written, so a packet whose half is ready follows the one before with no
+// gap. The loader cuts the head word into bytes and fills the output
+// register whenever it is empty or being taken. Under a stop we finish only
+// the packet whose first beat is out, and the back end flushes the rest once
+// it has ended.
+module rsl_uci_stream
+  import rsl_pkg::*;
+  import rsl_uci_pkg::*;
+#(
+    parameter int ADDR_W = $clog2(UCI_BUFFER_WORDS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_stop,
+    input logic i_flush,
+
+    // Written halves, with the index of their last coded bit (E - 1) and tag
+    input  logic [1:0]              i_ready,
+    input  logic [1:0][UCI_E_W-1:0] i_half_last,
+    input  logic [1:0][  TAG_W-1:0] i_half_tag,
+    output logic                    o_read_done,
+    output logic                    o_read_half,
+    output logic                    o_packet_done,
+    output logic                    o_packet_half,
+
+    // Buffer read port
+    output logic                        o_rd_en,
+    output logic [          ADDR_W-1:0] o_rd_addr,
+    input  logic [UCI_BUFFER_WIDTH-1:0] i_rd_data,
+
+    // Uplink
+    output logic                     o_uplink_tvalid,
+    input  logic                     i_uplink_tready,
+    output logic [UPLINK_DATA_W-1:0] o_uplink_tdata,
+    output logic [UPLINK_USER_W-1:0] o_uplink_tuser,
+    output logic                     o_uplink_tlast,
+    output logic                     o_uplink_busy
+);
+
+  localparam int WORD_W = UCI_BUFFER_WIDTH;
+  localparam int WORD_LOG2 = $clog2(WORD_W);
+  localparam int BYTE_LOG2 = $clog2(UPLINK_DATA_W);
+  localparam int BYTES = WORD_W / UPLINK_DATA_W;
+  localparam int HALF_WORD_W = $clog2(UCI_BUFFER_HALF_WORDS);
+  localparam int BEAT_W = UCI_E_W - BYTE_LOG2;
+  localparam int QUEUE_DEPTH = 3;
+  localparam int QUEUE_W = $clog2(QUEUE_DEPTH + 1);
+
+  // Reader
+  logic                             rd_half_r;
+  logic         [  HALF_WORD_W-1:0] rd_word_r;
+  logic                             rd_pending_r;
+  logic         [  HALF_WORD_W-1:0] rd_last_word;
+  logic                             rd_allowed;
+  logic                             read;
+
+  // Word queue, head at entry 0
+  logic         [       WORD_W-1:0] queue_r         [QUEUE_DEPTH];
+  logic         [       WORD_W-1:0] queue_nxt       [QUEUE_DEPTH];
+  logic         [      QUEUE_W-1:0] queue_count_r;
+  logic         [      QUEUE_W-1:0] queue_count_nxt;
+  logic         [      QUEUE_W-1:0] queue_kept;
+  logic         [        QUEUE_W:0] queue_used;
+
+  // Loader and output register
+  logic                             ld_half_r;
+  logic         [       BEAT_W-1:0] ld_beat_r;
+  logic                             ld_active_r;
+  logic         [       BEAT_W-1:0] ld_last_beat;
+  logic                             ld_beat_last;
+  logic         [              3:0] ld_last_bits;
+  logic                             load;
+  logic                             pop;
+  logic                             take;
+  logic                             take_half_r;
+  logic                             in_packet_r;
+  logic                             tvalid_r;
+  logic         [UPLINK_DATA_W-1:0] tdata_r;
+  uplink_user_t                     tuser_r;
+  logic                             tlast_r;
+
+  // Reader: one word a cycle while the queue has room for it
+  assign queue_used = (QUEUE_W + 1)'(queue_count_r) + (QUEUE_W + 1)'(rd_pending_r);
+  assign rd_last_word = HALF_WORD_W'(i_half_last[rd_half_r] >> WORD_LOG2);
+  assign rd_allowed = !i_stop || (ld_active_r && (rd_half_r == ld_half_r));
+  assign read = i_ready[rd_half_r] && rd_allowed && (queue_used < (QUEUE_W + 1)'(QUEUE_DEPTH));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      rd_half_r    <= 1'b0;
+      rd_word_r    <= '0;
+      rd_pending_r <= 1'b0;
+    end else begin
+      rd_pending_r <= read;
+      if (read) begin
+        if (rd_word_r == rd_last_word) begin
+          rd_word_r <= '0;
+          rd_half_r <= !rd_half_r;
+        end else begin
+          rd_word_r <= rd_word_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_rd_en = read;
+  assign o_rd_addr = {rd_half_r, rd_word_r};
+  assign o_read_done = read && (rd_word_r == rd_last_word);
+  assign o_read_half = rd_half_r;
+
+  // Loader
+  assign ld_last_beat = BEAT_W'(i_half_last[ld_half_r] >> BYTE_LOG2);
+  assign ld_beat_last = (ld_beat_r == ld_last_beat);
+  assign ld_last_bits = 4'(i_half_last[ld_half_r][BYTE_LOG2-1:0]) + 1'b1;
+  assign load = (!tvalid_r || i_uplink_tready) && (queue_count_r != '0) && (!i_stop || ld_active_r);
+  assign pop = load && (ld_beat_last || (ld_beat_r[BYTE_LOG2-1:0] == BYTE_LOG2'(BYTES - 1)));
+  assign take = tvalid_r && i_uplink_tready;
+
+  // Queue: shift on a pop, append the word read in the cycle before
+  always_comb begin
+    queue_kept = queue_count_r - QUEUE_W'(pop);
+    for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+      queue_nxt[entry] = queue_r[entry];
+      if (pop && entry + 1 < QUEUE_DEPTH) queue_nxt[entry] = queue_r[entry+1];
+      if (rd_pending_r && QUEUE_W'(entry) == queue_kept) queue_nxt[entry] = i_rd_data;
+    end
+    queue_count_nxt = queue_kept + QUEUE_W'(rd_pending_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      queue_count_r <= '0;
+    end else begin
+      queue_count_r <= queue_count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    queue_r <= queue_nxt;
+  end
+
+  // Output register and packet state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      ld_half_r   <= 1'b0;
+      ld_beat_r   <= '0;
+      ld_active_r <= 1'b0;
+      take_half_r <= 1'b0;
+      in_packet_r <= 1'b0;
+      tvalid_r    <= 1'b0;
+    end else begin
+      if (load) begin
+        tvalid_r <= 1'b1;
+        if (ld_beat_last) begin
+          ld_beat_r   <= '0;
+          ld_half_r   <= !ld_half_r;
+          ld_active_r <= 1'b0;
+        end else begin
+          ld_beat_r   <= ld_beat_r + 1'b1;
+          ld_active_r <= 1'b1;
+        end
+      end else if (i_uplink_tready) begin
+        tvalid_r <= 1'b0;
+      end
+      if (take && tlast_r) begin
+        take_half_r <= !take_half_r;
+        in_packet_r <= 1'b0;
+      end
+      if (load && (ld_beat_r == '0)) in_packet_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      tdata_r            <= queue_r[0][int'(ld_beat_r[BYTE_LOG2-1:0])*UPLINK_DATA_W+:UPLINK_DATA_W];
+      tuser_r.valid_bits <= ld_beat_last ? ld_last_bits : 4'(UPLINK_DATA_W);
+      tuser_r.tag        <= i_half_tag[ld_half_r];
+      tlast_r            <= ld_beat_last;
+    end
+  end
+
+  assign o_packet_done   = take && tlast_r;
+  assign o_packet_half   = take_half_r;
+  assign o_uplink_tvalid = tvalid_r;
+  assign o_uplink_tdata  = tdata_r;
+  assign o_uplink_tuser  = tuser_r;
+  assign o_uplink_tlast  = tlast_r;
+  assign o_uplink_busy   = in_packet_r;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic [BEAT_W:0] taken_beats_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      taken_beats_r <= '0;
+    end else if (take) begin
+      taken_beats_r <= tlast_r ? '0 : taken_beats_r + 1'b1;
+    end
+  end
+
+  a_tvalid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_uplink_tvalid && !i_uplink_tready |=> o_uplink_tvalid)
+  else $error("rsl_uci_stream: TVALID dropped before TREADY");
+
+  a_beat_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_uplink_tvalid && !i_uplink_tready |=> $stable(
+      {o_uplink_tdata, o_uplink_tuser, o_uplink_tlast}
+  ))
+  else $error("rsl_uci_stream: beat changed while stalled");
+
+  a_beat_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take |-> (tlast_r == ({1'b0, taken_beats_r} ==
+      (BEAT_W + 2)'(i_half_last[take_half_r] >> BYTE_LOG2))))
+  else
+    $error(
+        "rsl_uci_stream: beat %0d of a packet with E %0d, TLAST %0d",
+        taken_beats_r,
+        i_half_last[take_half_r] + 1'b1,
+        tlast_r
+    );
+
+  a_busy_with_tvalid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_uplink_tvalid |-> o_uplink_busy)
+  else $error("rsl_uci_stream: beat presented outside a packet");
+
+  a_read_from_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read |-> i_ready[rd_half_r])
+  else $error("rsl_uci_stream: read from a half that is not written");
+
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_used <= (QUEUE_W + 1)'(QUEUE_DEPTH))
+  else $error("rsl_uci_stream: word queue overrun");
+
+  a_flush_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !o_uplink_tvalid)
+  else $error("rsl_uci_stream: flush with a beat out");
+`endif
+
+endmodule
