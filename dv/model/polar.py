@@ -128,7 +128,7 @@ def build_code(A, E, crc, n_max, interleaved, n_pc=0, n_pc_wm=0):
         # chosen runs from least to most reliable
         parity = list(chosen[: n_pc - n_pc_wm])
         if n_pc_wm:
-            reliable = chosen[len(chosen) - (K + n_pc_wm):]
+            reliable = chosen[len(chosen) - K:]
             lightest = min(row_weight(i) for i in reliable)
             heavy_first = [i for i in reliable if row_weight(i) == lightest]
             parity += heavy_first[len(heavy_first) - n_pc_wm:]

@@ -100,11 +100,11 @@ def test_uci_parity_bits():
     by_reliability = [int(i) for i in code_order(code)]
     assert sorted(code.parity.tolist()) == sorted(by_reliability[:3])
 
-    # E - K + 3 > 192 puts one parity bit on the lightest row among the K + 1 most reliable
+    # E - K + 3 > 192 puts one parity bit on the lightest row among the K most reliable
     code = uci_code(12, 300)
     assert (code.K, code.n_pc_wm) == (18, 1)
     ranked = code_order(code)
-    reliable = ranked[len(ranked) - (code.K + 1):]
+    reliable = ranked[len(ranked) - code.K:]
     lightest = min(row_weight(i) for i in reliable)
     extra = [i for i in code.parity if i not in ranked[:2]]
     assert len(extra) == 1 and row_weight(extra[0]) == lightest

@@ -1,0 +1,130 @@
+"""UCI encoding of the model against py3gpp, and the constructor's UCI masks against the model."""
+
+from pathlib import Path
+
+import numpy as np
+import py3gpp
+import pytest
+
+from dv.model.polar import REPETITION, UL_N_MAX, encode_uci, uci_code
+from dv.model.tables import RELIABILITY
+
+ROOT = Path(__file__).resolve().parents[3]
+MASKS = ROOT / "dv/tests/cases/construct/uci_masks.txt"
+
+
+def single_segment(A, E):
+    return A < 360 or E < 1088
+
+
+def py3gpp_exponent(A, E):
+    """The n that py3gpp's chain can be run with for this job, or None.
+
+    py3gpp places no parity-check bits, so A must be 20 or more (CRC11), and
+    its rate matcher only repeats, so E must be at least N.
+    """
+    code = uci_code(A, E)
+    if code.n_pc or code.mode != REPETITION:
+        return None
+    return code.n
+
+
+def py3gpp_uci(payload, E, n_max):
+    block = py3gpp.nrCRCEncode(np.asarray(payload), "11")[:, 0]
+    codeword = py3gpp.nrPolarEncode(block, E, nmax=n_max, iil=False)
+    return py3gpp.nrRateMatchPolar(codeword, len(block), E)
+
+
+def own_rule_sweep(rng):
+    """Jobs where py3gpp's own N for UCI (2^10) is the N of section 5.3.1.
+
+    That holds for K of 65 or more (A >= 54), which makes 8K exceed 512, with E of
+    1,024 or more.
+    """
+    points = []
+    for A in [54, 55, 100, 359, 360, 700, 1012]:
+        for E in [1024, 1025, 1087, 1088, 2047, 4096, 8192]:
+            if single_segment(A, E):
+                points.append((A, E))
+    while len(points) < 90:
+        A = int(rng.integers(54, 1013))
+        E = int(rng.integers(1024, 8193)) if A < 360 else int(rng.integers(1024, 1088))
+        points.append((A, E))
+    return points
+
+
+def small_n_sweep(rng):
+    """Repetition with N of 256 or 512, where py3gpp is run with the model's N.
+
+    With CRC11, K is at least 31, so N is never below 256.
+    """
+    points = [(20, 256), (20, 8192), (21, 1023), (53, 512), (53, 1000), (60, 520), (100, 576),
+              (40, 600)]
+    while len(points) < 60:
+        A = int(rng.integers(20, 360))
+        E = int(rng.integers(A + 11, 1100))
+        if py3gpp_exponent(A, E) in (8, 9):
+            points.append((A, E))
+    return points
+
+
+def test_own_rule_region_edges():
+    assert uci_code(54, 1024).N == 1024
+    assert uci_code(53, 8192).N == 512
+    assert uci_code(100, 1023).mode != REPETITION
+    assert py3gpp_exponent(19, 8192) is None
+
+
+def test_uci_matches_py3gpp_with_its_own_n():
+    rng = np.random.default_rng(20)
+    for A, E in own_rule_sweep(rng):
+        assert py3gpp_exponent(A, E) == UL_N_MAX, (A, E)
+        payload = rng.integers(0, 2, A)
+        assert np.array_equal(encode_uci(payload, E, interleave_coded_bits=False),
+                              py3gpp_uci(payload, E, UL_N_MAX)), (A, E)
+
+
+def test_uci_matches_py3gpp_at_the_model_n():
+    rng = np.random.default_rng(21)
+    seen = set()
+    for A, E in small_n_sweep(rng):
+        n = py3gpp_exponent(A, E)
+        seen.add(n)
+        payload = rng.integers(0, 2, A)
+        assert np.array_equal(encode_uci(payload, E, interleave_coded_bits=False),
+                              py3gpp_uci(payload, E, n)), (A, E)
+    assert seen == {8, 9}
+
+
+def read_masks():
+    for line in MASKS.read_text().splitlines():
+        if line.startswith("#"):
+            continue
+        fields = line.split()
+        yield int(fields[0]), int(fields[1]), int(fields[6]), int(fields[7], 16), int(fields[8], 16)
+
+
+def test_constructor_masks_follow_the_model():
+    checked = 0
+    for A, E, error, frozen, parity in read_masks():
+        if error:
+            continue
+        code = uci_code(A, E)
+        expected_frozen = sum(1 << q for q in range(1 << UL_N_MAX) if q >= code.N or code.frozen[q])
+        expected_parity = sum(1 << int(q) for q in code.parity)
+        assert (frozen, parity) == (expected_frozen, expected_parity), (A, E)
+        checked += 1
+    assert checked > 300
+
+
+@pytest.mark.parametrize("A, E", [(12, 300), (15, 220)])
+def test_minimum_weight_parity_bit_is_among_the_k_most_reliable(A, E):
+    # E - K + 3 > 192 places one parity bit by row weight. At A = 15, E = 220 the
+    # lightest row among the K + 1 most reliable is the least reliable of them.
+    code = uci_code(A, E)
+    assert (code.n_pc, code.n_pc_wm) == (3, 1)
+    ranked = [int(i) for i in RELIABILITY if i < code.N and i in set(code.info.tolist())]
+    reliable = ranked[len(ranked) - code.K:]
+    weights = [bin(i).count("1") for i in reliable]
+    lightest = [i for i, w in zip(reliable, weights) if w == min(weights)]
+    assert sorted(code.parity.tolist()) == sorted(ranked[:2] + [lightest[-1]])
