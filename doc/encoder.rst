@@ -85,6 +85,109 @@ The coded-bit interleaver writes e row by row into the triangle of the
 smallest T with T(T + 1)/2 at least E and reads it column by column,
 skipping empty cells.
 
+Front end
+---------
+
+The front end takes a job only when it is idle. In that cycle it starts its
+own ``rsl_code_frozen`` with K = A + L and E, with parity-check bits when K
+is 18 to 25, and with the weight bit when E - K + 3 > 192. From the next
+cycle it asks the host for the ceil(A/128) payload beats, so the fetch and
+the build run side by side.
+
+Each beat is registered with its bits at and above A cleared, and is written
+into a 1,024-bit register that will hold c. The CRC takes a whole beat a
+cycle, with a constant matrix for the beat's 128 bits and one for the
+register. The last beat is padded with Z = 128 ceil(A/128) - A zeros, so at
+the end the register holds the CRC of a followed by Z zeros, which is the
+CRC of a times x^Z mod g. Since g(0) = 1, x has an inverse mod g, and we undo
+the padding with seven conditional steps, the constant matrix of x^-(2^k)
+for each bit k of Z, in two register stages. For example, A = 12 gives
+Z = 116, and the steps for x^-4, x^-16, x^-32 and x^-64 are applied. CRC6
+and CRC11 both run, A picks one, and its bits are ORed into the c register at
+positions A to A + L - 1.
+
+Once both the build and the CRC are done, u is placed 32 positions a cycle,
+N/32 words in all, in three register stages. The first selects the word's
+frozen and parity-check flags from the build, the second counts the
+information positions ahead of each lane with a prefix tree, and the third
+places the word. The c register shifts right by each word's information
+count, so its low 32 bits always hold the next bits of c, and lane i takes
+bit ahead(i) of them. A parity-check lane takes the running parity of the
+earlier information bits with the same index mod 5. We keep those five
+parities indexed relative to the word's first position. Because a word is 32
+positions and 32 mod 5 is 2, the register is rotated by two after each word.
+Frozen lanes and every position from N up stay 0.
+
+The next job is taken in the cycle after its last word is placed, and u
+moves on into the polar transform. The transform always works on 1,024
+positions, since zeros from N up stay zero and the first N outputs are those
+of the N-point transform. Its ten butterfly stages are split into two halves
+of five with a register between. The second half feeds the sub-block
+interleaver, a six-way select by N for every output bit, which loads the
+output register directly. Five XOR levels and the select fit easily in the
+clock period, so we do not register more often. Each of u, the half-way
+register and the output register holds its job until the next one is free,
+and ``o_code_valid`` is the output register's valid bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Registers
+     - Cycles
+   * - payload fetch
+     - request, beat register
+     - M + B after the request is taken
+   * - CRC
+     - CRC register, two registers for the padding steps
+     - 4 after the last beat
+   * - code build
+     - inside ``rsl_code_frozen``
+     - 75
+   * - placement
+     - select, count, u
+     - N/32 + 2
+   * - transform, first half
+     - half-way register
+     - 1
+   * - transform, second half, interleaver
+     - output register
+     - 1
+
+B is ceil(A/128), and M is the number of cycles from the handshake of the
+payload request to that of the first beat.
+
+A beat with ``i_pay_error`` marks the job. The front end still takes every
+beat of the read and places the job as usual, and hands it over with
+``error`` set and code bits that carry no meaning. The same happens when the
+build cannot find K + n_PC usable positions. Among admitted jobs this occurs
+only with parity-check bits and E of K to K + 2 (A of 12 to 19), where
+shortening leaves fewer than K + 3 positions.
+
+While ``i_clear`` is high the front end takes no job and makes no payload
+request. It cancels the build and the CRC, drops every job it holds,
+including one waiting on ``o_code_valid``, and keeps ``o_code_valid`` low.
+The host drops the payload beats of a read in flight by itself.
+
+Timing
+~~~~~~
+
+With the back end ready to take the code, ``o_code_valid`` rises
+
+   max(82, M + B + 10) + N/32
+
+cycles after the job's handshake, when the host takes the request in the
+cycle after the job and returns the beats back to back. The build's 75
+cycles set the first term unless M is above about 70. For example, A = 12
+with N = 32 and M = 10 gives 83 cycles, and A = 1,012 with N = 1,024 gives
+114 cycles for M = 10 and 150 cycles for M = 100.
+
+The next job is taken two cycles before the code is offered, so the front
+end hands over a job every max(80, M + B + 8) + N/32 cycles when it has work
+waiting. That is 81 to 112 cycles for a short fetch, and it is the pace of
+the encoder for jobs whose packet takes fewer cycles, that is E below about
+650 to 900.
+
 Back end
 --------
 
