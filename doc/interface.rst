@@ -243,7 +243,8 @@ the current slot has no ``slot_close`` closes that slot first, as its
 ``slot_close`` would, before the ``slot_open`` itself is admitted or waits, and sets ``ERR_CAUSE.BAD_DESC``. That slot's
 ``slot_done`` then carries the ring index and tag of the ``slot_open``. A ``uci`` job is
 answered with ``error`` when A is outside 12 to 1,012, E exceeds 8,192, E is
-less than A plus its CRC length, A is 360 or more with E of 1,088 or more
+less than A plus its CRC length (plus the three parity-check bits where A
+is 19 or less), A is 360 or more with E of 1,088 or more
 (two segments), or the address is not 16-byte aligned. Every such error also
 sets ``ERR_CAUSE.BAD_DESC``.
 

@@ -12,6 +12,7 @@ package rsl_seq_pkg;
   localparam int CRC_LONG_A_MIN = 20;
   localparam int CRC_LONG_W = 11;
   localparam int CRC_SHORT_W = 6;
+  localparam int UCI_PC_W = 3;
   localparam int UCI_SEGMENT_A = 360;
   localparam int UCI_SEGMENT_E = 1088;
 

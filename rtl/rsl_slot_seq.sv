@@ -351,7 +351,7 @@ module rsl_slot_seq
 
         DESC_UCI: begin
           uci_needed = (UCI_E_W + 1)'(uci_desc.a) +
-              (UCI_E_W + 1)'((uci_desc.a >= UCI_A_W'(CRC_LONG_A_MIN)) ? CRC_LONG_W : CRC_SHORT_W);
+              (UCI_E_W + 1)'((uci_desc.a >= UCI_A_W'(CRC_LONG_A_MIN)) ? CRC_LONG_W : CRC_SHORT_W + UCI_PC_W);
           bad = (uci_desc.a < UCI_A_W'(UCI_A_MIN)) || (uci_desc.a > UCI_A_W'(UCI_A_MAX)) ||
               ((UCI_E_W + 1)'(uci_desc.e) > (UCI_E_W + 1)'(UCI_E_MAX)) ||
               ((UCI_E_W + 1)'(uci_desc.e) < uci_needed) ||
