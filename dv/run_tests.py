@@ -197,7 +197,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=300, help="seconds per test run")
     parser.add_argument("--build-timeout", type=int, default=600)
-    parser.add_argument("--only", default="", help="regular expression of test names")
+    parser.add_argument("--only", default="",
+                        help="test names, or regular expressions of them, separated by spaces")
     parser.add_argument("--pytest", nargs="*", default=[], help="folders for pytest")
     parser.add_argument("--cwd", default=str(ROOT))
     args = parser.parse_args()
@@ -205,7 +206,12 @@ def main():
     tests = read_tests(args.list)
     known = read_known_issues(args.known)
     if args.only:
-        tests = [t for t in tests if re.search(args.only, t.name)]
+        patterns = args.only.split()
+        tests = [t for t in tests if any(re.fullmatch(p, t.name) for p in patterns)]
+        if not tests:
+            print(f"FAIL no test matches {args.only!r}")
+            print("0 passed, 1 failed")
+            return 1
     unknown_names = {name for name in known if not name.startswith("mutant_")}
     unknown_names -= {t.name for t in read_tests(args.list)}
     for name in sorted(unknown_names):
