@@ -1,6 +1,7 @@
 rtl/rsl_pkg.sv
 rtl/rsl_polar_pkg.sv
 rtl/rsl_seq_pkg.sv
+rtl/rsl_uci_pkg.sv
 rtl/rsl_fifo.sv
 rtl/rsl_ram_sp.sv
 rtl/rsl_ram_1r1w.sv
@@ -29,4 +30,12 @@ rtl/rsl_host_regs.sv
 rtl/rsl_host_job_reader.sv
 rtl/rsl_host_res_writer.sv
 rtl/rsl_host.sv
+rtl/rsl_uci_crc.sv
+rtl/rsl_uci_place.sv
+rtl/rsl_uci_transform.sv
+rtl/rsl_uci_front.sv
+rtl/rsl_uci_walk.sv
+rtl/rsl_uci_stream.sv
+rtl/rsl_uci_back.sv
+rtl/rsl_uci_enc.sv
 rtl/rsl_top.sv

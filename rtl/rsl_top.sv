@@ -136,21 +136,26 @@ module rsl_top
   logic                                                             uci_valid;
   logic                                                             uci_ready;
   rsl_seq_pkg::uci_job_t                                            uci;
-  logic                                                             uci_done_valid_r;
+  logic                                                             uci_done_valid;
   logic                                                             uci_done_ready;
-  rsl_seq_pkg::uci_done_t                                           uci_done_r;
+  rsl_seq_pkg::uci_done_t                                           uci_done;
+  logic                                                             pay_req_valid;
+  logic                                                             pay_req_ready;
+  logic                    [         AXI_ADDR_W-1:0]                pay_req_addr;
+  logic                    [                    3:0]                pay_req_beats;
+  logic                                                             pay_valid;
+  logic                                                             pay_ready;
+  logic                    [         AXI_DATA_W-1:0]                pay_data;
+  logic                                                             pay_last;
+  logic                                                             pay_error;
+  logic                                                             uplink_busy;
 
-  // Outputs left open by the missing encoder, and inputs it would read
-  logic                                                             unused_pay_req_ready;
-  logic                                                             unused_pay_valid;
-  logic                    [         AXI_DATA_W-1:0]                unused_pay_data;
-  logic                                                             unused_pay_last;
-  logic                                                             unused_pay_error;
+  // Late results are counted by the host from the records it writes
   logic                                                             unused_count_late;
   logic                    [             FRAMES-1:0]                unused_frames_busy;
-  logic                                                             unused_inputs;
+  logic                                                             unused_pprot;
 
-  assign unused_inputs = ^{i_apb_pprot, i_uplink_tready, uci.a, uci.e, uci.address};
+  assign unused_pprot = ^i_apb_pprot;
 
   // Host interface
   rsl_host u_host (
@@ -217,16 +222,16 @@ module rsl_top
       .o_rec_ready    (rec_ready),
       .i_rec          (rec),
       .i_drop         (drop),
-      .i_pay_req_valid(1'b0),
-      .o_pay_req_ready(unused_pay_req_ready),
-      .i_pay_req_addr ('0),
-      .i_pay_req_beats('0),
-      .o_pay_valid    (unused_pay_valid),
-      .i_pay_ready    (1'b1),
-      .o_pay_data     (unused_pay_data),
-      .o_pay_last     (unused_pay_last),
-      .o_pay_error    (unused_pay_error),
-      .i_uplink_busy  (1'b0),
+      .i_pay_req_valid(pay_req_valid),
+      .o_pay_req_ready(pay_req_ready),
+      .i_pay_req_addr (pay_req_addr),
+      .i_pay_req_beats(pay_req_beats),
+      .o_pay_valid    (pay_valid),
+      .i_pay_ready    (pay_ready),
+      .o_pay_data     (pay_data),
+      .o_pay_last     (pay_last),
+      .o_pay_error    (pay_error),
+      .i_uplink_busy  (uplink_busy),
       .o_irq          (o_irq)
   );
 
@@ -348,9 +353,9 @@ module rsl_top
       .i_stage_valid   (stage_valid),
       .o_stage_ready   (stage_ready),
       .i_stage         (stage),
-      .i_uci_done_valid(uci_done_valid_r),
+      .i_uci_done_valid(uci_done_valid),
       .o_uci_done_ready(uci_done_ready),
-      .i_uci_done      (uci_done_r),
+      .i_uci_done      (uci_done),
       .o_rec_valid     (rec_valid),
       .i_rec_ready     (rec_ready),
       .o_rec           (rec),
@@ -359,31 +364,32 @@ module rsl_top
       .o_direct_room   (direct_room)
   );
 
-  // The UCI encoder is not in this release, so every uci job is answered with error at once
-  assign uci_ready = !uci_done_valid_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || clear) begin
-      uci_done_valid_r <= 1'b0;
-    end else if (uci_valid && uci_ready) begin
-      uci_done_valid_r <= 1'b1;
-    end else if (uci_done_ready) begin
-      uci_done_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (uci_valid && uci_ready) begin
-      uci_done_r.status     <= STATUS_ERROR;
-      uci_done_r.tag        <= uci.tag;
-      uci_done_r.ring_index <= uci.ring_index;
-      uci_done_r.admit_time <= uci.admit_time;
-    end
-  end
-
-  assign o_uplink_tvalid = 1'b0;
-  assign o_uplink_tdata  = '0;
-  assign o_uplink_tuser  = '0;
-  assign o_uplink_tlast  = 1'b0;
+  // UCI encoder
+  rsl_uci_enc u_uci_enc (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (clear),
+      .i_job_valid    (uci_valid),
+      .o_job_ready    (uci_ready),
+      .i_job          (uci),
+      .o_pay_req_valid(pay_req_valid),
+      .i_pay_req_ready(pay_req_ready),
+      .o_pay_req_addr (pay_req_addr),
+      .o_pay_req_beats(pay_req_beats),
+      .i_pay_valid    (pay_valid),
+      .o_pay_ready    (pay_ready),
+      .i_pay_data     (pay_data),
+      .i_pay_last     (pay_last),
+      .i_pay_error    (pay_error),
+      .o_uplink_tvalid(o_uplink_tvalid),
+      .i_uplink_tready(i_uplink_tready),
+      .o_uplink_tdata (o_uplink_tdata),
+      .o_uplink_tuser (o_uplink_tuser),
+      .o_uplink_tlast (o_uplink_tlast),
+      .o_uplink_busy  (uplink_busy),
+      .o_done_valid   (uci_done_valid),
+      .i_done_ready   (uci_done_ready),
+      .o_done         (uci_done)
+  );
 
 endmodule
