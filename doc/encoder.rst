@@ -160,9 +160,10 @@ payload request to that of the first beat.
 A beat with ``i_pay_error`` marks the job. The front end still takes every
 beat of the read and places the job as usual, and hands it over with
 ``error`` set and code bits that carry no meaning. The same happens when the
-build cannot find K + n_PC usable positions. Among admitted jobs this occurs
-only with parity-check bits and E of K to K + 2 (A of 12 to 19), where
-shortening leaves fewer than K + 3 positions.
+build cannot find K + n_PC usable positions. That cannot happen for an
+admitted job, because admission refuses E below K + 3 where there are
+parity-check bits, the only case in which shortening leaves too few
+positions.
 
 While ``i_clear`` is high the front end takes no job and makes no payload
 request. It cancels the build and the CRC, drops every job it holds,
