@@ -7,9 +7,12 @@
 // take free ones. Partial sums are kept per path and stage in flops and are
 // copied to the survivors at every sort.
 module rsl_path_mem
-  import rsl_pkg::*;
+  import rsl_pkg::N_MAX, rsl_pkg::LOG_N_MAX, rsl_pkg::N_LOG_W;
 #(
-    parameter int ROW_LLRS = 32
+    parameter int ROW_LLRS = 32,
+    parameter int LIST_SIZE = rsl_pkg::LIST_SIZE,
+    parameter int LLR_W = rsl_pkg::LLR_W,
+    localparam int PATH_W = $clog2(LIST_SIZE)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -302,6 +305,10 @@ module rsl_path_mem
   end
 
 `ifndef SYNTHESIS
+  // Each property is a clocked assertion of one expression, so the proof in
+  // formal/path_mem reads these very lines. Reset is folded into the
+  // expression because the proof front end takes no disable iff.
+
   // Active paths of every stage and the buffers they point at
   function automatic logic [COUNT_W-1:0] pointing(input int s, input logic [PATH_W-1:0] b);
     logic [COUNT_W-1:0] total;
@@ -312,17 +319,55 @@ module rsl_path_mem
     return total;
   endfunction
 
+  // Last write row, for the checks of the next cycle
+  logic                             last_clean_r;
+  logic [  N_LOG_W-1:0]             last_stage_r;
+  logic [LIST_SIZE-1:0]             last_writers_r;
+  logic [LIST_SIZE-1:0][PATH_W-1:0] last_buffer_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_clean_r <= 1'b0;
+    end else begin
+      last_clean_r <= i_wr_valid && !i_init && !i_remap_valid;
+    end
+    last_stage_r   <= i_wr_stage;
+    last_writers_r <= active_r;
+    last_buffer_r  <= write_buffer;
+  end
+
+  // Stage written since the last sort or start. The rows of one operation
+  // can be spread out when the other frame holds the group, so we track the
+  // operation rather than the previous cycle.
+  logic               write_open_r;
+  logic [N_LOG_W-1:0] write_stage_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_init || i_remap_valid) begin
+      write_open_r <= 1'b0;
+    end else if (i_wr_valid) begin
+      write_open_r <= 1'b1;
+    end
+    if (i_wr_valid) write_stage_r <= i_wr_stage;
+  end
+
   logic counts_match;
+  logic stages_whole;
   logic writers_distinct;
   logic allocation_fresh;
+  logic written_owned;
+  logic stage_exclusive;
 
   always_comb begin
     counts_match = 1'b1;
+    stages_whole = 1'b1;
     for (int s = 1; s < STAGES; s++) begin
       for (int b = 0; b < LIST_SIZE; b++) begin
         if (count_r[s][b] != pointing(s, PATH_W'(b))) counts_match = 1'b0;
+        if ((count_r[s][b] == '0) == (pointing(s, PATH_W'(b)) != '0)) stages_whole = 1'b0;
       end
     end
+
     writers_distinct = 1'b1;
     allocation_fresh = 1'b1;
     for (int p = 0; p < LIST_SIZE; p++) begin
@@ -333,26 +378,69 @@ module rsl_path_mem
       end
       if (mover[p] && !free[allocated[p]]) allocation_fresh = 1'b0;
     end
+
+    stage_exclusive = 1'b1;
+    for (int p = 0; p < LIST_SIZE; p++) begin
+      for (int q = 0; q < p; q++) begin
+        if (write_open_r && active_r[p] && active_r[q] &&
+            pointer_r[p][write_stage_r] == pointer_r[q][write_stage_r]) begin
+          stage_exclusive = 1'b0;
+        end
+      end
+    end
+
+    written_owned = 1'b1;
+    for (int p = 0; p < LIST_SIZE; p++) begin
+      if (last_clean_r && last_writers_r[p]) begin
+        if (pointer_r[p][last_stage_r] != last_buffer_r[p]) written_owned = 1'b0;
+        for (int q = 0; q < LIST_SIZE; q++) begin
+          if (q != p && active_r[q] && pointer_r[q][last_stage_r] == last_buffer_r[p]) begin
+            written_owned = 1'b0;
+          end
+        end
+      end
+    end
   end
 
-  // Counts equal the active paths pointing at each buffer, so none is leaked
+  // Counts equal the active paths pointing at each buffer, and every buffer
+  // of a stage is either free or pointed at, never both, so none is leaked
   a_counts_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) counts_match);
+  assert property (@(posedge i_clk) !i_rst_n || counts_match);
+
+  a_stages_whole :
+  assert property (@(posedge i_clk) !i_rst_n || stages_whole);
 
   // No buffer written by two paths, and only free buffers handed out
   a_writers_distinct :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> writers_distinct);
+  assert property (@(posedge i_clk) !i_rst_n || !i_wr_valid || writers_distinct);
 
   a_allocation_fresh :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) allocate |-> allocation_fresh);
+  assert property (@(posedge i_clk) !i_rst_n || !allocate || allocation_fresh);
 
-  a_no_remap_during_allocate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_remap_valid && allocate));
+  // After a write row each writer points at its buffer and no other path
+  // does, and this holds for the written stage until the next sort
+  a_written_owned :
+  assert property (@(posedge i_clk) !i_rst_n || written_owned);
+
+  a_stage_exclusive :
+  assert property (@(posedge i_clk) !i_rst_n || stage_exclusive);
+
+  // How the frame drives us, which the proof takes as given
+  a_no_remap_during_write :
+  assert property (@(posedge i_clk) !i_rst_n || !(i_remap_valid && i_wr_valid));
+
+  a_rows_follow :
+  assert property (@(posedge i_clk) !i_rst_n || !i_wr_valid || i_wr_first ||
+                   (write_open_r && write_stage_r == i_wr_stage));
+
+  a_write_stage :
+  assert property (@(posedge i_clk) !i_rst_n || !i_wr_valid ||
+                   (i_wr_stage != '0 && i_wr_stage < N_LOG_W'(STAGES)));
 
   // Survivors are the lowest path indices
   a_active_packed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_remap_valid |-> ((i_remap_active & (i_remap_active + 1'b1)) == '0));
+  assert property (@(posedge i_clk) !i_rst_n || !i_remap_valid ||
+                   ((i_remap_active & (i_remap_active + 1'b1)) == '0));
 `endif
 
 endmodule
