@@ -91,15 +91,24 @@ Rate recovery (``rsl_rate_recover``)
 
 Code constructor (``rsl_code_construct``)
    ``i_start``, ``i_entry`` (buffer index) and the job's A, E and kind start
-   a build. It computes N, the pre-frozen set, the frozen mask from the
-   reliability sequence at 16 or more entries a cycle, the all-frozen flags
-   of every node of stages 2 to 8, the original index of each information
-   leaf in decoding order, and the CRC initial term. Its result is
+   a build. The frozen set comes from ``rsl_code_frozen``, which works out
+   N and the pre-frozen set and then walks the reliability sequence 16
+   entries a cycle. Alongside it the constructor compacts the input
+   interleaver into the original index of each information leaf in decoding
+   order and sums the CRC initial term. When the walk is done it adds the
+   all-frozen flags of every node of stages 2 to 8. Its result is
    ``o_tables[b]`` (``code_tables_t``) with ``o_tables_valid[b]``; the
    engine clears an entry with ``i_tables_release[b]`` when it has copied it
    at frame start. A build that finds fewer than K usable positions sets
-   ``error``. Parameters select the UCI variant later (n_max 10,
-   parity-check bits, no input interleaver).
+   ``error``.
+
+   A build on an idle constructor takes 81 cycles from ``i_start`` to
+   ``o_tables_valid[b]`` for every code size, because the walk always
+   covers all 1,024 entries. Only rate recovery of a level-16 candidate
+   (108 beats) takes longer, so a smaller candidate's frame can wait for
+   its tables. The UCI
+   encoder uses ``rsl_code_frozen`` on its own, with N up to 1,024 and
+   parity-check bits.
 
 SC tree engine (``rsl_sc_engine``)
    When a frame context is free and buffer b is full with its tables valid

@@ -1,13 +1,10 @@
-// Polar code constructor
+// Polar code constructor of the decoder
 //
-// A build works out N and the bit selection mode from K and E, scatters the
-// punctured or shortened positions through the sub-block pattern into a
-// pre-frozen mask, and then walks the reliability sequence from its most
-// reliable end, 16 entries a cycle, keeping the first K usable positions as
-// information bits. The input interleaver table is compacted into the
-// decoding order alongside the walk. Each table is built in place in its
-// output entry, and a start that arrives during a build waits in a one-deep
-// queue.
+// A start takes the job's A, E and kind and builds the tables of one output
+// entry. The frozen set comes from rsl_code_frozen, while the input
+// interleaver table is compacted into the decoding order and the DCI CRC
+// initial term is summed alongside. A start that arrives during a build
+// waits in a one-deep queue.
 module rsl_code_construct
   import rsl_pkg::*;
 #(
@@ -30,48 +27,33 @@ module rsl_code_construct
     output logic                                      o_busy
 );
 
-  import rsl_polar_pkg::RELIABILITY;
   import rsl_polar_pkg::INTERLEAVER;
   import rsl_polar_pkg::CRC24C_ROW;
 
   localparam int BUFFER_W = $clog2(MOTHER_BUFFERS);
-  localparam int N_CODE_MAX = 1 << N_MAX_LOG2;
-  localparam int SIZE_W = N_MAX_LOG2 + 1;
   localparam int LANES = 16;
-  localparam int LANE_COUNT_W = $clog2(LANES + 1);
-
-  localparam int RELIABILITY_LEN = 1024;
-  localparam int POSITION_W = $clog2(RELIABILITY_LEN);
-  localparam int SCAN_GROUPS = RELIABILITY_LEN / LANES;
-  localparam int SCAN_GROUP_W = $clog2(SCAN_GROUPS);
+  localparam int LANE_W = $clog2(LANES);
 
   localparam int ORDER_GROUPS = (K_MAX + LANES - 1) / LANES;
   localparam int ORDER_GROUP_W = $clog2(ORDER_GROUPS);
   localparam int ORDER_W = $clog2(K_MAX + LANES);
-  localparam int LANE_W = $clog2(LANES);
   localparam int ORDER_ROW_W = ORDER_W - LANE_W;
+  localparam int ORDER_ROM_LEN = (1 << ORDER_GROUP_W) * LANES;
 
   localparam int CRC_STEP_W = $clog2(CRC_W);
-
-  localparam int ORDER_ROM_LEN = (1 << ORDER_GROUP_W) * LANES;
   localparam int CRC_ROW_W = A_W + 1;
   localparam int CRC_ROM_LEN = 1 << CRC_ROW_W;
 
-  localparam int BUILD_CYCLES_MAX = SCAN_GROUPS + 16;
+  localparam int BUILD_CYCLES_MAX = 96;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     ST_IDLE,
     ST_SIZE,
-    ST_LIMIT,
-    ST_MASK,
-    ST_PERMUTE,
-    ST_SCAN,
-    ST_DRAIN,
+    ST_BUILD,
     ST_NODES
   } state_e;
 
-  // The tables type holds codes up to N = 512. The UCI encoder takes its
-  // frozen and parity-check positions from rsl_code_frozen instead.
+  // The tables type holds codes up to N = 512
   if (N_MAX_LOG2 != LOG_N_MAX) begin : g_size_check
     $error("rsl_code_construct: code_tables_t holds N up to 512 only");
   end
@@ -107,44 +89,15 @@ module rsl_code_construct
   logic                              pending_slot_r;
   logic                              pending_slot_nxt;
 
-  // Code size and selection limits
-  logic         [       N_LOG_W-1:0] n_log2_r;
-  logic         [       N_LOG_W-1:0] n_log2_nxt;
-  logic         [        SIZE_W-1:0] n_size;
-  select_mode_e                      mode_r;
-  select_mode_e                      mode_nxt;
-  logic         [        SIZE_W-1:0] punctured_r;
-  logic         [        SIZE_W-1:0] punctured_nxt;
-  logic         [        SIZE_W-1:0] low_limit_r;
-  logic         [        SIZE_W-1:0] low_limit_nxt;
-  logic         [    N_CODE_MAX-1:0] selected_mask_r;
-  logic         [    N_CODE_MAX-1:0] selected_mask_nxt;
-  logic         [    N_CODE_MAX-1:0] low_mask_r;
-  logic         [    N_CODE_MAX-1:0] low_mask_nxt;
-  logic         [    N_CODE_MAX-1:0] scattered_mask;
-
-  // Reliability walk
-  logic         [  SCAN_GROUP_W-1:0] scan_group_r;
-  logic         [  SCAN_GROUP_W-1:0] scan_group_nxt;
-  logic                              fetch_valid_r;
-  logic                              fetch_valid_nxt;
-  logic         [    POSITION_W-1:0] fetch_position_r      [         LANES];
-  logic         [    POSITION_W-1:0] fetch_position_nxt    [         LANES];
-  logic                              check_valid_r;
-  logic                              check_valid_nxt;
-  logic         [    N_MAX_LOG2-1:0] check_position_r      [         LANES];
-  logic         [    N_MAX_LOG2-1:0] check_position_nxt    [         LANES];
-  logic         [         LANES-1:0] check_usable_r;
-  logic         [         LANES-1:0] check_usable_nxt;
-  logic                              reject_valid_r;
-  logic                              reject_valid_nxt;
-  logic         [    N_MAX_LOG2-1:0] reject_position_r     [         LANES];
-  logic         [    N_MAX_LOG2-1:0] reject_position_nxt   [         LANES];
-  logic         [         LANES-1:0] reject_r;
-  logic         [         LANES-1:0] reject_nxt;
-  logic         [           K_W-1:0] remaining_r;
-  logic         [           K_W-1:0] remaining_nxt;
-  logic         [    N_CODE_MAX-1:0] reject_mask;
+  // Frozen set
+  logic                              frozen_busy;
+  logic                              frozen_done;
+  logic                              frozen_done_r;
+  logic                              frozen_done_nxt;
+  logic         [       N_LOG_W-1:0] frozen_n_log2;
+  logic                              frozen_error;
+  logic         [         N_MAX-1:0] frozen_mask;
+  logic         [         N_MAX-1:0] frozen_parity;
 
   // Interleaver compaction
   logic                              order_active_r;
@@ -157,8 +110,6 @@ module rsl_code_construct
   logic         [         LANES-1:0] order_keep_nxt;
   logic         [           K_W-1:0] order_value_r         [         LANES];
   logic         [           K_W-1:0] order_value_nxt       [         LANES];
-  logic                              order_write_valid_r;
-  logic                              order_write_valid_nxt;
   logic                              order_index_valid_r;
   logic                              order_index_valid_nxt;
   logic         [         LANES-1:0] order_index_keep_r;
@@ -167,6 +118,8 @@ module rsl_code_construct
   logic         [       ORDER_W-1:0] order_index_nxt       [         LANES];
   logic         [           K_W-1:0] order_index_value_r   [         LANES];
   logic         [           K_W-1:0] order_index_value_nxt [         LANES];
+  logic                              order_write_valid_r;
+  logic                              order_write_valid_nxt;
   logic         [         LANES-1:0] order_bank_valid_r;
   logic         [         LANES-1:0] order_bank_valid_nxt;
   logic         [   ORDER_ROW_W-1:0] order_bank_row_r      [         LANES];
@@ -241,13 +194,14 @@ module rsl_code_construct
     return nodes;
   endfunction
 
-  assign n_size = SIZE_W'(1) << n_log2_r;
-  assign order_busy = order_active_r || order_fetch_valid_r || order_index_valid_r || order_write_valid_r;
+  assign order_busy = order_active_r || order_fetch_valid_r || order_index_valid_r ||
+      order_write_valid_r;
 
   // Start, queue and abort
   assign abort_build = i_abort_valid && (state_r != ST_IDLE) && (slot_r == i_abort_slot_ctx);
   assign abort_pending = i_abort_valid && pending_r && (pending_slot_r == i_abort_slot_ctx);
   assign take_pending = (state_r == ST_IDLE) && pending_r && !abort_pending;
+
   // A start that meets an abort of its own slot context is dropped, since rate
   // recovery registers its start pulse and can send it in the abort cycle.
   assign start_kept = i_start && !(i_abort_valid && (i_slot_ctx == i_abort_slot_ctx));
@@ -267,7 +221,7 @@ module rsl_code_construct
     pending_e_nxt     = pending_e_r;
     pending_kind_nxt  = pending_kind_r;
     pending_slot_nxt  = pending_slot_r;
-    scan_group_nxt    = scan_group_r;
+    frozen_done_nxt   = frozen_done_r || frozen_done;
 
     if (take_pending) begin
       entry_nxt   = pending_entry_r;
@@ -285,9 +239,7 @@ module rsl_code_construct
       slot_nxt  = i_slot_ctx;
       state_nxt = ST_SIZE;
     end
-    if (abort_pending) begin
-      pending_nxt = 1'b0;
-    end
+    if (abort_pending) pending_nxt = 1'b0;
     if (queue_start) begin
       pending_nxt       = 1'b1;
       pending_entry_nxt = i_entry;
@@ -298,21 +250,12 @@ module rsl_code_construct
     end
 
     unique case (state_r)
-      ST_SIZE:  state_nxt = ST_LIMIT;
-      ST_LIMIT: state_nxt = ST_MASK;
-      ST_MASK:  state_nxt = ST_PERMUTE;
-      ST_PERMUTE: begin
-        scan_group_nxt = '0;
-        state_nxt      = ST_SCAN;
+      ST_SIZE: begin
+        frozen_done_nxt = 1'b0;
+        state_nxt = ST_BUILD;
       end
-      ST_SCAN: begin
-        scan_group_nxt = scan_group_r + 1'b1;
-        if (scan_group_r == SCAN_GROUP_W'(SCAN_GROUPS - 1)) state_nxt = ST_DRAIN;
-      end
-      ST_DRAIN: begin
-        if (!fetch_valid_r && !check_valid_r && !reject_valid_r && !order_busy && !crc_active_r) begin
-          state_nxt = ST_NODES;
-        end
+      ST_BUILD: begin
+        if (frozen_done_r && !order_busy && !crc_active_r) state_nxt = ST_NODES;
       end
       ST_NODES: state_nxt = ST_IDLE;
       default:  ;
@@ -327,96 +270,27 @@ module rsl_code_construct
 
   assign k_nxt = a_nxt + K_W'(CRC_W);
 
-  // Code size, mode and pre-frozen limits
-  always_comb begin
-    int n_value;
-    int e_value;
-    n_log2_nxt    = n_log2_r;
-    mode_nxt      = mode_r;
-    punctured_nxt = punctured_r;
-    low_limit_nxt = low_limit_r;
-    n_value       = int'(n_size);
-    e_value       = int'(e_r);
-    if (state_r == ST_SIZE) begin
-      n_log2_nxt = mother_code_log2(k_r, e_r);
-    end
-    if (state_r == ST_LIMIT) begin
-      mode_nxt      = select_mode(n_log2_r, k_r, e_r);
-      punctured_nxt = SIZE_W'(n_value - e_value);
-      if (4 * e_value >= 3 * n_value) begin
-        low_limit_nxt = SIZE_W'((3 * n_value - 2 * e_value + 3) >>> 2);
-      end else begin
-        low_limit_nxt = SIZE_W'((9 * n_value - 4 * e_value + 15) >>> 4);
-      end
-    end
-  end
-
-  always_comb begin
-    selected_mask_nxt = selected_mask_r;
-    low_mask_nxt      = low_mask_r;
-    if (state_r == ST_MASK) begin
-      for (int n = 0; n < N_CODE_MAX; n++) begin
-        selected_mask_nxt[n] = ((mode_r == SELECT_PUNCTURE) && (SIZE_W'(n) < punctured_r)) ||
-                               ((mode_r == SELECT_SHORTEN) && (E_W'(n) >= e_r) &&
-                                (SIZE_W'(n) < n_size));
-        low_mask_nxt[n] = (SIZE_W'(n) >= n_size) ||
-                          ((mode_r == SELECT_PUNCTURE) && (SIZE_W'(n) < low_limit_r));
-      end
-    end
-  end
-
-  rsl_code_scatter #(
-      .N_MAX_LOG2(N_MAX_LOG2)
-  ) u_scatter (
-      .i_n_log2(n_log2_r),
-      .i_mask  (selected_mask_r),
-      .o_mask  (scattered_mask)
+  rsl_code_frozen #(
+      .N_MAX_LOG2(N_MAX_LOG2),
+      .K_WIDTH   (K_W),
+      .E_WIDTH   (E_W),
+      .PC_BITS   (0)
+  ) u_frozen (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cancel       (abort_build || i_clear),
+      .i_start        (state_r == ST_SIZE),
+      .i_k            (k_r),
+      .i_e            (e_r),
+      .i_parity       (1'b0),
+      .i_parity_weight(1'b0),
+      .o_busy         (frozen_busy),
+      .o_done         (frozen_done),
+      .o_n_log2       (frozen_n_log2),
+      .o_error        (frozen_error),
+      .o_frozen       (frozen_mask),
+      .o_parity       (frozen_parity)
   );
-
-  // Reliability walk, fetch
-  always_comb begin
-    fetch_valid_nxt = (state_r == ST_SCAN) && !abort_build && !i_clear;
-    for (int lane = 0; lane < LANES; lane++) begin
-      fetch_position_nxt[lane] = RELIABILITY[RELIABILITY_LEN-1-(int'(scan_group_r)*LANES+lane)];
-    end
-  end
-
-  // Reliability walk, usable check against the pre-frozen mask
-  always_comb begin
-    check_valid_nxt = fetch_valid_r && !abort_build && !i_clear;
-    for (int lane = 0; lane < LANES; lane++) begin
-      check_position_nxt[lane] = fetch_position_r[lane][N_MAX_LOG2-1:0];
-      check_usable_nxt[lane] = (POSITION_W'(fetch_position_r[lane]) < POSITION_W'(n_size)) &&
-          !tables_r[entry_r].frozen[fetch_position_r[lane][N_MAX_LOG2-1:0]];
-    end
-  end
-
-  // Reliability walk, keep the first K and reject the rest
-  always_comb begin
-    logic [LANE_COUNT_W-1:0] usable_count;
-    remaining_nxt = remaining_r;
-    reject_valid_nxt = check_valid_r && !abort_build && !i_clear;
-    reject_position_nxt = check_position_r;
-    reject_nxt = '0;
-    usable_count = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (check_usable_r[lane]) begin
-        if (K_W'(usable_count) >= remaining_r) reject_nxt[lane] = 1'b1;
-        usable_count = usable_count + 1'b1;
-      end
-    end
-    if (check_valid_r) begin
-      remaining_nxt = (K_W'(usable_count) >= remaining_r) ? '0 : remaining_r - K_W'(usable_count);
-    end
-    if (state_r == ST_PERMUTE) remaining_nxt = k_r;
-  end
-
-  always_comb begin
-    reject_mask = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (reject_r[lane]) reject_mask[reject_position_r[lane]] = 1'b1;
-    end
-  end
 
   // Interleaver compaction, fetch and keep
   always_comb begin
@@ -494,7 +368,7 @@ module rsl_code_construct
     if (abort_build || i_clear) crc_active_nxt = 1'b0;
   end
 
-  // Output entries, built in place
+  // Output entries
   always_comb begin
     tables_nxt = tables_r;
     valid_nxt = valid_r & ~i_tables_release;
@@ -513,16 +387,6 @@ module rsl_code_construct
       tables_nxt[entry_r].info_index = '0;
     end
 
-    if (state_r == ST_LIMIT) tables_nxt[entry_r].n_log2 = n_log2_r;
-
-    if (state_r == ST_PERMUTE) begin
-      tables_nxt[entry_r].frozen = scattered_mask | low_mask_r;
-    end
-
-    if (reject_valid_r) begin
-      tables_nxt[entry_r].frozen = tables_r[entry_r].frozen | reject_mask;
-    end
-
     if (order_write_valid_r) begin
       for (int index = 0; index < K_MAX; index++) begin
         if (order_bank_valid_r[index%LANES] &&
@@ -533,8 +397,10 @@ module rsl_code_construct
     end
 
     if (state_r == ST_NODES) begin
-      tables_nxt[entry_r].frozen_node = frozen_nodes(tables_r[entry_r].frozen);
-      tables_nxt[entry_r].error = (remaining_r != '0);
+      tables_nxt[entry_r].n_log2 = frozen_n_log2;
+      tables_nxt[entry_r].frozen = frozen_mask;
+      tables_nxt[entry_r].frozen_node = frozen_nodes(frozen_mask);
+      tables_nxt[entry_r].error = frozen_error;
       tables_nxt[entry_r].crc_init = crc_init_r;
       valid_nxt[entry_r] = !abort_build;
       entry_slot_nxt[entry_r] = slot_r;
@@ -548,26 +414,22 @@ module rsl_code_construct
       state_r             <= ST_IDLE;
       pending_r           <= 1'b0;
       valid_r             <= '0;
-      fetch_valid_r       <= 1'b0;
-      check_valid_r       <= 1'b0;
-      reject_valid_r      <= 1'b0;
       order_active_r      <= 1'b0;
       order_fetch_valid_r <= 1'b0;
       order_index_valid_r <= 1'b0;
       order_write_valid_r <= 1'b0;
       crc_active_r        <= 1'b0;
+      frozen_done_r       <= 1'b0;
     end else begin
       state_r             <= state_nxt;
       pending_r           <= pending_nxt;
       valid_r             <= valid_nxt;
-      fetch_valid_r       <= fetch_valid_nxt;
-      check_valid_r       <= check_valid_nxt;
-      reject_valid_r      <= reject_valid_nxt;
       order_active_r      <= order_active_nxt;
       order_fetch_valid_r <= order_fetch_valid_nxt;
       order_index_valid_r <= order_index_valid_nxt;
       order_write_valid_r <= order_write_valid_nxt;
       crc_active_r        <= crc_active_nxt;
+      frozen_done_r       <= frozen_done_nxt;
     end
   end
 
@@ -583,19 +445,6 @@ module rsl_code_construct
     pending_e_r         <= pending_e_nxt;
     pending_kind_r      <= pending_kind_nxt;
     pending_slot_r      <= pending_slot_nxt;
-    n_log2_r            <= n_log2_nxt;
-    mode_r              <= mode_nxt;
-    punctured_r         <= punctured_nxt;
-    low_limit_r         <= low_limit_nxt;
-    selected_mask_r     <= selected_mask_nxt;
-    low_mask_r          <= low_mask_nxt;
-    scan_group_r        <= scan_group_nxt;
-    fetch_position_r    <= fetch_position_nxt;
-    check_position_r    <= check_position_nxt;
-    check_usable_r      <= check_usable_nxt;
-    reject_position_r   <= reject_position_nxt;
-    reject_r            <= reject_nxt;
-    remaining_r         <= remaining_nxt;
     order_group_r       <= order_group_nxt;
     order_keep_r        <= order_keep_nxt;
     order_value_r       <= order_value_nxt;
@@ -617,6 +466,7 @@ module rsl_code_construct
   assign o_busy = (state_r != ST_IDLE) || pending_r;
 
   // Protocol checks
+`ifndef SYNTHESIS
   property p_start_on_free_entry;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear) i_start |-> !valid_r[i_entry];
   endproperty
@@ -655,6 +505,21 @@ module rsl_code_construct
   assert property (p_build_bounded)
   else $error("table build did not finish");
 
+  property p_frozen_progress;
+    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      state_r == ST_BUILD && !frozen_done_r |-> frozen_busy || frozen_done;
+  endproperty
+  a_frozen_progress :
+  assert property (p_frozen_progress)
+  else $error("frozen-set build stopped without a result");
+
+  property p_no_parity;
+    @(posedge i_clk) disable iff (!i_rst_n) frozen_done |-> frozen_parity == '0;
+  endproperty
+  a_no_parity :
+  assert property (p_no_parity)
+  else $error("parity-check positions in a decoder code");
+
   property p_payload_size;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
       i_start |-> (i_a != '0) && (i_a <= A_W'(A_MAX));
@@ -662,5 +527,6 @@ module rsl_code_construct
   a_payload_size :
   assert property (p_payload_size)
   else $error("payload size outside 1 to 140");
+`endif
 
 endmodule

@@ -2,6 +2,7 @@ rtl/rsl_pkg.sv
 rtl/rsl_polar_pkg.sv
 rtl/rsl_code_scatter.sv
 rtl/rsl_rate_recover.sv
+rtl/rsl_code_frozen.sv
 rtl/rsl_code_construct.sv
 rtl/rsl_metric_sort.sv
 rtl/rsl_crc_et.sv
