@@ -44,12 +44,18 @@ CTRL_ENABLE = 1
 CTRL_EARLY_TERM = 2
 ERR_JOB_READ = 1 << 0
 ERR_RES_WRITE = 1 << 1
+ERR_PAYLOAD_READ = 1 << 2
 ERR_STREAM_DROP = (1 << 3, 1 << 4)
 ERR_BAD_DESC = 1 << 5
 STATUS_JOB_HALTED = 1 << 2
 STATUS_RES_HALTED = 1 << 3
 
 NEVER = sm.DEADLINE_NEVER
+
+# Outcomes of a uci job in the case file
+UCI_REFUSED = 0
+UCI_READ_ERROR = 1
+UCI_SENT = 2
 NOISY_ESN0_DB = -2.0
 
 
@@ -104,6 +110,11 @@ class Case:
     def memory(self, address, line):
         self.model.write_memory(address, line)
         self.step("mem", hex_of(address, 40), hex_of(line, 128))
+
+    def payload_error(self, low, high, decode_error=False):
+        """Reads of [low, high) answer SLVERR, or DECERR."""
+        self.model.fail_payload_read(low, high)
+        self.step("axierr", 2 if decode_error else 0, hex_of(low, 40), hex_of(high, 40))
 
     def uci_payload(self, address, A):
         payload = self.rng.integers(0, 2, A)
@@ -200,10 +211,10 @@ class Case:
                 lines.append(f"member {index} {len(expect.members)} "
                              + " ".join(str(m) for m in expect.members))
         for job in self.model.uci_jobs:
-            expect = expects.get(job[0])
-            bits = expect.uplink_bits if expect is not None and expect.uplink_bits is not None else []
-            value = sum(int(bit) << j for j, bit in enumerate(bits))
-            lines.append(f"uci {job[0]} {len(bits)} {value:x}")
+            bits = expects[job.index].uplink_bits
+            outcome = UCI_REFUSED if job.bad else UCI_READ_ERROR if job.read_error else UCI_SENT
+            value = sum(int(bit) << j for j, bit in enumerate(bits)) if bits is not None else 0
+            lines.append(f"uci {job.index} {job.A} {job.E} {outcome} {value:x}")
         self.epochs.append(lines + self.steps)
         self.steps = []
 
@@ -215,8 +226,11 @@ class Case:
             self.read(REG_STATUS, 0, 0x0003_7F00)
         self.close_epoch()
 
-    def soft_reset(self, mid_traffic=True):
-        self.step("softreset")
+    def soft_reset(self, mid_traffic=True, held=0):
+        if held:
+            self.step("softresetheld", held)
+        else:
+            self.step("softreset")
         self.close_epoch(optional=mid_traffic)
         self.model.soft_reset()
         self.next_index = 0
@@ -226,9 +240,9 @@ class Case:
     def hard_reset(self, cycles=4):
         self.step("hardreset", cycles)
         self.close_epoch(optional=True)
-        memory = self.model.memory
+        memory, payload_errors = self.model.memory, self.model.payload_errors
         self.model = sm.SlotModel(early_term=self.early_term, deadline_never=self.deadline_never)
-        self.model.memory = memory
+        self.model.memory, self.model.payload_errors = memory, payload_errors
         self.next_index = 0
         self.confirmed_cons = 0
         self.drops = [0, 0]
@@ -879,6 +893,181 @@ def slot48(seeds=1, early_term=False, noisy=0):
     return case
 
 
+def uci_jobs(case, jobs, first_tag, addresses):
+    """uci descriptors for (A, E) pairs, with a random payload at each given address."""
+    descriptors = []
+    for position, (A, E) in enumerate(jobs):
+        address = addresses[position]
+        if address % 16 == 0:
+            case.uci_payload(address, A)
+        descriptors.append(sm.uci_desc(first_tag + position, A, E, address))
+    return descriptors
+
+
+def payload_addresses(count, first=PAYLOAD_BASE + 0x2000):
+    """Room for 1,012 bits each, well clear of the fixed addresses below PAYLOAD_BASE + 0x2000."""
+    return [first + 128 * position for position in range(count)]
+
+
+def uci_mix():
+    case = Case("uci_mix", 41)
+    case.setup([(0, 64), (64, 64), (128, 16)])
+    for name, value in (("axi_ready", 70), ("axi_latency", 30), ("axi_gap", 20),
+                        ("uplink_ready", 60), ("step_limit", 400000)):
+        case.knob(name, value)
+    addresses = iter(payload_addresses(40))
+
+    # Payload reads that fail: the only beat, the second of three, the last of eight
+    single, middle, last = PAYLOAD_BASE + 0x400, PAYLOAD_BASE + 0x600, PAYLOAD_BASE + 0x800
+    case.payload_error(single, single + 16)
+    case.payload_error(middle + 16, middle + 32)
+    case.payload_error(last + 112, last + 128, decode_error=True)
+    # Eight beats across a 4 KB boundary, read in two bursts
+    crossing = PAYLOAD_BASE + 0x1000 - 64
+
+    def job(A, E, address=None):
+        return (A, E, next(addresses) if address is None else address)
+
+    # Refused by admission
+    refused = [job(11, 180), job(1013, 1087), job(100, 8193), job(19, 24), job(360, 1088),
+               job(100, 300, PAYLOAD_BASE + 0xA08), job(12, 20), job(19, 27), job(20, 30)]
+
+    slots = []
+    # Slot 0x510 in regions 0 and 2, slot 0x511 in region 1
+    for number, region, layout in (
+            (0x510, 0, [("dci", 4, 39), job(12, 21), job(100, 8192), ("dci", 2, 57), job(19, 400),
+                        refused[0], ("pbch",), job(20, 100), refused[1], job(1012, 1024),
+                        ("dci", 8, 57), job(100, 500, single), job(19, 28), job(100, 112),
+                        refused[2], job(12, 8192), refused[6]]),
+            (0x511, 1, [("dci", 1, 39), job(20, 32), job(1012, 1023), refused[3], ("dci", 2, 39),
+                        job(300, 600, middle), job(100, 300), refused[4], job(19, 1000),
+                        ("dci", 4, 57), refused[5], job(1012, 1087, last), job(20, 8192),
+                        job(12, 100), refused[7], job(100, 160), refused[8],
+                        job(1012, 1040, crossing)])):
+        tag = number & 0xFF
+        mask = 0b101 if region == 0 else 0b010
+        allocator = Allocator({region: 64})
+        descriptors = [sm.slot_open_desc(number, NEVER, mask)]
+        packets = []
+        uci_tag = 0x80 if region == 0 else 0xA0
+        for item in layout:
+            if item[0] == "dci":
+                _, al, A = item
+                rnti = case.rnti()
+                _, units = case.dci_units(A, rnti, al)
+                place = allocator.take(al)
+                descriptors.append(sm.dci_desc(len(descriptors), *place, al, [A], [rnti]))
+                packets.append((*place, units))
+            elif item[0] == "pbch":
+                _, units = case.pbch_units()
+                descriptors.append(sm.pbch_desc(len(descriptors), 2, 0))
+                packets.append((2, 0, units))
+            else:
+                A, E, address = item
+                descriptors += uci_jobs(case, [(A, E)], uci_tag, [address])
+                uci_tag += 1
+        descriptors.append(sm.slot_close_desc(number))
+        slots.append((tag, packets, descriptors))
+
+    # The first slot's data, both slots, then the second slot's data while the first drains
+    tag, packets, descriptors = slots[0]
+    for region, unit, units in packets:
+        case.units(region, unit, tag, units)
+    first = case.ring(*descriptors)
+    second = case.ring(*slots[1][2])
+    case.publish(wait_admission=False)
+    tag, packets, _ = slots[1]
+    for region, unit, units in packets:
+        case.units(region, unit, tag, units)
+    case.step("waitpkt")
+    for index in first + second:
+        if index in case.model.expects:
+            case.wait_record(index)
+    case.read(REG_ERR_CAUSE, ERR_BAD_DESC | ERR_PAYLOAD_READ, ERR_BAD_DESC | ERR_PAYLOAD_READ)
+    case.read(REG_STATUS, 0, STATUS_JOB_HALTED | STATUS_RES_HALTED)
+    case.check_counters()
+
+    # One job at a time into an idle encoder and an always ready sink, for the latency
+    for name, value in (("axi_ready", 100), ("axi_latency", 0), ("axi_gap", 0), ("uplink_ready", 100)):
+        case.knob(name, value)
+    jobs = [(12, 21), (19, 180), (100, 1024), (1012, 1087), (100, 8192)]
+    for position, address in enumerate(payload_addresses(len(jobs), PAYLOAD_BASE + 0x3800)):
+        index = case.ring(*uci_jobs(case, [jobs[position]], 0xD0 + position, [address]))[0]
+        case.publish(wait_admission=False)
+        case.wait_record(index)
+
+    # Back-to-back packets, for the gap figure
+    jobs = [(100, 8192), (20, 4096), (12, 2048), (300, 8000), (19, 8192), (1012, 1087), (100, 2000)]
+    indices = case.ring(*uci_jobs(case, jobs, 0xC0, payload_addresses(len(jobs), PAYLOAD_BASE + 0x3000)))
+    case.publish(wait_admission=False)
+    case.wait_record(indices[-1])
+    case.step("uplinkgap", len(indices), *indices)
+    case.finish()
+    return case
+
+
+def uci_soft_reset():
+    case = Case("uci_soft_reset", 42)
+    case.setup([(0, 64)])
+    case.knob("uplink_ready", 100)
+    jobs = [(19, 180), (100, 8192), (20, 1000), (12, 500), (1012, 1050)]
+    indices = case.ring(*uci_jobs(case, jobs, 0x90, payload_addresses(len(jobs))))
+    case.publish(wait_admission=False)
+    # Stall the long packet part-way, then reset with TREADY held low
+    case.step("waitbeats", indices[1], 300)
+    case.knob("uplink_ready", 0)
+    case.wait(20)
+    case.soft_reset(held=400)
+
+    # A job in the first access after completion, into an always ready sink
+    first = case.ring(*uci_jobs(case, [(100, 300)], 0xA0, payload_addresses(1, PAYLOAD_BASE + 0x3000)))
+    case.publish(wait_admission=False)
+    case.step("waituplink", first[0], 5000)
+    case.wait_record(first[0])
+
+    # Normal traffic afterwards
+    case.knob("uplink_ready", 60)
+    jobs = [(1012, 1087), (12, 8192), (20, 40)]
+    indices = case.ring(*uci_jobs(case, jobs, 0xA1, payload_addresses(len(jobs), PAYLOAD_BASE + 0x3400)))
+    case.publish(wait_admission=False)
+    case.wait_record(indices[-1])
+    case.read(REG_ERR_CAUSE, 0)
+    case.finish()
+    return case
+
+
+def uci_hard_reset():
+    case = Case("uci_hard_reset", 43)
+    case.setup([(0, 64)])
+    case.knob("uplink_ready", 50)
+    jobs = [(100, 8192), (19, 2000)]
+    indices = case.ring(*uci_jobs(case, jobs, 0xB0, payload_addresses(len(jobs))))
+    case.publish(wait_admission=False)
+    case.step("waitbeats", indices[0], 400)
+    case.knob("uplink_ready", 0)
+    case.wait(30)
+    case.hard_reset(4)
+    case.step("cutcheck", 1)
+
+    # First access in the cycle after reset ends, then the ring again
+    case.knob("uplink_ready", 100)
+    case.read(0x000, ID_VALUE)
+    case.read(REG_JOB_PROD, 0)
+    case.setup([(0, 64)])
+    first = case.ring(*uci_jobs(case, [(100, 500)], 0xB8, payload_addresses(1, PAYLOAD_BASE + 0x3000)))
+    case.publish(wait_admission=False)
+    case.step("waituplink", first[0], 5000)
+    case.wait_record(first[0])
+    case.knob("uplink_ready", 70)
+    jobs = [(19, 8192), (1012, 1024)]
+    indices = case.ring(*uci_jobs(case, jobs, 0xB9, payload_addresses(len(jobs), PAYLOAD_BASE + 0x3400)))
+    case.publish(wait_admission=False)
+    case.wait_record(indices[-1])
+    case.step("cutcheck", 1)
+    case.finish()
+    return case
+
+
 CASES = {
     "dci_levels": dci_levels,
     "dedup_rnti": dedup_rnti,
@@ -895,6 +1084,9 @@ CASES = {
     "level16": level16,
     "slot48": lambda: slot48(),
     "slot48_et": lambda: slot48(seeds=10, early_term=True, noisy=46),
+    "uci_mix": uci_mix,
+    "uci_soft_reset": uci_soft_reset,
+    "uci_hard_reset": uci_hard_reset,
 }
 
 

@@ -163,6 +163,17 @@ class Expect:
 
 
 @dataclass
+class UciJob:
+    index: int
+    tag: int
+    A: int
+    E: int
+    address: int
+    bad: bool
+    read_error: bool
+
+
+@dataclass
 class Decode:
     index: int
     slot: object
@@ -226,6 +237,7 @@ class SlotModel:
         self.units = {}
         self.ring = {}
         self.memory = {}
+        self.payload_errors = []
         self.job_cons = 0
         self.job_prod = 0
         self.job_error_index = None
@@ -282,6 +294,14 @@ class SlotModel:
     def write_memory(self, address, line):
         """One 16-byte line at a 16-byte aligned address, byte 0 in bits 7:0."""
         self.memory[address >> 4] = line
+
+    def fail_payload_read(self, low, high):
+        """Reads of the 16-byte lines in [low, high) get an error response."""
+        self.payload_errors.append((low, high))
+
+    def payload_read_fails(self, address, A):
+        lines = [address + 16 * beat for beat in range(-(-A // 128))]
+        return any(low <= line < high for line in lines for low, high in self.payload_errors)
 
     def payload_bits(self, address, count):
         bits = np.zeros(count, dtype=np.int64)
@@ -461,21 +481,24 @@ class SlotModel:
 
     def admit_uci(self, index, value, tag):
         A, E, address = get(value, 64, 10), get(value, 80, 14), get(value, 128, 40)
-        crc = 6 if A < 20 else 11
+        # CRC length, and the three parity-check bits of CRC6 codes
+        crc = 6 + 3 if A < 20 else 11
         bad = (not UCI_A_MIN <= A <= UCI_A_MAX or E > UCI_E_MAX or E < A + crc
                or (A >= 360 and E >= 1088) or address % 16)
+        read_error = not bad and self.payload_read_fails(address, A)
         expect = Expect(ring_index=index, kind=REC_UCI_DONE)
         value = put(put(put(0, 0, 4, REC_UCI_DONE), 8, 8, tag), 32, 16, index % self.ring_size)
-        mask = field_mask(F_KIND, F_TAG, F_RING_INDEX)
-        if bad:
-            expect.add(put(value, 4, 4, ERROR), mask | field_mask(F_STATUS))
+        # The cycles field depends on the uplink, so the testbench checks it by rule
+        mask = field_mask(F_KIND, F_STATUS, F_TAG, F_RING_INDEX)
+        if bad or read_error:
+            expect.add(put(value, 4, 4, ERROR), mask)
+            expect.note = "payload read error" if read_error else "refused"
         else:
-            # Either status is accepted while the encoder is not in the
-            # block, but an ok job must have sent exactly these bits.
-            expect.add(value, mask)
+            expect.add(put(value, 4, 4, OK), mask)
             expect.uplink_beats = -(-E // 8)
             expect.uplink_bits = encode_uci(self.payload_bits(address, A), E)
-        self.uci_jobs.append((index, tag, A, E, address, bad))
+        self.uci_jobs.append(UciJob(index=index, tag=tag, A=A, E=E, address=address, bad=bad,
+                                    read_error=read_error))
         self.add_expect(expect)
 
     # Decoding
@@ -666,6 +689,6 @@ class SlotModel:
 
     def soft_reset(self):
         """Clears the job state and keeps regions and early termination."""
-        kept = self.regions, self.ring_size, self.memory
+        kept = self.regions, self.ring_size, self.memory, self.payload_errors
         self.__init__(early_term=self.early_term, deadline_never=self.deadline_never)
-        self.regions, self.ring_size, self.memory = kept
+        self.regions, self.ring_size, self.memory, self.payload_errors = kept

@@ -58,6 +58,7 @@ module tb_axi_mem (
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [1:0] RESP_DECERR = 2'b11;
   localparam int JOB_READS_MAX = 2;
   localparam int RECORD_WRITES_MAX = 4;
 
@@ -84,6 +85,7 @@ module tb_axi_mem (
   // Error ranges, [low, high) for reads and writes
   logic [39:0] read_error_low[$];
   logic [39:0] read_error_high[$];
+  logic [1:0] read_error_response[$];
   logic [39:0] write_error_low[$];
   logic [39:0] write_error_high[$];
 
@@ -120,14 +122,22 @@ module tb_axi_mem (
   endfunction
 
   function automatic void add_error(input logic write, input logic [39:0] low,
-                                    input logic [39:0] high);
+                                    input logic [39:0] high, input logic decode_error = 1'b0);
     if (write) begin
       write_error_low.push_back(low);
       write_error_high.push_back(high);
     end else begin
       read_error_low.push_back(low);
       read_error_high.push_back(high);
+      read_error_response.push_back(decode_error ? RESP_DECERR : RESP_SLVERR);
     end
+  endfunction
+
+  function automatic logic [1:0] read_response(input logic [39:0] address);
+    foreach (read_error_low[i])
+      if (address >= read_error_low[i] && address < read_error_high[i])
+        return read_error_response[i];
+    return RESP_OKAY;
   endfunction
 
   function automatic logic in_error(input logic write, input logic [39:0] address);
@@ -270,7 +280,7 @@ module tb_axi_mem (
           o_rvalid <= 1'b1;
           o_rid    <= reads[0].id;
           o_rdata  <= peek(address);
-          o_rresp  <= in_error(1'b0, address) ? RESP_SLVERR : RESP_OKAY;
+          o_rresp  <= read_response(address);
           o_rlast  <= (read_beat == int'(reads[0].length));
         end else begin
           o_rvalid <= 1'b0;

@@ -22,6 +22,8 @@ module tb_top;
   localparam int REC_SLOT_DONE = 2;
   localparam int REC_UCI_DONE = 3;
   localparam int STATUS_OK = 0;
+  localparam int UCI_REFUSED = 0;
+  localparam int UCI_SENT = 2;
   localparam int GROUPS = 8;
 
   logic clk = 1'b0;
@@ -237,8 +239,12 @@ module tb_top;
   int expect_uplink[int];
   int member_of[int];
   int uci_order[$];
-  int uci_bit_count[int];
-  logic [8191:0] uci_bits[int];
+  int uci_payload_bits[int];
+  int uci_coded_bits[int];
+  int uci_outcome[int];
+  int last_uci_done = -1;
+  longint published_at[int];
+  int published = 0;
   logic [255:0] seen_record[int];
   longint seen_cycle[int];
 
@@ -292,6 +298,46 @@ module tb_top;
                      counts[1], counts[2], counts[3]));
   endfunction
 
+  // An ok job has sent its whole packet before its record is handed off, and
+  // its cycles field spans more than the packet. No uci_done counts from
+  // before its descriptor was published.
+  function automatic void check_uci_done(input int index, input logic [255:0] value);
+    int cycles, beats;
+    longint span, admission;
+    cycles = int'(value[111:88]);
+    if (uci_outcome.exists(index) && uci_outcome[index] != UCI_REFUSED) begin
+      if (index < last_uci_done)
+        fail($sformatf("uci_done of job %0d after that of job %0d", index, last_uci_done));
+      last_uci_done = index;
+    end
+    if (published_at.exists(index) && longint'(cycles) > cycle - published_at[index])
+      fail($sformatf("uci job %0d reports %0d cycles, but was published %0d cycles ago", index,
+                     cycles, cycle - published_at[index]));
+    if (value[7:4] != 4'(STATUS_OK)) begin
+      if (u_uplink.started(index))
+        fail($sformatf("uci job %0d reported status %0d but sent %0d beats", index, value[7:4],
+                       u_uplink.beats_taken(index)));
+      return;
+    end
+    if (!u_uplink.finished(index)) begin
+      fail($sformatf("uci job %0d reported ok with %0d beats of its packet taken", index,
+                     u_uplink.beats_taken(index)));
+      return;
+    end
+    beats = u_uplink.beats_of[index];
+    span = u_uplink.last_at[index] - u_uplink.presented_at[index] + 1;
+    if (cycles <= span)
+      fail($sformatf("uci job %0d reports %0d cycles, but its packet alone took %0d", index,
+                     cycles, span));
+    // The record is offered in the cycle after TLAST at the earliest, so this
+    // admission time is exact when the writer takes it at once and early otherwise.
+    admission = u_uplink.last_at[index] + 1 - cycles;
+    $display("uci job %0d (A %0d, E %0d): admission to first beat %0d cycles, %0d beats in %0d cycles, %0d idle cycles after the previous packet, uci_done cycles %0d",
+             index, uci_payload_bits[index], uci_coded_bits[index],
+             u_uplink.presented_at[index] - admission, beats, span, u_uplink.idle_before[index],
+             cycles);
+  endfunction
+
   function automatic void check_record(input logic [255:0] value);
     int index, ring_index;
     bit matched;
@@ -326,6 +372,7 @@ module tb_top;
     seen_cycle[index] = cycle;
     if (value[3:0] == 4'(REC_RESULT) && value[7:4] < 4) status_seen[value[5:4]]++;
     if (value[3:0] == 4'(REC_SLOT_DONE)) check_slot_done(index, value);
+    if (value[3:0] == 4'(REC_UCI_DONE)) check_uci_done(index, value);
   endfunction
 
   always @(posedge clk) begin
@@ -345,24 +392,13 @@ module tb_top;
   always @(posedge clk) begin
     if (reset_seen && !rst_n_q) begin
       if (apb_pready || demod0_tready || demod1_tready || axi_awvalid || axi_wvalid ||
-          axi_arvalid || irq)
-        fail($sformatf("a port is active in reset: PREADY %b TREADY %b%b AWVALID %b WVALID %b ARVALID %b IRQ %b",
+          axi_arvalid || irq || uplink_tvalid)
+        fail($sformatf("a port is active in reset: PREADY %b TREADY %b%b AWVALID %b WVALID %b ARVALID %b IRQ %b uplink TVALID %b",
                        apb_pready, demod0_tready, demod1_tready, axi_awvalid, axi_wvalid,
-                       axi_arvalid, irq));
+                       axi_arvalid, irq, uplink_tvalid));
     end
     if (!rst_n) reset_seen <= 1'b1;
     rst_n_q <= rst_n;
-  end
-
-  // Uplink beats hold while stalled
-  logic uplink_held = 1'b0;
-  logic [20:0] uplink_beat_q;
-  always @(posedge clk) begin
-    if (rst_n && uplink_held &&
-        (!uplink_tvalid || {uplink_tlast, uplink_tuser, uplink_tdata} != uplink_beat_q))
-      fail("uplink beat changed before it was accepted");
-    uplink_held <= rst_n && uplink_tvalid && !uplink_tready;
-    uplink_beat_q <= {uplink_tlast, uplink_tuser, uplink_tdata};
   end
 
   // APB helpers
@@ -454,7 +490,6 @@ module tb_top;
     foreach (expect_count[index])
       if (!expect_optional[index] && !seen_record.exists(index))
         fail($sformatf("no record for ring index %0d", index));
-    check_uplink();
     expect_count.delete();
     expect_value.delete();
     expect_mask.delete();
@@ -462,68 +497,26 @@ module tb_top;
     expect_uplink.delete();
     member_of.delete();
     uci_order.delete();
-    uci_bit_count.delete();
-    uci_bits.delete();
+    uci_payload_bits.delete();
+    uci_coded_bits.delete();
+    uci_outcome.delete();
+    last_uci_done = -1;
+    published_at.delete();
+    published = 0;
     seen_record.delete();
     seen_cycle.delete();
     u_uplink.clear();
     records_completed = 0;
     res_cons = '0;
-    epoch_clear <= 1'b1;
-    @(posedge clk);
-    epoch_clear <= 1'b0;
+    // One cycle wide without blocking, so an access can follow the reset at once
+    fork
+      begin
+        epoch_clear <= 1'b1;
+        @(posedge clk);
+        epoch_clear <= 1'b0;
+      end
+    join_none
   endtask
-
-  // UCI jobs leave on the uplink in admission order. Every job with an ok
-  // uci_done must be there; a job whose record a reset dropped may be too.
-  function automatic bit uci_ok(input int index);
-    return seen_record.exists(index) && seen_record[index][7:4] == 4'(STATUS_OK);
-  endfunction
-
-  function automatic void check_uplink();
-    int next;
-    next = 0;
-    foreach (u_uplink.job_tags[job]) begin
-      int index;
-      while (next < uci_order.size() &&
-             expect_value[uci_order[next]*8][15:8] != u_uplink.job_tags[job]) begin
-        if (uci_ok(uci_order[next])) fail($sformatf("uci job %0d reported ok but sent nothing",
-                                                     uci_order[next]));
-        next++;
-      end
-      if (next == uci_order.size()) begin
-        fail($sformatf("uplink job %0d with tag %0d matches no UCI job in order", job,
-                       u_uplink.job_tags[job]));
-        break;
-      end
-      index = uci_order[next++];
-      if (seen_record.exists(index) && !uci_ok(index)) begin
-        fail($sformatf("uci job %0d sent data but reported status %0d", index,
-                       seen_record[index][7:4]));
-      end else if (u_uplink.job_beats[job] != expect_uplink[index]) begin
-        fail($sformatf("uplink job %0d (tag %0d) has %0d beats, expected %0d", job,
-                       u_uplink.job_tags[job], u_uplink.job_beats[job], expect_uplink[index]));
-      end else begin
-        int count;
-        count = uci_bit_count[index];
-        if (u_uplink.job_last_bits[job] != count - 8 * (expect_uplink[index] - 1))
-          fail($sformatf("uplink job %0d ends with %0d valid bits, expected %0d", job,
-                         u_uplink.job_last_bits[job], count - 8 * (expect_uplink[index] - 1)));
-        for (int j = 0; j < count; j++) begin
-          logic [7:0] beat;
-          beat = u_uplink.bytes[u_uplink.job_first_byte[job] + j / 8];
-          if (beat[j%8] != uci_bits[index][j]) begin
-            fail($sformatf("uplink job %0d: coded bit %0d is %b, expected %b", job, j, beat[j%8],
-                           uci_bits[index][j]));
-            break;
-          end
-        end
-      end
-    end
-    for (; next < uci_order.size(); next++)
-      if (uci_ok(uci_order[next]))
-        fail($sformatf("uci job %0d reported ok but sent nothing", uci_order[next]));
-  endfunction
 
   // TREADY must stay low from a few cycles after the soft reset write until
   // the last read that still saw SOFT_RESET set.
@@ -531,22 +524,39 @@ module tb_top;
   always @(posedge clk)
     if (soft_reset_running && (demod0_tready || demod1_tready)) stream_ready_cycles.push_back(cycle);
 
-  task automatic soft_reset();
+  // With hold_cycles, the sink keeps TREADY low that long after the write,
+  // which must keep the soft reset from completing while a packet is open.
+  task automatic soft_reset(input int hold_cycles);
     logic [31:0] data;
     logic error;
-    longint stop_at, started, last_busy;
+    longint stop_at, started, last_busy, finished_at;
+    bit packet_open;
     apb_read(REG_CTRL, data, error);
     stream_ready_cycles.delete();
     soft_reset_running = 1'b1;
+    packet_open = u_uplink.in_packet || u_uplink.presenting;
     apb_write(REG_CTRL, data | (32'd1 << CTRL_SOFT_RESET));
     started = cycle;
     last_busy = started;
     stop_at = cycle + step_limit;
+    if (hold_cycles > 0) begin
+      if (!packet_open) fail("the soft reset met no uplink packet");
+      while (cycle < started + hold_cycles) begin
+        wait_cycles(8);
+        apb_read(REG_CTRL, data, error);
+        if (!data[CTRL_SOFT_RESET]) begin
+          fail("soft reset completed while the uplink packet was stalled");
+          break;
+        end
+      end
+      u_uplink.ready_percent = 100;
+    end
     do begin
       wait_cycles(2);
       apb_read(REG_CTRL, data, error);
       if (data[CTRL_SOFT_RESET]) last_busy = cycle;
     end while (data[CTRL_SOFT_RESET] && cycle < stop_at);
+    finished_at = cycle;
     if (data[CTRL_SOFT_RESET]) fail("soft reset never completed");
     foreach (stream_ready_cycles[i])
       if (stream_ready_cycles[i] > started + 2 && stream_ready_cycles[i] < last_busy - 1) begin
@@ -554,7 +564,22 @@ module tb_top;
                        stream_ready_cycles[i]));
         break;
       end
+
+    // The open packet ends before completion, and no new one starts
     if (u_uplink.in_packet) fail("uplink packet still open when soft reset completed");
+    if (packet_open && u_uplink.last_tlast <= started)
+      fail("the uplink packet open at the soft reset never reached TLAST");
+    if (u_uplink.last_tlast > started) begin
+      if (u_uplink.last_tlast >= finished_at)
+        fail($sformatf("soft reset read as complete at cycle %0d, before TLAST at cycle %0d",
+                       finished_at, u_uplink.last_tlast));
+      else
+        $display("soft reset: uplink TLAST %0d cycles after the write, completion seen %0d cycles after it",
+                 u_uplink.last_tlast - started, finished_at - started);
+    end
+    if (u_uplink.newest_presented > started + 2)
+      fail($sformatf("uplink packet started %0d cycles after the soft reset write",
+                     u_uplink.newest_presented - started));
     close_epoch();
     soft_reset_running = 1'b0;
   endtask
@@ -627,12 +652,12 @@ module tb_top;
           endcase
         end
         "axierr": begin
-          int write;
+          int kind;
           logic [39:0] low, high;
-          write = read_int();
+          kind = read_int();
           low = 40'(read_hex());
           high = 40'(read_hex());
-          u_mem.add_error(write[0], low, high);
+          u_mem.add_error(kind == 1, low, high, kind == 2);
         end
         "write": begin
           logic [11:0] address;
@@ -690,6 +715,12 @@ module tb_top;
           value = read_int();
           apb_write(REG_JOB_PROD, 32'(value));
           prod_cycle = cycle;
+          if (job_size != 0) begin
+            int count;
+            count = published + (value - published % int'(job_size) + int'(job_size)) % int'(job_size);
+            for (int index = published; index < count; index++) published_at[index] = prod_cycle;
+            published = count;
+          end
         end
         "waitcons": begin
           int value;
@@ -765,12 +796,85 @@ module tb_top;
           logic [8191:0] bits;
           index = read_int();
           uci_order.push_back(index);
-          uci_bit_count[index] = read_int();
+          uci_payload_bits[index] = read_int();
+          uci_coded_bits[index] = read_int();
+          uci_outcome[index] = read_int();
           if ($fscanf(file, "%h", bits) != 1) $fatal(1, "FAIL case %s: uplink bits expected", case_path);
-          uci_bits[index] = bits;
+          if (uci_outcome[index] == UCI_SENT) begin
+            if (expect_uplink[index] != (uci_coded_bits[index] + 7) / 8)
+              $fatal(1, "FAIL case %s: uci job %0d has %0d beats in its expect line", case_path,
+                     index, expect_uplink[index]);
+            u_uplink.expect_packet(index, expect_value[index*8][15:8], uci_coded_bits[index], bits);
+          end
         end
         "consumer": consumer_on = read_int() != 0;
-        "softreset": soft_reset();
+        "softreset": soft_reset(0);
+        "softresetheld": soft_reset(read_int());
+        "waitbeats": begin
+          int index, count;
+          longint stop_at;
+          index = read_int();
+          count = read_int();
+          stop_at = cycle + step_limit;
+          while (u_uplink.beats_taken(index) < count && cycle < stop_at) begin
+            @(posedge clk);
+            service();
+          end
+          if (u_uplink.beats_taken(index) < count)
+            fail($sformatf("uci job %0d sent %0d beats, waited for %0d", index,
+                           u_uplink.beats_taken(index), count));
+        end
+        "waituplink": begin
+          int index, limit;
+          longint stop_at;
+          index = read_int();
+          limit = read_int();
+          stop_at = cycle + step_limit;
+          while (!u_uplink.started(index) && cycle < stop_at) begin
+            @(posedge clk);
+            service();
+          end
+          if (!u_uplink.started(index)) begin
+            fail($sformatf("uci job %0d sent no beat, no figure", index));
+          end else begin
+            $display("uci job %0d: first beat presented %0d cycles and taken %0d cycles after the ring was written",
+                     index, u_uplink.presented_at[index] - prod_cycle,
+                     u_uplink.first_at[index] - prod_cycle);
+            if (u_uplink.presented_at[index] - prod_cycle > limit)
+              fail($sformatf("uci job %0d started later than %0d cycles", index, limit));
+          end
+        end
+        "uplinkgap": begin
+          int count, index, previous;
+          longint widest;
+          bit complete;
+          count = read_int();
+          widest = 0;
+          complete = 1'b1;
+          for (int job = 0; job < count; job++) begin
+            previous = index;
+            index = read_int();
+            if (!u_uplink.finished(index) || (job > 0 && !u_uplink.finished(previous))) begin
+              complete = 1'b0;
+            end else if (job > 0) begin
+              $display("uci job %0d (E %0d): %0d idle cycles after a packet of %0d beats", index,
+                       uci_coded_bits[index], u_uplink.idle_before[index],
+                       u_uplink.beats_of[previous]);
+              if (u_uplink.idle_before[index] > widest) widest = u_uplink.idle_before[index];
+            end
+          end
+          if (!complete) fail("uplinkgap: a packet is missing, no figure");
+          else
+            $display("uplink gap between back-to-back packets, sink always ready: at most %0d idle cycles over %0d packets",
+                     widest, count - 1);
+        end
+        "cutcheck": begin
+          int count;
+          count = read_int();
+          if (u_uplink.cut_packets != count)
+            fail($sformatf("%0d uplink packets cut by reset, expected %0d", u_uplink.cut_packets,
+                           count));
+        end
         "hardreset": hard_reset(read_int());
         "done": begin
           longint stop_at;
