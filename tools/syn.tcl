@@ -1,6 +1,7 @@
 # Synthesis with gatesyn, driven by the Makefile's synth target.
 # Inputs come from the environment: SYNTH_TOP, SYNTH_FILES (a file list),
-# SYNTH_SDC, SYNTH_LIBS (macros last), SYNTH_OUT and SYNTH_JOBS.
+# SYNTH_SDC, SYNTH_LIBS (macros last), SYNTH_OUT and SYNTH_JOBS, and
+# optionally SYNTH_PARAMS (name=value words) and SYNTH_EQUIV.
 
 set top $::env(SYNTH_TOP)
 set out $::env(SYNTH_OUT)
@@ -33,11 +34,24 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 set_design_rules -same_polarity
 set_reset_inputs i_rst_n
-read_rtl -top $top -ignore_assertions {*}[read_file_list $::env(SYNTH_FILES)]
+set parameters {}
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  foreach word $::env(SYNTH_PARAMS) {
+    lappend parameters -parameter $word
+  }
+}
+read_rtl -top $top -ignore_assertions {*}$parameters {*}[read_file_list $::env(SYNTH_FILES)]
 link_design $top
 read_sdc -read_dir [file dirname $::env(SYNTH_SDC)] $::env(SYNTH_SDC)
 
-synthesize -effort medium
+# Reference and stages for the equivalence check
+set stages {}
+if {[info exists ::env(SYNTH_EQUIV)] && $::env(SYNTH_EQUIV) eq "1"} {
+  write_reference -findings $out/ref.found $out/ref.v
+  set stages [list -stages $out/stages]
+}
+
+synthesize -effort medium {*}$stages
 
 write_verilog $out/$top.v
 report_checks -path_delay max -group_path_count 5 > $out/timing.rpt
