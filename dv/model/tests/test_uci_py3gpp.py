@@ -6,11 +6,12 @@ import numpy as np
 import py3gpp
 import pytest
 
-from dv.model.polar import REPETITION, UL_N_MAX, encode_uci, uci_code
+from dv.model.polar import REPETITION, UL_N_MAX, coded_bit_interleave, encode_uci, uci_code
 from dv.model.tables import RELIABILITY
 
 ROOT = Path(__file__).resolve().parents[3]
 MASKS = ROOT / "dv/tests/cases/construct/uci_masks.txt"
+UNIT_CASES = sorted((ROOT / "dv/tests/cases/uci").glob("*.txt"))
 
 
 def single_segment(A, E):
@@ -128,3 +129,34 @@ def test_minimum_weight_parity_bit_is_among_the_k_most_reliable(A, E):
     weights = [bin(i).count("1") for i in reliable]
     lightest = [i for i, w in zip(reliable, weights) if w == min(weights)]
     assert sorted(code.parity.tolist()) == sorted(ranked[:2] + [lightest[-1]])
+
+
+def read_unit_cases(path):
+    for line in path.read_text().splitlines():
+        if line.startswith("#"):
+            continue
+        fields = line.split()
+        A, E, N, error_beat = int(fields[0]), int(fields[1]), int(fields[2]), int(fields[9])
+        payload, coded = int(fields[10], 16), int(fields[11], 16)
+        yield A, E, N, error_beat, [(payload >> k) & 1 for k in range(A)], coded
+
+
+def pack(bits):
+    return sum(int(bit) << j for j, bit in enumerate(bits))
+
+
+@pytest.mark.parametrize("path", UNIT_CASES, ids=lambda path: path.name)
+def test_encoder_unit_cases(path):
+    """The unit test's expected bytes are the model's, and py3gpp's where it covers the job."""
+    covered = 0
+    for A, E, N, error_beat, payload, coded in read_unit_cases(path):
+        if error_beat >= 0:
+            assert coded == 0
+            continue
+        assert uci_code(A, E).N == N
+        assert coded == pack(encode_uci(payload, E)), (path.name, A, E)
+        n = py3gpp_exponent(A, E)
+        if n is not None:
+            assert coded == pack(coded_bit_interleave(py3gpp_uci(payload, E, n))), (path.name, A, E)
+            covered += 1
+    assert covered > 0

@@ -1,0 +1,664 @@
+// rsl_uci_enc unit test: model jobs through the encoder, soft and hard resets
+module tb_uci_enc;
+  import rsl_pkg::*;
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int PAYLOAD_BITS = 1024;
+  localparam int CODED_BITS = UCI_E_MAX;
+  localparam int WATCHDOG_CYCLES = 2000000;
+  localparam int IDLE_WAIT_MAX = 40000;
+  localparam int JOBS_PER_ROUND = 5;
+  localparam int SOFT_ROUNDS = 3;
+  localparam int HARD_ROUNDS = 3;
+  localparam int REPORT_LIMIT = 20;
+
+  typedef struct {
+    int                      line;
+    int                      a;
+    int                      e;
+    int                      n;
+    int                      mode;
+    int                      weight;
+    logic [TAG_W-1:0]        tag;
+    logic [RING_INDEX_W-1:0] ring_index;
+    logic [31:0]             admit_time;
+    logic [AXI_ADDR_W-1:0]   address;
+    int                      error_beat;
+    logic [PAYLOAD_BITS-1:0] payload;
+    logic [CODED_BITS-1:0]   coded;
+  } case_t;
+
+  logic                                       clk = 1'b0;
+  logic                                       rst_n = 1'b0;
+  logic                                       clear = 1'b0;
+  logic                                       job_valid = 1'b0;
+  logic                                       job_ready;
+  rsl_seq_pkg::uci_job_t                      job = '0;
+  logic                                       pay_req_valid;
+  logic                                       pay_req_ready;
+  logic                   [   AXI_ADDR_W-1:0] pay_req_addr;
+  logic                   [              3:0] pay_req_beats;
+  logic                                       pay_valid;
+  logic                                       pay_ready;
+  logic                   [   AXI_DATA_W-1:0] pay_data;
+  logic                                       pay_last;
+  logic                                       pay_error;
+  logic                                       uplink_tvalid;
+  logic                                       uplink_tready;
+  logic                   [UPLINK_DATA_W-1:0] uplink_tdata;
+  logic                   [UPLINK_USER_W-1:0] uplink_tuser;
+  logic                                       uplink_tlast;
+  logic                                       uplink_busy;
+  logic                                       done_valid;
+  logic                                       done_ready;
+  rsl_seq_pkg::uci_done_t                     done;
+
+  case_t                                      cases                 [$];
+  int                                         handoff_cycle         [int];
+  int                                         jobs = 0;
+  int                                         cycle = 0;
+  int                                         errors = 0;
+  bit                                         stop_sending = 1'b0;
+  bit                                         round_sent = 1'b0;
+  bit                                         previous_rst_n = 1'b1;
+  bit                                         previous_clear = 1'b0;
+  bit                                         offering = 1'b0;
+  bit                                         offer_taken = 1'b0;
+  case_t                                      offer_case;
+  int                                         offer_id;
+  int                                         offer_cycle;
+  int                                         reset_end_cycle = -1;
+  int                                         clear_end_cycle = -1;
+  bit                                         uplink_idle = 1'b0;
+  bit                                         check_reset = 1'b0;
+  case_t                                      runs                  [$];
+
+  always #1 clk = ~clk;
+
+  rsl_uci_enc u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_clear        (clear),
+      .i_job_valid    (job_valid),
+      .o_job_ready    (job_ready),
+      .i_job          (job),
+      .o_pay_req_valid(pay_req_valid),
+      .i_pay_req_ready(pay_req_ready),
+      .o_pay_req_addr (pay_req_addr),
+      .o_pay_req_beats(pay_req_beats),
+      .i_pay_valid    (pay_valid),
+      .o_pay_ready    (pay_ready),
+      .i_pay_data     (pay_data),
+      .i_pay_last     (pay_last),
+      .i_pay_error    (pay_error),
+      .o_uplink_tvalid(uplink_tvalid),
+      .i_uplink_tready(uplink_tready),
+      .o_uplink_tdata (uplink_tdata),
+      .o_uplink_tuser (uplink_tuser),
+      .o_uplink_tlast (uplink_tlast),
+      .o_uplink_busy  (uplink_busy),
+      .o_done_valid   (done_valid),
+      .i_done_ready   (done_ready),
+      .o_done         (done)
+  );
+
+  tb_uci_pay_mem u_memory (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (clear),
+      .req_valid(pay_req_valid),
+      .req_ready(pay_req_ready),
+      .req_addr (pay_req_addr),
+      .req_beats(pay_req_beats),
+      .pay_valid(pay_valid),
+      .pay_ready(pay_ready),
+      .pay_data (pay_data),
+      .pay_last (pay_last),
+      .pay_error(pay_error)
+  );
+
+  tb_uci_sink u_sink (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .tvalid(uplink_tvalid),
+      .tready(uplink_tready),
+      .tdata (uplink_tdata),
+      .tuser (uplink_tuser),
+      .tlast (uplink_tlast),
+      .busy  (uplink_busy)
+  );
+
+  tb_uci_done_check u_done (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (clear),
+      .done_valid   (done_valid),
+      .done_ready   (done_ready),
+      .done         (done),
+      .packets_taken(u_sink.packets_registered)
+  );
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= REPORT_LIMIT) $display("FAIL tb_uci_enc: %s (cycle %0d)", message, cycle);
+  endfunction
+
+  // Job hand-offs, and the job port in reset and soft reset. Hand-offs are
+  // taken and withdrawn here rather than in the tasks, because Verilator may
+  // resume a task after the clock edge has updated the design's outputs.
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL tb_uci_enc: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+
+    // The sweep leaves the job port in reset to the reset test
+    if (!previous_rst_n && check_reset) begin
+      if (job_ready !== 1'b0) fail($sformatf("job ready %b in reset", job_ready));
+      if (pay_req_valid !== 1'b0) fail("payload request in reset");
+    end else if (rst_n && clear && job_ready !== 1'b0) begin
+      fail("job ready during a soft reset");
+    end
+
+    // A job taken at the edge that ends a reset is still followed, so that
+    // one such fault does not upset every later check
+    if (rst_n && job_valid && job_ready === 1'b1 && offering && !clear) begin
+      if (!previous_rst_n) fail("job taken at the clock edge that ends the reset");
+      offer_id = hand_off(offer_case);
+      offer_cycle = cycle;
+      offer_taken = 1'b1;
+      withdraw();
+    end
+
+    if (rst_n && !previous_rst_n) reset_end_cycle = cycle;
+    if (rst_n && !clear && previous_clear) clear_end_cycle = cycle;
+    uplink_idle = (uplink_busy === 1'b0);
+    previous_rst_n = rst_n;
+    previous_clear = clear;
+  end
+
+  task automatic load_cases(input string path, ref case_t cases[$]);
+    int fd;
+    int line_number;
+    string line;
+    int a, e, n, mode, weight, tag, ring_index, error_beat;
+    logic [31:0] admit_time;
+    logic [AXI_ADDR_W-1:0] address;
+    logic [PAYLOAD_BITS-1:0] payload;
+    logic [CODED_BITS-1:0] coded;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL tb_uci_enc: cannot open %s", path);
+      $fatal(1);
+    end
+    line_number = 0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      line_number++;
+      if (line.len() < 2 || line.substr(0, 0) == "#") continue;
+      if ($sscanf(
+              line,
+              "%d %d %d %d %d %d %d %d %h %d %h %h",
+              a,
+              e,
+              n,
+              mode,
+              weight,
+              tag,
+              ring_index,
+              admit_time,
+              address,
+              error_beat,
+              payload,
+              coded
+          ) != 12) begin
+        $display("FAIL tb_uci_enc: %s line %0d does not parse", path, line_number);
+        $fatal(1);
+      end
+      cases.push_back('{line: line_number, a: a, e: e, n: n, mode: mode, weight: weight,
+                      tag: TAG_W'(tag), ring_index: RING_INDEX_W'(ring_index),
+                      admit_time: admit_time, address: address, error_beat: error_beat,
+                      payload: payload, coded: coded});
+      u_memory.load(address, a, payload, error_beat);
+    end
+    $fclose(fd);
+    if (cases.size() == 0) begin
+      $display("FAIL tb_uci_enc: no cases in %s", path);
+      $fatal(1);
+    end
+  endtask
+
+  function automatic rsl_seq_pkg::uci_job_t job_of(input case_t job_case);
+    rsl_seq_pkg::uci_job_t value;
+    value.tag        = job_case.tag;
+    value.ring_index = job_case.ring_index;
+    value.a          = UCI_A_W'(job_case.a);
+    value.e          = UCI_E_W'(job_case.e);
+    value.address    = job_case.address;
+    value.admit_time = job_case.admit_time;
+    return value;
+  endfunction
+
+  function automatic rsl_seq_pkg::uci_job_t noise_job();
+    rsl_seq_pkg::uci_job_t value;
+    value.tag        = TAG_W'($urandom);
+    value.ring_index = RING_INDEX_W'($urandom);
+    value.a          = UCI_A_W'($urandom);
+    value.e          = UCI_E_W'($urandom);
+    value.address    = {8'($urandom), 32'($urandom)};
+    value.admit_time = $urandom;
+    return value;
+  endfunction
+
+  // Expected beats and completion of a job from its hand-off on
+  function automatic int hand_off(input case_t job_case);
+    rsl_seq_pkg::uci_done_t completion;
+    int id;
+    id = jobs++;
+    handoff_cycle[id] = cycle;
+    completion.tag = job_case.tag;
+    completion.ring_index = job_case.ring_index;
+    completion.admit_time = job_case.admit_time;
+    if (job_case.error_beat < 0) begin
+      completion.status = STATUS_OK;
+      u_done.expect_done(id, completion, u_sink.packets + u_sink.expected.size());
+      u_sink.expect_packet(id, job_case.tag, job_case.e, job_case.coded);
+    end else begin
+      completion.status = STATUS_ERROR;
+      u_done.expect_done(id, completion, -1);
+    end
+    return id;
+  endfunction
+
+  function automatic void offer(input case_t job_case);
+    offer_case = job_case;
+    offer_taken = 1'b0;
+    offering = 1'b1;
+    job_valid <= 1'b1;
+    job <= job_of(job_case);
+  endfunction
+
+  function automatic void withdraw();
+    offering = 1'b0;
+    job_valid <= 1'b0;
+    job <= noise_job();
+  endfunction
+
+  // Offers a job until it is taken, or until stop_sending is set
+  task automatic send_job(input case_t job_case, output int id);
+    offer(job_case);
+    do @(posedge clk); while (!offer_taken && !stop_sending);
+    if (!offer_taken) withdraw();
+    id = offer_taken ? offer_id : -1;
+  endtask
+
+  task automatic wait_until_set(ref bit flag);
+    while (!flag) @(posedge clk);
+  endtask
+
+  task automatic wait_idle(input string what);
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(u_sink.idle() && u_done.idle()) && waited < IDLE_WAIT_MAX);
+    if (waited >= IDLE_WAIT_MAX) begin
+      fail($sformatf(
+           "%s: %0d packets and %0d completions still due after %0d cycles",
+           what,
+           u_sink.expected.size(),
+           u_done.expected.size(),
+           IDLE_WAIT_MAX
+           ));
+    end
+  endtask
+
+  function automatic void set_traffic(input int tready, input int done_ready_percent,
+                                      input int pay_ready_percent, input int pay_latency,
+                                      input int pay_gap);
+    u_sink.ready_percent = tready;
+    u_sink.always_ready = tready >= 100;
+    u_done.ready_percent = done_ready_percent;
+    u_done.always_ready = done_ready_percent >= 100;
+    u_memory.ready_percent = pay_ready_percent;
+    u_memory.latency_max = pay_latency;
+    u_memory.gap_percent = pay_gap;
+  endfunction
+
+  task automatic reset_cycles(input int count);
+    rst_n <= 1'b0;
+    repeat (count) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // Walk cycles W of the back end: 16 cells of a triangle column a cycle
+  function automatic int walk_cycles(input int e);
+    int rows;
+    int cells;
+    int walk;
+    rows = 0;
+    while (rows * (rows + 1) / 2 < e) rows++;
+    walk = 0;
+    for (int column = 0; column < rows; column++) begin
+      cells = 0;
+      for (int row = 0; row < rows - column; row++) begin
+        if (row * rows - row * (row - 1) / 2 + column < e) cells++;
+      end
+      walk += (cells + 15) / 16;
+    end
+    return walk;
+  endfunction
+
+  // Stated timing: the front end offers the code max(82, M + B + 10) + N/32
+  // cycles after the hand-off and hands over a job every
+  // max(80, M + B + 8) + N/32 cycles, and the back end presents the first
+  // beat W + 9 cycles after it takes the code and needs W + 6 cycles a job,
+  // or two more when its half is still being streamed
+  function automatic int beats_of(input int e);
+    return (e + UPLINK_DATA_W - 1) / UPLINK_DATA_W;
+  endfunction
+
+  function automatic int payload_beats(input int a);
+    return (a + AXI_DATA_W - 1) / AXI_DATA_W;
+  endfunction
+
+  function automatic int latency_bound(input case_t job_case, input int delay);
+    int front;
+    front = delay + payload_beats(job_case.a) + 10;
+    if (front < 82) front = 82;
+    return front + job_case.n / 32 + walk_cycles(job_case.e) + 9;
+  endfunction
+
+  function automatic int gap_bound(input case_t job_case, input int delay);
+    int front;
+    int bound;
+    front = delay + payload_beats(job_case.a) + 8;
+    if (front < 80) front = 80;
+    bound = front + job_case.n / 32 - beats_of(job_case.e);
+    if (walk_cycles(job_case.e) + 8 - beats_of(job_case.e) > bound) begin
+      bound = walk_cycles(job_case.e) + 8 - beats_of(job_case.e);
+    end
+    return (bound > 0) ? bound : 0;
+  endfunction
+
+  function automatic void show_cover();
+    int short_crc[2];
+    int modes[3];
+    int sizes[int];
+    int largest;
+    int equal;
+    foreach (cases[index]) begin
+      if (cases[index].error_beat >= 0) continue;
+      if (cases[index].a < 20) short_crc[cases[index].weight]++;
+      modes[cases[index].mode]++;
+      sizes[cases[index].a]++;
+      if (cases[index].e == UCI_E_MAX) largest++;
+      if (cases[index].e == cases[index].n) equal++;
+    end
+    $display("tb_uci_enc: cover: A 12, 19, 20, 1012: %0d %0d %0d %0d jobs", sizes[12], sizes[19],
+             sizes[20], sizes[1012]);
+    $display("tb_uci_enc: cover: CRC6 without and with the row-weight parity bit: %0d %0d",
+             short_crc[0], short_crc[1]);
+    $display("tb_uci_enc: cover: repetition, puncturing, shortening: %0d %0d %0d", modes[0],
+             modes[1], modes[2]);
+    $display("tb_uci_enc: cover: E = N: %0d, E = 8192: %0d", equal, largest);
+  endfunction
+
+  // Each job alone, with the payload returned at once, for its latency
+  task automatic run_alone();
+    int id;
+    int latency;
+    int bound;
+    foreach (cases[index]) begin
+      send_job(cases[index], id);
+      wait_idle($sformatf("line %0d", cases[index].line));
+      if (cases[index].error_beat >= 0) continue;
+      if (!u_sink.first_beat_cycle.exists(id)) begin
+        fail($sformatf("line %0d: no first beat seen", cases[index].line));
+        continue;
+      end
+      latency = u_sink.first_beat_cycle[id] - handoff_cycle[id];
+      bound   = latency_bound(cases[index], u_memory.first_beat_delay);
+      $display("uci latency A=%0d E=%0d N=%0d cycles=%0d stated=%0d", cases[index].a,
+               cases[index].e, cases[index].n, latency, bound);
+      if (latency > bound) begin
+        fail($sformatf(
+             "line %0d: latency %0d cycles, above the stated %0d", cases[index].line, latency, bound
+             ));
+      end
+    end
+  endtask
+
+  // Every job back to back, some with idle cycles between
+  task automatic run_queued();
+    int id;
+    foreach (cases[index]) begin
+      repeat ($urandom_range(0, 3) == 0 ? $urandom_range(1, 30) : 0) @(posedge clk);
+      send_job(cases[index], id);
+    end
+    wait_idle("queued jobs");
+  endtask
+
+  // Runs of equal jobs back to back, for the gap after each TLAST
+  task automatic run_equal();
+    int ids[$];
+    int id;
+    int gap;
+    int bound;
+    foreach (runs[index]) begin
+      if (index > 0 && (runs[index].a != runs[index-1].a || runs[index].e != runs[index-1].e)) begin
+        wait_idle("equal jobs");
+      end
+      send_job(runs[index], id);
+      ids.push_back(id);
+    end
+    wait_idle("equal jobs");
+
+    for (int index = 1; index < runs.size(); index++) begin
+      if (runs[index].a != runs[index-1].a || runs[index].e != runs[index-1].e) continue;
+      if (!u_sink.first_beat_cycle.exists(
+              ids[index]
+          ) || !u_sink.last_beat_cycle.exists(
+              ids[index-1]
+          )) begin
+        fail($sformatf("line %0d: packet missing", runs[index].line));
+        continue;
+      end
+      gap   = u_sink.first_beat_cycle[ids[index]] - u_sink.last_beat_cycle[ids[index-1]] - 1;
+      bound = gap_bound(runs[index], u_memory.first_beat_delay);
+      $display("uci gap A=%0d E=%0d N=%0d cycles=%0d stated=%0d", runs[index].a, runs[index].e,
+               runs[index].n, gap, bound);
+      if (gap > bound) begin
+        fail($sformatf(
+             "line %0d: gap %0d cycles after the previous TLAST, above the stated %0d",
+             runs[index].line,
+             gap,
+             bound
+             ));
+      end
+    end
+  endtask
+
+  // The job offered through a reset must be taken by the clock edge that ends
+  // the first cycle after the reset, end_cycle being the edge that ends it
+  task automatic take_after_reset(input int end_cycle, input string what);
+    int waited;
+    waited = 0;
+    while (!offer_taken && waited < IDLE_WAIT_MAX) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!offer_taken) begin
+      fail($sformatf("%s: job not taken", what));
+      withdraw();
+    end else if (offer_cycle > end_cycle + 1) begin
+      fail($sformatf(
+           "%s: job taken %0d cycles after the reset ended, not in the first",
+           what,
+           offer_cycle - end_cycle
+           ));
+    end
+  endtask
+
+  task automatic wait_for_stall();
+    int waited;
+    waited = 0;
+    while (!u_sink.stalled && waited < IDLE_WAIT_MAX) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!u_sink.stalled) begin
+      $display("FAIL tb_uci_enc: beat %0d of the E = 8,192 packet never came", u_sink.stall_beat);
+      $fatal(1);
+    end
+  endtask
+
+  // Four jobs, the second of E = 8,192, offered back to back until stopped
+  task automatic send_round(input int first);
+    int id;
+    for (int index = first; index < first + JOBS_PER_ROUND - 1; index++) begin
+      if (stop_sending) break;
+      send_job(cases[index], id);
+      if (index == first) u_sink.stall_job = jobs;
+    end
+    round_sent = 1'b1;
+  endtask
+
+  task automatic soft_reset_round(input int round);
+    int first;
+    int started;
+    int dropped;
+    int clear_cycles;
+    first = round * JOBS_PER_ROUND;
+    set_traffic(60, 60, 80, 8, 20);
+    stop_sending = 1'b0;
+    round_sent = 1'b0;
+    u_sink.stalled = 1'b0;
+    u_sink.stall_job = -1;
+    u_sink.stall_beat = $urandom_range(1, CODED_BITS / UPLINK_DATA_W - 1);
+    u_sink.stall_holds = 1'b1;
+    fork
+      send_round(first);
+    join_none
+    wait_for_stall();
+    repeat ($urandom_range(0, 20)) @(posedge clk);
+
+    // Soft reset while the E = 8,192 packet waits on TREADY
+    clear <= 1'b1;
+    stop_sending = 1'b1;
+    @(posedge clk);
+    started = u_sink.packets + (u_sink.open_packet ? 1 : 0);
+    dropped = u_sink.expected.size() - (u_sink.open_packet ? 1 : 0);
+    u_sink.drop_waiting();
+    u_done.soft_reset(started);
+    wait_until_set(round_sent);
+    offer(cases[first+JOBS_PER_ROUND-1]);
+    clear_cycles = 1;
+    repeat ($urandom_range(
+        4, 40
+    )) begin
+      @(posedge clk);
+      clear_cycles++;
+    end
+    u_sink.hold_low = 1'b0;
+    while (clear_cycles < 2 || !uplink_idle) begin
+      @(posedge clk);
+      clear_cycles++;
+    end
+    clear_end_cycle = -1;
+    clear <= 1'b0;
+    while (clear_end_cycle < 0) @(posedge clk);
+    take_after_reset(clear_end_cycle, "soft reset");
+    wait_idle($sformatf("soft reset round %0d", round));
+    $display("tb_uci_enc: soft reset round %0d, clear high for %0d cycles, %0d jobs dropped",
+             round, clear_cycles, dropped);
+  endtask
+
+  task automatic hard_reset_round(input int round);
+    int first;
+    first = round * JOBS_PER_ROUND;
+    set_traffic(60, 60, 80, 8, 20);
+    stop_sending = 1'b0;
+    round_sent = 1'b0;
+    u_sink.stalled = 1'b0;
+    u_sink.stall_job = -1;
+    u_sink.stall_beat = $urandom_range(1, CODED_BITS / UPLINK_DATA_W - 1);
+    u_sink.stall_holds = 1'b0;
+    fork
+      send_round(first);
+    join_none
+    wait_for_stall();
+    repeat ($urandom_range(0, 3)) @(posedge clk);
+
+    // Reset in mid-packet, with the next job offered throughout
+    rst_n <= 1'b0;
+    stop_sending = 1'b1;
+    @(posedge clk);
+    wait_until_set(round_sent);
+    offer(cases[first+JOBS_PER_ROUND-1]);
+    repeat ($urandom_range(1, 4)) @(posedge clk);
+    set_traffic(100, 100, 100, 0, 0);
+    reset_end_cycle = -1;
+    rst_n <= 1'b1;
+    while (reset_end_cycle < 0) @(posedge clk);
+    take_after_reset(reset_end_cycle, "hard reset");
+    wait_idle($sformatf("hard reset round %0d", round));
+    $display("tb_uci_enc: hard reset round %0d, %0d packets cut so far", round, u_sink.cut_packets);
+  endtask
+
+  initial begin
+    string path;
+    string mode;
+    int tready;
+    int done_ready_percent;
+
+    if (!$value$plusargs("mode=%s", mode)) mode = "sweep";
+    if (!$value$plusargs("tready=%d", tready)) tready = 70;
+    if (!$value$plusargs("done_ready=%d", done_ready_percent)) done_ready_percent = 70;
+    if (!$value$plusargs("cases=%s", path)) begin
+      path = (mode == "resets") ? "dv/tests/cases/uci/resets.txt" : "dv/tests/cases/uci/sweep.txt";
+    end
+    load_cases(path, cases);
+    reset_cycles(4);
+    @(posedge clk);
+
+    if (mode == "resets") begin
+      check_reset = 1'b1;
+      if (cases.size() < (SOFT_ROUNDS + HARD_ROUNDS) * JOBS_PER_ROUND) begin
+        $display("FAIL tb_uci_enc: %s holds %0d jobs, too few for the reset rounds", path,
+                 cases.size());
+        $fatal(1);
+      end
+      for (int round = 0; round < SOFT_ROUNDS; round++) soft_reset_round(round);
+      for (int round = SOFT_ROUNDS; round < SOFT_ROUNDS + HARD_ROUNDS; round++) begin
+        hard_reset_round(round);
+      end
+      if (u_sink.cut_packets != HARD_ROUNDS)
+        fail($sformatf("%0d packets cut by %0d resets", u_sink.cut_packets, HARD_ROUNDS));
+    end else begin
+      if (!$value$plusargs("runs=%s", path)) path = "dv/tests/cases/uci/runs.txt";
+      load_cases(path, runs);
+      set_traffic(tready, done_ready_percent, 100, 0, 0);
+      run_alone();
+      set_traffic(tready, done_ready_percent, 70, 12, 25);
+      run_queued();
+      set_traffic(100, 100, 100, 0, 0);
+      run_equal();
+      show_cover();
+    end
+
+    errors += u_memory.errors + u_sink.errors + u_done.errors;
+    $display("tb_uci_enc: %0d beats, %0d packets, %0d completions, %0d payload reads",
+             u_sink.beats_taken, u_sink.packets, u_done.taken, u_memory.requests);
+    if (errors != 0) begin
+      $display("FAIL tb_uci_enc: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS tb_uci_enc");
+    $finish;
+  end
+
+endmodule
