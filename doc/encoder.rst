@@ -155,7 +155,9 @@ and ``o_code_valid`` is the output register's valid bit.
      - 1
 
 B is ceil(A/128), and M is the number of cycles from the handshake of the
-payload request to that of the first beat.
+payload request to that of the first beat. The stages overlap, and the
+formula under Timing also counts the cycles in which one stage hands its
+job to the next, so it is not the plain sum of this column.
 
 A beat with ``i_pay_error`` marks the job. The front end still takes every
 beat of the read and places the job as usual, and hands it over with
@@ -251,9 +253,9 @@ Let W be the number of walk cycles, the sum over the T columns of
 ceil(c_j / 16), where c_j is the number of filled cells of column j. The
 columns hold E cells in all and c_j is at most T - j, so W lies between
 E / 16 and (E + 15T) / 16. From the cycle in which a code is taken, the
-first beat is presented W + 9 cycles later: one set-up cycle, W walk
-cycles, three lane stages, the buffer write, the read, the queue and the
-output register. This figure needs both halves free, or else the walk waits
+first beat is presented W + 9 cycles later: the copy of y, one set-up
+cycle, W walk cycles, three lane stages, the buffer write, the read, the
+queue and the output register. This figure needs both halves free, or else the walk waits
 for the older packet's ``TLAST``.
 
 The walker needs W + 6 cycles per job and a packet needs ceil(E/8) cycles on
@@ -261,13 +263,19 @@ the stream. Back-to-back jobs follow each other with no gap whenever the
 next job's half has been written by the time the current ``TLAST`` is taken,
 which holds in a run of equal jobs with E above 360 when the front end
 keeps up. For smaller jobs the walker is the slower one. The gap is then
-W + 6 - ceil(E/8) cycles (9 for E = 18), or up to two cycles more where the
+W + 6 - ceil(E/8) cycles (9 for E = 21), or up to two cycles more where the
 walk also waited for its half to be freed.
 
-The following figures were measured in a simulation of the back end alone,
-with ``TREADY`` held high. The latency was measured with the back end idle,
-and the gap in runs of equal jobs with each code offered as soon as the back
-end could take it.
+Jobs of very different sizes can leave the stream idle. When jobs of E =
+8,192 and E = 21 alternate, the third job cannot claim a half until the
+first one's ``TLAST``, because the small job holds the other half, and its
+walk of about 585 cycles is hidden behind only three beats. The stream then
+carries about 1,027 beats in 1,610 cycles. No requirement sets the uplink's
+throughput for such a mix, so we keep the simple ownership rule.
+
+The figures below follow from these formulas, with ``TREADY`` held high,
+the back end idle for the latency, and a run of equal jobs, each code
+offered as soon as the back end can take it, for the gap.
 
 .. list-table::
    :header-rows: 1
@@ -277,7 +285,7 @@ end could take it.
      - W
      - Code to first beat (cycles)
      - Gap between back-to-back jobs (cycles)
-   * - 18
+   * - 21
      - 6
      - 6
      - 15
@@ -328,7 +336,13 @@ of the job before it. Completions keep job order.
 
 ``i_clear`` is the host's soft reset. While it is high the encoder takes no
 job, drops every job that has not presented its first beat, and offers no
-completion. A packet whose first beat has been presented runs to its
+completion. A request or completion that was waiting for its ready is
+withdrawn, and the unit at the other end (the host, the sequencer or the
+result writer) clears in the same cycle, so the stability rule of the
+handshakes applies only outside ``i_clear``.
+
+While four completions wait, for example behind a full result ring, the
+back end takes no new code. The jobs it already holds are still streamed. A packet whose first beat has been presented runs to its
 ``TLAST``, with ``o_uplink_busy`` high, so the host waits for it before it
 ends the soft reset. From the first clock edge with ``i_rst_n`` low,
 ``o_uplink_tvalid`` is low and a packet in flight ends without ``TLAST``.

@@ -97,18 +97,33 @@ third slot, a held region, a context still aborting, or a halted ring).
 This slot eligibility is registered, so it takes effect one cycle after the
 admission or the block. Of the decodes that can start we pick the oldest
 entry by an age matrix (the entry's admission order, which is also oldest
-slot first), and within the entry size 0 before size 1. The pick is registered and loaded into the job register one cycle
-later, where the decode gets its running mark. At most three decodes are in
-flight, counted per slot context from the job register to the outcome.
+slot first), and within the entry size 0 before size 1. The pick is
+registered and loaded into the job register one cycle later, where the
+decode gets its running mark. At most three decodes are in flight, counted
+per slot context from the job register to the outcome. A pick that waits
+for room in flight keeps its place, so an older decode that becomes ready
+meanwhile goes next.
 
 Readiness is cached. Each cycle we pick the next entry and part (own units
 or partner units) that still needs a query after the last one, read its
-fields a cycle later, and send one range query to gather, whose ``range_ok`` sets the entry's
-ready bit. Readiness is monotone while a candidate lives, so a set bit
-stays valid. With 64 entries and two parts a sweep takes up to
-128 cycles, so a younger decode whose bit was set first can start before an
-older one whose units are already valid. In normal operation the bits are
-set long before ``slot_close`` arrives.
+fields a cycle later, and send one range query to gather, whose
+``range_ok`` sets the entry's ready bit. Readiness is monotone while a
+candidate lives, so a set bit stays valid. Only parts still waiting are
+queried, and each of them once per sweep, so the query that finds a part
+valid comes at most 128 cycles (64 entries with two parts) after its last
+unit became valid.
+
+We pick by age among the set bits only, because checking every entry's
+units in one cycle would take 128 range compares over the 336 valid bits.
+The order among decodes that become ready while their slot is eligible is
+therefore free. For example, with units that arrive youngest candidate
+first, the youngest decode is seen first and starts first, and an older
+decode whose units came a few cycles later can be passed by a younger one
+that the sweep reached before it. Once the older decode is seen, no younger
+one is picked ahead of it, so being passed costs it at most the sweep and
+the wait until one of the decodes in flight finishes. In normal operation
+the units arrive before ``slot_close``, every bit is set by then, and
+decodes start in admission order.
 
 The job's ``base_unit`` and ``link_base_unit`` are the region's base unit
 plus the first unit. ``early_term`` is ``CTRL.EARLY_TERM`` in the cycle the
@@ -199,7 +214,7 @@ Counters and soft reset
 ``o_count_decode`` pulses when a job is loaded, ``o_count_shared`` when a
 committed candidate attached at least one size to an existing decode,
 ``o_count_late`` for every ``late`` record (at once or at completion), and
-``o_bad_desc`` for every ``error`` record, every ``uci_done`` error and every
+``o_bad_desc`` for every ``error`` record, every ``uci_done`` error of admission and every
 slot closed by a ``slot_open``.
 
 While ``i_clear`` is high both units return to idle and hold every ready and
@@ -416,11 +431,12 @@ model``) before the RTL was written.
      - 578 s on 8 threads, shared with other runs
      - no error
    * - ``dispatch_pipeline``
-     - 4 jobs in 2 slot contexts, 2 mother buffers, 2 frames, top-stage G
-       of 2 reads, at most one abort per run
-     - 7,713
-     - 4 s
-     - no error, and every run finishes (liveness)
+     - 4 jobs in 2 slot contexts, 2 table entries, 2 mother buffers, 2
+       frames, top-stage G of 2 reads, at most one abort per run, the
+       writer with its token queue, record register and hand-off
+     - 107,573
+     - 92 s on 8 threads, shared with other runs
+     - no error and no deadlock
 
 The slot model is a message model. Firmware writes one descriptor at a time
 and the sequencer admits it when the rules allow. Decodes are dispatched,
@@ -458,6 +474,32 @@ buffer owned and written by the frame's own job, that rate recovery never
 writes a buffer bound to a frame, that decodes start in dispatch order, and
 that the in-flight count matches the jobs held.
 
+The same model carries each job from admission to the host. A job is
+admitted into the lowest free table entry, which sends an open command, and
+only then dispatched. An accepted outcome, or an abort of the job's slot,
+lets the entry complete. The complete command moves the entry to waiting,
+and the writer takes it in two cycles (the write-back cycle takes no
+command) and queues its token. A job admitted after the abort gets a
+``late`` record through the direct path, and each slot context sends its
+``slot_done`` after both of its records. The writer pops the head token and
+reads the staging word in one cycle, formats into the record register in the
+next, and the host takes the record when it likes. The hand-off follows one
+cycle later and frees the entry, or for a ``slot_done`` releases the slot's
+region. The writer's intake and the host are free inputs. The model checks
+that an open never lands on an entry whose record still waits, that every
+record carries the staging word of its own job, that records reach the host
+in command order and once per job, that ``slot_done`` follows its slot's
+records, that no decode starts after its slot's region was released, and
+that a waiting entry always has its record in the writer or its hand-off
+pending.
+
+A cycle in which no free input can change anything is reported as a
+deadlock. Every cycle of a run either stays put or moves some counter or
+stage forward, and a finished run restarts, so a run that cannot finish
+shows up as such a deadlock. We dropped the separate liveness check of the
+first version, because it took over half an hour on the larger state
+space.
+
 What the models found:
 
 - Slot contexts must not be reused too early. With only the running mark and
@@ -480,20 +522,34 @@ What the models found:
 - Both frames can finish in the same cycle. The core needs an arbiter in
   front of its single outcome port, and no outcome may be lost there. The
   first version of the model lost one, which is why this is listed.
+- With an entry freed at the complete command instead of the hand-off, the
+  next job is admitted into it while its record waits, and the open
+  overwrites the staging word that the record is still to be formatted
+  from. ``seq_random`` (a 16-entry table with 26-candidate slots and
+  backpressure on the record port) and ``writer_unit`` (no open of an
+  entry before its hand-off) exercise this case in simulation.
 
 What the models leave out: the slot model has one region, no PBCH, no UCI,
 no errors other than a slot without its region, no candidates outside a
 slot, two keys only and RNTI unions decided freely, so the RNTI rule is not
 checked. It checks dispatch eligibility but not dispatch order. The
 pipeline model has no linked partners, no early termination and a fixed
-top-stage length. Both leave timing to the testbenches.
+top-stage length. It has one decode per candidate, so no deduplication and
+no merges, no error records, no direct-queue room limit and no UCI
+completions. Its admission sees a freed entry in the next cycle, where the
+table's registered free pick takes one cycle more, and it sends one staging
+command a cycle with completes first. Contexts are not reused within a run,
+so the region released at a ``slot_done`` hand-off is only checked against
+later decodes of the same run. Both models leave timing to the testbenches.
 
 The rules are constants at the top of each model. Setting
 ``OPEN_WAITS_FOR_ABORT``, ``RELEASE_AFTER_LAST_READ`` or
 ``ABORT_CHECKS_OWNER`` to false shows its counterexample again, and setting
 ``DISPATCH_WAITS_FOR_ABORT`` to true (it is false, as in the RTL) leaves the
-explored states unchanged. ``RECORDS_WAIT_FOR_HOST`` is false only to keep
-``make model`` short, the RTL behaves as if it were true.
+explored states unchanged. Setting ``ENTRY_FREED_AT_HANDOFF`` to false
+frees an entry at its complete command and shows the staging word
+counterexample. ``RECORDS_WAIT_FOR_HOST`` is false only to keep ``make
+model`` short, the RTL behaves as if it were true.
 
 Proof
 -----
@@ -545,6 +601,18 @@ Tests
      - units valid at the claim and a pause before ``slot_close``, so every
        ready bit is set. Decodes of a slot must start in admission order,
        size 0 before size 1.
+   * - ``seq_reverse``, ``seq_reverse_seed2``, ``seq_full_reverse``
+     - 40 slots of 6 to 12 candidates with distinct units, some with
+       partners, closed at once, and decodes of 4 to 12 cycles. The units
+       arrive youngest candidate first, 0 to 12 cycles apart, and the
+       deadline covers the arrivals, two sweeps and 300 cycles more. Every
+       range check that finds a candidate's units valid must come within
+       twice the table size in cycles after its last unit. Where no
+       admission and no full in-flight count can have held a pick, a decode
+       must not start ahead of an older one that was seen ready three
+       cycles earlier. No record may be ``late``. The test also counts the
+       starts that passed an older decode whose units were valid but not
+       yet seen, and fails if there are none.
    * - ``seq_uci_stall``
      - the uplink takes nothing for 60,000 cycles. Candidates must still be
        decoded while UCI jobs fill the table.
