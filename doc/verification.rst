@@ -92,3 +92,108 @@ each of these points:
 - a full table, a full result ring, AXI error responses on every ID
 - hardware reset and soft reset in mid-traffic, and an access in the first
   cycle after each
+
+UCI encoder
+-----------
+
+The encoder's unit test (``dv/unit/uci``) drives ``rsl_uci_enc`` on its own.
+Its jobs and their expected bytes are written by ``dv/unit/uci/gen_cases.py``
+from the model's ``encode_uci``, and the bench compares every uplink beat,
+every completion and every payload read with them. Three bus-functional
+models sit around the encoder:
+
+- a payload memory that answers one read at a time as the host does, after
+  a random latency, with gaps in ``i_pay_valid``, noise in the bits at and
+  above A, and ``i_pay_error`` on a chosen beat of some jobs
+- an uplink sink with random ``TREADY`` that checks ``TDATA``, ``TUSER``,
+  ``TLAST`` and ``o_uplink_busy`` on every beat, and that a beat is held
+  unchanged while ``TREADY`` is low
+- a completion checker with random ``i_done_ready`` that checks the fields
+  and order of every ``uci_done``, that an ``ok`` one comes after its
+  ``TLAST``, and that it is offered in the cycle after the ``TLAST`` when no
+  older completion waits
+
+The sweep runs every job of ``sweep.txt`` three times: one job at a time for
+the latency, all back to back under random traffic, and then the runs of
+``runs.txt`` (four equal jobs each) back to back with ``TREADY`` high for the
+gap between packets. The reset test runs three soft-reset rounds and three
+hard-reset rounds. In each round a packet of E = 8,192 is in flight with two
+more jobs queued behind it. A soft reset comes while the sink holds
+``TREADY`` low in mid-packet and stays high until ``o_uplink_busy`` falls, as
+the host drives it. The packet must then run to its ``TLAST``, the queued
+jobs must send nothing and complete nothing, and no completion may be
+offered while ``i_clear`` is high. A hard reset cuts the packet, after which
+``TVALID`` must stay low and the sink drops the partial packet. In both
+cases a job is offered throughout the reset and must be taken in the first
+cycle after it ends, and ``o_job_ready`` must stay low during it. The sweep
+does not check the job port during its initial reset, which is left to the
+reset test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Jobs
+     - Traffic
+   * - ``uci_unit``
+     - ``sweep.txt`` (97 jobs, 8 with a payload error) and ``runs.txt`` (44)
+     - ``TREADY`` and ``i_done_ready`` 70 %
+   * - ``uci_unit_seed2``
+     - the same
+     - ``TREADY`` 30 %, ``i_done_ready`` 40 %
+   * - ``uci_unit_random``
+     - the same
+     - as ``uci_unit``, from random register values
+   * - ``uci_resets``, ``uci_resets_seed2``, ``uci_resets_random``
+     - ``resets.txt`` (30)
+     - 60 % while the packets run, then 100 % after each reset
+
+The latency and the gap are checked against the figures of the UCI encoder
+page. With M the cycles from the payload request to its first beat (1 in
+these runs), B = ceil(A/128) and W the back end's walk cycles, the first beat
+of a job taken by an idle encoder must come within
+max(82, M + B + 10) + N/32 + W + 9 cycles of its hand-off. Within a run of
+equal jobs, the gap after each ``TLAST`` must not exceed the larger of
+max(80, M + B + 8) + N/32 - ceil(E/8) and W + 8 - ceil(E/8), and 0 when both
+are negative. For example, A = 12 and E = 21 (N = 32, W = 6) allows 98
+cycles of latency, and a run of A = 100 and E = 512 allows a gap of 32. The
+bench prints ``uci latency`` and ``uci gap`` lines with the measured and the
+stated figure. In all three sweep tests each of the 89 latencies and 33 gaps
+equals its stated figure.
+
+py3gpp's chain (``nrCRCEncode``, ``nrPolarEncode`` and ``nrRateMatchPolar``)
+agrees with single-segment UCI only with CRC11, because it places no
+parity-check bits, and only when E is at least N, because its rate matcher
+only repeats. It has no coded-bit interleaver, and it fixes N at 2^n_max.
+With n_max 10 that N equals the N of section 5.3.1 when A is 54 or more and
+E is 1,024 or more. We therefore check the model against py3gpp in
+``dv/model/tests/test_uci_py3gpp.py`` in three ways:
+
+- 90 jobs at py3gpp's own N of 1,024, bit for bit before the interleaver
+- 60 jobs of N = 256 or 512 (A of 20 to 53, or E just above a power of two),
+  with py3gpp run at the model's N, so the N rule itself is not checked there
+- every unit-test job that py3gpp covers (64 of the 162 error-free jobs),
+  whose expected bytes must equal py3gpp's output passed through the model's
+  interleaver
+
+The other jobs, with CRC6 and parity-check bits, puncturing or shortening,
+are checked against the model only, as is the coded-bit interleaver. The
+same file checks every mask of ``dv/tests/cases/construct/uci_masks.txt``
+against the model, so the constructor's UCI form and the model place the
+minimum-row-weight parity bit alike.
+
+The encoder's cover points, with the number of error-free sweep jobs that
+hit them:
+
+- A of 12, 19, 20 and 1,012 (6, 11, 6 and 3 jobs)
+- CRC6 without and with the minimum-row-weight parity bit (17 and 8)
+- repetition, puncturing and shortening (39, 18 and 32), with E on both sides
+  of N and of 16K = 7E, and E equal to N (9)
+- E of 8,192 (6), and a payload error on any beat (8 jobs)
+- a soft reset with a packet in flight and a hard reset in mid-packet (three
+  rounds each)
+
+The sweep tests pass. The reset tests fail and are listed in
+``dv/known_issues.list``, because ``o_job_ready`` is high while ``i_rst_n``
+is low, so the job offered through a hard reset is taken at the clock edge
+that ends the reset. Every other check of the reset rounds passes.
