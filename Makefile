@@ -91,29 +91,16 @@ synth:
 	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_JOBS=$(JOBS) $(SYNTH) 2>&1 | tee $(SYNTH_DIR)/synth.log
 	@cat $(SYNTH_DIR)/summary.txt
 
-# Each model must finish within five minutes
+# Each model and each variant it names must finish within five minutes
 model:
-	@models="$(wildcard model/*.m)"; test -n "$$models" || { echo "FAIL: no model/*.m"; exit 1; }; \
-	mkdir -p $(BUILD_DIR)/murphi; passed=0; failed=0; \
-	for model in $$models; do \
-	  name=$$(basename $$model .m); \
-	  if rumur --output $(BUILD_DIR)/murphi/$$name.c $$model && \
-	    cc -std=c11 -O2 -mcx16 -o $(BUILD_DIR)/murphi/$$name $(BUILD_DIR)/murphi/$$name.c -lpthread && \
-	    timeout 300 $(BUILD_DIR)/murphi/$$name > $(BUILD_DIR)/murphi/$$name.log 2>&1; then \
-	    echo "PASS $$name"; passed=$$((passed + 1)); \
-	  else \
-	    echo "FAIL $$name, log $(BUILD_DIR)/murphi/$$name.log"; failed=$$((failed + 1)); \
-	  fi; \
-	done; echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+	$(PYTHON) model/run_models.py --out $(BUILD_DIR)/murphi --timeout 300
 
-# SymbiYosys proofs at reduced sizes, outside CI
+# SymbiYosys proofs at reduced sizes, every task in parallel
+FORMAL_PROOFS ?= sort seq path_mem
+FORMAL_TIMEOUT ?= 600
 formal:
-	@status=0; for job in $(wildcard formal/*/*.sby); do \
-	  name=$$(basename $$job .sby); dir=$$(dirname $$job); \
-	  mkdir -p $(BUILD_DIR)/formal; \
-	  (cd $$dir && sby -f $$name.sby --prefix $(abspath $(BUILD_DIR))/formal/$$name) >/dev/null 2>&1 \
-	    && echo "PASS formal $$name" || { echo "FAIL formal $$name, see $(BUILD_DIR)/formal/$$name*"; status=1; }; \
-	done; exit $$status
+	$(PYTHON) formal/run_proofs.py --out $(BUILD_DIR)/formal --jobs $(JOBS) \
+	  --timeout $(FORMAL_TIMEOUT) --expect '$(FORMAL_PROOFS)'
 
 polar-pkg:
 	$(PYTHON) dv/model/gen_polar_pkg.py rtl/rsl_polar_pkg.sv

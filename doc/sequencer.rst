@@ -428,7 +428,13 @@ model``) before the RTL was written.
    * - ``slot_protocol`` with ``RECORDS_WAIT_FOR_HOST``
      - as above, and records that wait for the host
      - 14,305,398
-     - 578 s on 8 threads, shared with other runs
+     - 578 s on 8 threads, shared with other runs (not in ``make model``)
+     - no error
+   * - ``slot_protocol_host``, the variant that ``make model`` runs
+     - as above with records that wait for the host, but one candidate per
+       slot
+     - 138,447
+     - 26 s on 8 threads, shared with other runs
      - no error
    * - ``dispatch_pipeline``
      - 4 jobs in 2 slot contexts, 2 table entries, 2 mother buffers, 2
@@ -459,9 +465,15 @@ entries are free than records wait. ``slot_done`` is then sent and taken in
 two steps. The region is released and the context freed at the second, and
 the deadline cannot expire after the first. The count lets any free entry be
 reused while a record waits, a superset of the RTL, where the entry of the
-waiting record itself is held. ``make model`` runs with the constant false,
-which is the model of the first row, because the run with it set takes well
-over the five minutes that ``make model`` allows.
+waiting record itself is held. The full model with the constant set takes
+about ten minutes, over the five that ``make model`` allows. ``make model``
+therefore runs the model as it stands (the constant false) and a variant
+named in the model's ``-- variant`` line, ``slot_protocol_host``, with the
+constant set and one candidate per slot. The variant keeps the three slots,
+context reuse, expiry, aborts and waiting records, but with one candidate
+per slot no size can attach to another candidate's decode, so
+deduplication, merges and a record waiting beside a live candidate of its
+own slot are checked only without the host wait.
 
 The pipeline model steps the dispatcher, gather with rate recovery, the
 constructor's table valid bits, two mother buffers with owner tags and two
@@ -549,7 +561,8 @@ The rules are constants at the top of each model. Setting
 explored states unchanged. Setting ``ENTRY_FREED_AT_HANDOFF`` to false
 frees an entry at its complete command and shows the staging word
 counterexample. ``RECORDS_WAIT_FOR_HOST`` is false only to keep ``make
-model`` short, the RTL behaves as if it were true.
+model`` short, the RTL behaves as if it were true, and the variant above
+checks it at the smaller size.
 
 Proof
 -----

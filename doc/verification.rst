@@ -67,9 +67,69 @@ Invariants
      - concurrent assertion in ``rsl_metric_sort``, sorter unit test, and a
        proof at list size 4 and width 6 (``formal/sort``)
    * - Path buffers are never double-allocated or leaked
-     - concurrent assertions in ``rsl_path_mem``
+     - concurrent assertions in ``rsl_path_mem``, and a proof of the same
+       assertions at list size 4 and 4-bit LLRs (``formal/path_mem``)
    * - Each admitted candidate reports exactly once, within a bound
-     - top-level record checker by ring index, sequencer assertions
+     - top-level record checker by ring index, sequencer assertions, and a
+       bounded proof at a table of four entries (``formal/seq``)
+
+Proofs
+------
+
+Three units are proved with SymbiYosys at reduced sizes. ``make formal``
+runs every task of ``formal/*/*.sby`` in parallel, prints a ``PASS`` or
+``FAIL`` line per task with its mode and depth, and ends with ``N passed,
+N failed``. A task that ends undecided, runs out of time (``FORMAL_TIMEOUT``,
+600 s) or whose proof folder is missing counts as failed. Each proved
+property also stands as a concurrent assertion in the RTL, so it is checked
+in every simulation at full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Size
+     - Mode
+     - What it shows
+   * - ``formal/sort``
+     - list size 4, 6-bit metrics
+     - k-induction, depth 6
+     - the survivors are the four smallest candidates in rank order
+   * - ``formal/path_mem``
+     - list size 4, 4-bit LLRs, all nine stages
+     - k-induction, depth 4
+     - reference counts equal the pointers, every buffer is free or held
+       and never both, writers are distinct, moves get free buffers, and a
+       written stage stays exclusive until the next sort
+   * - ``formal/seq``
+     - table of 4 entries
+     - bounded, depth 30
+     - no open over an entry whose record is due or waits for the host, no
+       complete or merge of a closed entry, no early or second ``slot_done``
+
+The path memory proof reads the assertions at the end of ``rsl_path_mem``
+themselves. Its harness drives every input freely under four rules of the
+frame, which are also input assertions of the module and hold in the
+engine and core tests: no sort in a write cycle, the later rows of a write
+on the stage of its first row with no sort or start in between, written
+stages 1 to 8, and survivors on the lowest path indices. Note that the rows
+of one write need not be back to back, because the other frame may hold the
+PE group. The induction closes at depth 4 in about 10 s. Most of the run
+time (about a minute) is spent elaborating the LLR buffers, which the proof
+then drops because no checked state depends on them.
+
+The sequencer's bounded run uses ABC's ``bmc3``, which reached depth 30 in
+about three minutes where the SMT engine took ten. The sequencer proof does
+not close by induction. Without helper invariants
+k-induction fails at depth 12 on unreachable table states, and writing
+invariants for the table, the dedup pipeline and the slot contexts was not
+attempted. The bounded run covers every input sequence of the first 30
+cycles. At the reduced table that is long enough for a candidate to be
+admitted, decoded, merged and completed (first complete at step 19), and
+for its entry to be handed back and opened again (step 26), so every step
+of the exactly-once path is exercised at least once, but the proof says
+nothing about states that need more cycles, such as a full table with
+several waiting records. The cover task checks those step counts.
 
 Cover points
 ------------

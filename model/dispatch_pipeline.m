@@ -1,13 +1,19 @@
--- Dispatch pipeline cycle by cycle: dispatcher, gather and rate recovery, two mother buffers, two frames
+-- Dispatch pipeline cycle by cycle: admission into the table, dispatcher, gather and rate
+-- recovery, two mother buffers, two frames, and the result writer up to the host's hand-off
 
 const
   JOBS: 4;
   TOP_READS: 2;
   IN_FLIGHT: 3;
+  ENTRIES: 2;
+  -- records of one run: a result per job and a slot_done per context
+  RECORDS: 6;
+  QUEUE: 6;
 
   -- Rules of the design, each can be switched off to see its counterexample
   RELEASE_AFTER_LAST_READ: true;
   ABORT_CHECKS_OWNER: true;
+  ENTRY_FREED_AT_HANDOFF: true;
 
 type
   job_t: 0..JOBS-1;
@@ -16,7 +22,14 @@ type
   context_t: 0..1;
   flight_count_t: 0..IN_FLIGHT;
 
+  entry_t: 0..ENTRIES-1;
+  record_index_t: 0..RECORDS;
+  queue_count_t: 0..QUEUE;
+
   buffer_state_t: enum { BUFFER_FREE, BUFFER_FILLING, BUFFER_FULL };
+  entry_state_t: enum { ENTRY_FREE, ENTRY_BUSY, ENTRY_WAITING };
+  command_t: enum { COMMAND_OPEN, COMMAND_COMPLETE, COMMAND_LATE, COMMAND_SLOT_DONE };
+  record_kind_t: enum { RECORD_RESULT, RECORD_LATE, RECORD_SLOT_DONE };
   frame_state_t: enum { FRAME_IDLE, FRAME_TOP_F, FRAME_MIDDLE, FRAME_TOP_G, FRAME_REST, FRAME_DONE };
 
   buffer_rec_t: record
@@ -36,8 +49,41 @@ type
     released: boolean;
   end;
 
+  entry_rec_t: record
+    state: entry_state_t;
+    job: job_t;
+    finished: boolean;
+  end;
+
+  -- stage command, queue token and record; job, entry and context are used as the kind needs
+  stage_rec_t: record
+    valid: boolean;
+    command: command_t;
+    entry: entry_t;
+    job: job_t;
+    context: context_t;
+  end;
+
+  token_rec_t: record
+    kind: record_kind_t;
+    entry: entry_t;
+    job: job_t;
+    context: context_t;
+    index: 0..RECORDS-1;
+  end;
+
+  record_rec_t: record
+    valid: boolean;
+    kind: record_kind_t;
+    entry: entry_t;
+    job: job_t;
+    context: context_t;
+    index: 0..RECORDS-1;
+  end;
+
   state_t: record
     next_job: 0..JOBS;
+    next_admit: 0..JOBS;
     aborted: array [job_t] of boolean;
     finished: array [job_t] of boolean;
     abort_used: boolean;
@@ -58,6 +104,32 @@ type
     outcome_valid: boolean;
     outcome_job: job_t;
     last_started: 0..JOBS;
+
+    -- sequencer table and the slot contexts' regions
+    entries: array [entry_t] of entry_rec_t;
+    slot_open: array [context_t] of boolean;
+    slot_completes: array [context_t] of 0..2;
+    done_sent: array [context_t] of boolean;
+    stage: stage_rec_t;
+
+    -- result writer: staging words, the write-back of a complete, the token queue, the
+    -- format step and the record register, then the hand-off register
+    words: array [entry_t] of job_t;
+    writeback_valid: boolean;
+    writeback: token_rec_t;
+    queue: array [0..QUEUE-1] of token_rec_t;
+    queue_count: queue_count_t;
+    format_valid: boolean;
+    format: token_rec_t;
+    format_word: job_t;
+    record_out: record_rec_t;
+    handoff_valid: boolean;
+    handoff: record_rec_t;
+
+    -- checks: records made and taken in command order, one per job
+    records_made: record_index_t;
+    records_taken: record_index_t;
+    recorded: array [job_t] of boolean;
   end;
 
 var
@@ -77,6 +149,7 @@ procedure reset_state(var s: state_t);
 begin
   undefine s;
   s.next_job := 0;
+  s.next_admit := 0;
   for j: job_t do
     s.aborted[j] := false;
     s.finished[j] := false;
@@ -99,6 +172,74 @@ begin
   s.older := 0;
   s.outcome_valid := false;
   s.last_started := JOBS;
+  for e: entry_t do
+    s.entries[e].state := ENTRY_FREE;
+  endfor;
+  for c: context_t do
+    s.slot_open[c] := true;
+    s.slot_completes[c] := 0;
+    s.done_sent[c] := false;
+  endfor;
+  s.stage.valid := false;
+  s.writeback_valid := false;
+  s.queue_count := 0;
+  s.format_valid := false;
+  s.record_out.valid := false;
+  s.handoff_valid := false;
+  s.records_made := 0;
+  s.records_taken := 0;
+  for j: job_t do
+    s.recorded[j] := false;
+  endfor;
+end;
+
+procedure push_token(var s: state_t; t: token_rec_t);
+begin
+  assert s.queue_count < QUEUE "record queue overflow";
+  s.queue[s.queue_count] := t;
+  s.queue_count := s.queue_count + 1;
+end;
+
+procedure pop_token(var s: state_t);
+begin
+  for k: 0..QUEUE-2 do
+    if k + 1 < s.queue_count then
+      s.queue[k] := s.queue[k + 1];
+    endif;
+  endfor;
+  s.queue_count := s.queue_count - 1;
+  undefine s.queue[s.queue_count];
+end;
+
+function entry_of(s: state_t; j: job_t): 0..ENTRIES;
+var found: 0..ENTRIES;
+begin
+  found := ENTRIES;
+  for e: entry_t do
+    if s.entries[e].state = ENTRY_BUSY & s.entries[e].job = j then
+      found := e;
+    endif;
+  endfor;
+  return found;
+end;
+
+function entry_waits(s: state_t; e: entry_t): boolean;
+begin
+  if s.writeback_valid then
+    if s.writeback.entry = e & s.writeback.kind != RECORD_SLOT_DONE then return true; endif;
+  endif;
+  for k: 0..QUEUE-1 do
+    if k < s.queue_count then
+      if s.queue[k].kind = RECORD_RESULT & s.queue[k].entry = e then return true; endif;
+    endif;
+  endfor;
+  if s.format_valid then
+    if s.format.kind = RECORD_RESULT & s.format.entry = e then return true; endif;
+  endif;
+  if s.record_out.valid then
+    if s.record_out.kind = RECORD_RESULT & s.record_out.entry = e then return true; endif;
+  endif;
+  return false;
 end;
 
 procedure free_buffer(var s: state_t; b: buffer_t);
@@ -138,11 +279,22 @@ end;
 
 -- One clock cycle. Inputs: abort request (0 none, 1 + context), outcome ready,
 -- the older frame's use of group A, each frame's progress, rate recovery and
--- constructor finishing.
+-- constructor finishing, the writer's intake and the host taking a record.
 ruleset abort: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
-        advance0: boolean; advance1: boolean; recovery_done: boolean; tables_done: boolean do
+        advance0: boolean; advance1: boolean; recovery_done: boolean; tables_done: boolean;
+        stage_ready: boolean; record_ready: boolean do
+  -- An input that cannot matter in this state is held false, which only removes repeats
   rule "cycle"
-    (abort = 0 | !st.abort_used)
+    (abort = 0 | !st.abort_used) &
+    (!outcome_ready | st.outcome_valid) &
+    (!older_uses_group_a | st.frames[st.older].state = FRAME_MIDDLE) &
+    (!advance0 | st.frames[0].state = FRAME_MIDDLE | st.frames[0].state = FRAME_REST) &
+    (!advance1 | st.frames[1].state = FRAME_MIDDLE | st.frames[1].state = FRAME_REST) &
+    (!recovery_done | (st.gather_valid & st.gather_started)) &
+    (!tables_done | exists k: buffer_t do
+                      st.buffers[k].state != BUFFER_FREE & !st.buffers[k].tables_valid endexists) &
+    (!stage_ready | st.stage.valid) &
+    (!record_ready | st.record_out.valid)
   ==>
   var now: state_t;
       nxt: state_t;
@@ -154,6 +306,9 @@ ruleset abort: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
       j: job_t;
       started: boolean;
       free_found: boolean;
+      e: 0..ENTRIES;
+      token: token_rec_t;
+      store_take: boolean;
   begin
     now := st;
     nxt := st;
@@ -176,6 +331,9 @@ ruleset abort: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
       if !nxt.aborted[j] then
         assert nxt.in_flight[job_context(j)] > 0 "outcome of a decode not counted in flight";
         nxt.in_flight[job_context(j)] := nxt.in_flight[job_context(j)] - 1;
+        e := entry_of(now, j);
+        assert e < ENTRIES "outcome of a decode whose entry is not live";
+        nxt.entries[e].finished := true;
       endif;
       nxt.finished[j] := true;
       nxt.outcome_valid := false;
@@ -310,16 +468,187 @@ ruleset abort: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
     endif;
 
     -- Dispatcher: next job in order while fewer than three are in flight
-    if !now.gather_valid & now.next_job < JOBS then
+    if !now.gather_valid & now.next_job < now.next_admit then
       j := now.next_job;
       if nxt.aborted[j] then
         nxt.next_job := now.next_job + 1;
       elsif total_in_flight(now) < IN_FLIGHT then
+        assert now.slot_open[job_context(j)] "decode of a slot whose region was released";
         nxt.gather_valid := true;
         nxt.gather_job := j;
         nxt.gather_started := false;
         nxt.in_flight[job_context(j)] := nxt.in_flight[job_context(j)] + 1;
         nxt.next_job := now.next_job + 1;
+      endif;
+    endif;
+
+    -- Hand-off of the record the host took last cycle: free its entry or end its slot
+    if now.handoff_valid then
+      if now.handoff.kind = RECORD_RESULT & ENTRY_FREED_AT_HANDOFF then
+        e := now.handoff.entry;
+        assert now.entries[e].state = ENTRY_WAITING & now.entries[e].job = now.handoff.job
+          "hand-off of an entry whose record does not wait";
+        undefine nxt.entries[e];
+        nxt.entries[e].state := ENTRY_FREE;
+      elsif now.handoff.kind = RECORD_SLOT_DONE then
+        nxt.slot_open[now.handoff.context] := false;
+      endif;
+      nxt.handoff_valid := false;
+      undefine nxt.handoff;
+    endif;
+
+    -- Host takes the record
+    if now.record_out.valid & record_ready then
+      assert now.record_out.index = now.records_taken "records leave out of command order";
+      nxt.records_taken := now.records_taken + 1;
+      if now.record_out.kind = RECORD_SLOT_DONE then
+        for k: job_t do
+          if job_context(k) = now.record_out.context then
+            assert now.recorded[k] "slot_done before a record of its slot";
+          endif;
+        endfor;
+      else
+        assert !now.recorded[now.record_out.job] "second record of a job";
+        nxt.recorded[now.record_out.job] := true;
+      endif;
+      if now.record_out.kind != RECORD_LATE then
+        nxt.handoff_valid := true;
+        nxt.handoff := now.record_out;
+      endif;
+      undefine nxt.record_out;
+      nxt.record_out.valid := false;
+    endif;
+
+    -- Format step into the record register
+    if now.format_valid then
+      assert !now.record_out.valid | record_ready "record register overwritten";
+      if now.format.kind = RECORD_RESULT then
+        assert now.format_word = now.format.job "record formatted from another job's staging word";
+      endif;
+      nxt.record_out.valid := true;
+      nxt.record_out.kind := now.format.kind;
+      nxt.record_out.index := now.format.index;
+      nxt.record_out.context := now.format.context;
+      if now.format.kind = RECORD_SLOT_DONE then
+        undefine nxt.record_out.job;
+      else
+        nxt.record_out.job := now.format.job;
+      endif;
+      if now.format.kind = RECORD_RESULT then
+        nxt.record_out.entry := now.format.entry;
+      else
+        undefine nxt.record_out.entry;
+      endif;
+      nxt.format_valid := false;
+      undefine nxt.format;
+      undefine nxt.format_word;
+    endif;
+
+    -- Writer intake, which stalls in a complete's write-back cycle
+    store_take := false;
+    if now.stage.valid & stage_ready & !now.writeback_valid then
+      undefine token;
+      token.index := now.records_made;
+      token.context := now.stage.context;
+      switch now.stage.command
+        case COMMAND_OPEN:
+          assert !entry_waits(now, now.stage.entry) "open over a staging word whose record waits";
+          nxt.words[now.stage.entry] := now.stage.job;
+        case COMMAND_COMPLETE:
+          store_take := true;
+          token.kind := RECORD_RESULT;
+          token.entry := now.stage.entry;
+          token.job := now.stage.job;
+          nxt.writeback_valid := true;
+          nxt.writeback := token;
+          nxt.records_made := now.records_made + 1;
+        case COMMAND_LATE:
+          token.kind := RECORD_LATE;
+          token.job := now.stage.job;
+          push_token(nxt, token);
+          nxt.records_made := now.records_made + 1;
+        case COMMAND_SLOT_DONE:
+          token.kind := RECORD_SLOT_DONE;
+          push_token(nxt, token);
+          nxt.records_made := now.records_made + 1;
+      endswitch;
+      undefine nxt.stage;
+      nxt.stage.valid := false;
+    endif;
+
+    -- Emission: pop the head token and read its staging word, unless a complete has the read port
+    if now.queue_count > 0 & !now.format_valid & (!now.record_out.valid | record_ready) & !store_take then
+      nxt.format_valid := true;
+      nxt.format := now.queue[0];
+      if now.queue[0].kind = RECORD_RESULT then
+        nxt.format_word := now.words[now.queue[0].entry];
+      endif;
+      pop_token(nxt);
+    endif;
+
+    if now.writeback_valid then
+      push_token(nxt, now.writeback);
+      nxt.writeback_valid := false;
+      undefine nxt.writeback;
+    endif;
+
+    -- Sequencer's staging commands: completes first, then slot_done, then admission
+    if !nxt.stage.valid then
+      e := ENTRIES;
+      for k: entry_t do
+        if e = ENTRIES & now.entries[k].state = ENTRY_BUSY & now.entries[k].finished then
+          e := k;
+        endif;
+      endfor;
+      if e < ENTRIES then
+        j := now.entries[e].job;
+        nxt.stage.valid := true;
+        nxt.stage.command := COMMAND_COMPLETE;
+        nxt.stage.entry := e;
+        nxt.stage.job := j;
+        nxt.stage.context := job_context(j);
+        nxt.slot_completes[job_context(j)] := now.slot_completes[job_context(j)] + 1;
+        if ENTRY_FREED_AT_HANDOFF then
+          nxt.entries[e].state := ENTRY_WAITING;
+          nxt.entries[e].finished := false;
+        else
+          undefine nxt.entries[e];
+          nxt.entries[e].state := ENTRY_FREE;
+        endif;
+      else
+        for k: context_t do
+          if !nxt.stage.valid & now.slot_completes[k] = 2 & !now.done_sent[k] then
+            nxt.stage.valid := true;
+            nxt.stage.command := COMMAND_SLOT_DONE;
+            nxt.stage.context := k;
+            nxt.done_sent[k] := true;
+          endif;
+        endfor;
+      endif;
+
+      -- Admission of the next job waits for a free entry, also when it is answered at once
+      e := ENTRIES;
+      for k: entry_t do
+        if e = ENTRIES & now.entries[k].state = ENTRY_FREE & nxt.entries[k].state = ENTRY_FREE then
+          e := k;
+        endif;
+      endfor;
+      if !nxt.stage.valid & now.next_admit < JOBS & e < ENTRIES then
+        j := now.next_admit;
+        nxt.next_admit := now.next_admit + 1;
+        nxt.stage.valid := true;
+        nxt.stage.job := j;
+        nxt.stage.context := job_context(j);
+        if nxt.aborted[j] then
+          nxt.stage.command := COMMAND_LATE;
+          nxt.slot_completes[job_context(j)] := now.slot_completes[job_context(j)] + 1;
+        else
+          nxt.stage.command := COMMAND_OPEN;
+          nxt.stage.entry := e;
+          nxt.entries[e].state := ENTRY_BUSY;
+          nxt.entries[e].job := j;
+          nxt.entries[e].finished := false;
+        endif;
       endif;
     endif;
 
@@ -365,6 +694,14 @@ ruleset abort: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
           endif;
         endif;
       endfor;
+      -- candidates of the slot whose decode had not finished complete as late
+      for k: entry_t do
+        if nxt.entries[k].state = ENTRY_BUSY then
+          if job_context(nxt.entries[k].job) = c then
+            nxt.entries[k].finished := true;
+          endif;
+        endif;
+      endfor;
     endif;
 
     st := nxt;
@@ -374,7 +711,9 @@ end;
 rule "run complete"
   st.next_job = JOBS & !st.gather_valid & !st.outcome_valid &
   forall f: frame_t do st.frames[f].state = FRAME_IDLE endforall &
-  forall j: job_t do st.finished[j] | st.aborted[j] endforall
+  forall j: job_t do (st.finished[j] | st.aborted[j]) & st.recorded[j] endforall &
+  forall c: context_t do !st.slot_open[c] endforall &
+  st.records_taken = RECORDS & !st.handoff_valid
 ==>
 begin
   reset_state(st);
@@ -409,6 +748,16 @@ invariant "jobs leave the dispatcher in order"
     (j >= st.next_job) -> (!st.finished[j])
   endforall;
 
-liveness "every run finishes"
-  st.next_job = JOBS & !st.gather_valid & !st.outcome_valid &
-  forall f: frame_t do st.frames[f].state = FRAME_IDLE endforall;
+invariant "a waiting entry has its record in the writer or its hand-off pending"
+  forall e: entry_t do
+    st.entries[e].state = ENTRY_WAITING ->
+      (entry_waits(st, e) |
+       (st.stage.valid & st.stage.command = COMMAND_COMPLETE & st.stage.entry = e) |
+       (st.handoff_valid & st.handoff.kind = RECORD_RESULT & st.handoff.entry = e))
+  endforall;
+
+invariant "a busy entry's job is admitted and not yet recorded"
+  forall e: entry_t do
+    st.entries[e].state = ENTRY_BUSY ->
+      (st.entries[e].job < st.next_admit & !st.recorded[st.entries[e].job])
+  endforall;

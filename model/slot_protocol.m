@@ -22,6 +22,10 @@ const
   -- frees them at the hand-off to the writer, which keeps the run short.
   RECORDS_WAIT_FOR_HOST: false;
 
+-- With records waiting for the host the full model runs about ten minutes, so
+-- make model checks that rule again with one candidate per slot.
+-- variant slot_protocol_host: RECORDS_WAIT_FOR_HOST true, CANDIDATES 1
+
 type
   entry_t: scalarset(ENTRIES);
   context_t: 0..CONTEXTS-1;

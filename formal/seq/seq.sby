@@ -9,7 +9,8 @@ cover: mode cover
 cover: depth 32
 
 [engines]
-smtbmc bitwuzla
+bmc: abc bmc3
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS --top seq_formal rsl_pkg.sv rsl_seq_pkg.sv uci_queue_model.sv rsl_seq_oldest.sv rsl_seq_dedup.sv rsl_seq_table.sv rsl_slot_seq.sv seq_formal.sv
