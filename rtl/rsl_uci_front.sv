@@ -48,6 +48,7 @@ module rsl_uci_front
 
   state_e                                      state_r;
   state_e                                      state_nxt;
+  logic                                        active_r;
   logic                                        job_take;
   logic                                        place_start;
   logic                                        place_done;
@@ -103,8 +104,16 @@ module rsl_uci_front
   logic                                        out_load;
   uci_code_t                                   out_code_r;
 
-  // Job intake
-  assign o_job_ready = (state_r == ST_IDLE) && !i_clear;
+  // Job intake, closed from the first reset edge until the cycle after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+    end else begin
+      active_r <= 1'b1;
+    end
+  end
+
+  assign o_job_ready = active_r && (state_r == ST_IDLE) && !i_clear;
   assign job_take = i_job_valid && o_job_ready;
   assign job_k = i_job.a + ((i_job.a >= UCI_A_W'(UCI_CRC_LONG_A_MIN)) ?
       UCI_K_W'(UCI_CRC_LONG_W) : UCI_K_W'(UCI_CRC_SHORT_W));
