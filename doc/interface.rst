@@ -280,14 +280,14 @@ ring). The sequencer learns that the units are valid from range checks it
 sends one a cycle in a sweep over the candidate table, so a decode is seen
 ready at most 128 cycles after the last of its units became valid (or after
 its admission, if that is later). Among the decodes seen ready, the oldest
-slot starts first, then admission order, first size before second. Decodes whose units arrive while their slot can already
-start therefore have no fixed order, and a younger decode can start ahead of
-an older one whose units became valid first but were not yet seen. Once a
-decode is seen, no younger decode is picked ahead of it. Decodes whose units
-were valid 128 cycles before their slot became eligible start in admission
-order, which is the normal case because the units arrive before
-``slot_close``. Early termination (``CTRL.EARLY_TERM``) is sampled when a
-decode starts.
+slot starts first, then admission order, first size before second. Decodes
+whose units arrive while their slot can already start therefore have no
+fixed order, and a younger decode can start ahead of an older one whose
+units became valid first but were not yet seen. Once a decode is seen, no
+younger decode is picked ahead of it. Decodes whose units were valid 128
+cycles before their slot became eligible start in admission order, which is
+the normal case because the units arrive before ``slot_close``. Early
+termination (``CTRL.EARLY_TERM``) is sampled when a decode starts.
 
 The deadline counter of a slot starts at its ``slot_open`` admission and
 counts down every cycle. The slot expires D + 1 cycles after the admission

@@ -21,6 +21,9 @@ module tb_seq #(
   localparam int SIZE_POOL = 5;
   localparam int SIZES[SIZE_POOL] = '{12, 20, 39, 57, 140};
   localparam int RING_STALL_CYCLES = 30000;
+  localparam int REVERSE_LEAD = 300;
+  localparam int REVERSE_GAP_MAX = 12;
+  localparam int SWEEP_LIMIT = 2 * TABLE;
 
   // Test knobs
   string mode;
@@ -268,6 +271,21 @@ module tb_seq #(
   uci_pending_t uci_q[$];
   int uci_expected[$];
 
+  // Reverse arrival: per slot the candidates' geometries and unit delays in
+  // admission order, and per ring when its units were answered valid
+  geometry_t reverse_geometry[int][$];
+  int reverse_offset[int][$];
+  int seen_cycle[int];
+  int seen_own[int];
+  int seen_link[int];
+  bit started[int][2];
+  int max_seen_delay = 0;
+  int order_checks = 0;
+  int unseen_passes = 0;
+  int crowded_until = 0;
+  logic [UNIT_W-1:0] answer_base;
+  logic [AL_W-1:0] answer_count;
+
   int status_counts[4] = '{0, 0, 0, 0};
   int decoded_early = 0;
   int last_dispatch_ring[int];
@@ -403,6 +421,70 @@ module tb_seq #(
     return d;
   endfunction
 
+  // A slot of distinct candidates whose units arrive youngest first
+  task automatic add_reverse_slot(input int s, input int slot_number,
+                                  input logic [REGIONS-1:0] regions);
+    program_t p;
+    int count;
+    int last_offset;
+    int region_list[$];
+    geometry_t geometries[$];
+    int offsets[$];
+    for (int r = 0; r < REGIONS; r++) if (regions[r]) region_list.push_back(r);
+    count = $urandom_range(6, (TABLE - 4 < 12) ? TABLE - 4 : 12);
+    p.slot_id = s;
+    p.bits = make_open(slot_number, REVERSE_LEAD + count * REVERSE_GAP_MAX + 2 * SWEEP_LIMIT + 300,
+                       regions);
+    program_q.push_back(p);
+
+    for (int c = 0; c < count; c++) begin
+      dci_desc_t d;
+      int levels[4] = '{1, 2, 4, 8};
+      d = '0;
+      d.kind = DESC_DCI;
+      d.tag = 8'($urandom);
+      d.region = 3'(region_list[c%region_list.size()]);
+      d.first_unit = 8'(8 * (c / region_list.size()));
+      d.al = 5'(levels[$urandom_range(0, 3)]);
+      d.a0 = 8'(SIZES[$urandom_range(0, 3)]);
+      if ($urandom_range(0, 2) == 0) d.a1 = 8'(SIZES[$urandom_range(0, 3)]);
+      d.rnti_count = 3'($urandom_range(1, 2));
+      d.rnti0 = RNTIS[$urandom_range(0, RNTI_POOL-1)];
+      d.rnti1 = RNTIS[$urandom_range(0, RNTI_POOL-1)];
+      // Partners of their own in the units above 24, so every range query is distinct
+      if (d.al <= 2 && $urandom_range(0, 1) == 0) begin
+        d.link_en = 1'b1;
+        d.link_region = 3'(region_list[(c+1)%region_list.size()]);
+        d.link_unit = 8'(24 + 2 * (c / region_list.size()));
+      end
+      p.bits = DESC_W'(d);
+      program_q.push_back(p);
+      geometries.push_back(geometry_of(p.bits));
+      for (int z = 0; z < 2; z++) begin
+        if ((z == 0 || d.a1 != 0) && $urandom_range(0, 1) == 0) begin
+          truth_t t;
+          t.rnti_a = d.rnti0;
+          t.rnti_b = d.rnti0;
+          t.metric = PM_W'($urandom_range(0, 1023));
+          t.payload = {$urandom, $urandom, $urandom, $urandom, $urandom};
+          truth[key_of(s, geometry_of(p.bits), z==0?int'(d.a0) : int'(d.a1))] = t;
+        end
+      end
+    end
+
+    // The last candidate's units come first, each older one some cycles later
+    last_offset = 0;
+    for (int c = count - 1; c >= 0; c--) begin
+      offsets.push_front(last_offset);
+      last_offset += $urandom_range(0, REVERSE_GAP_MAX);
+    end
+    reverse_geometry[s] = geometries;
+    reverse_offset[s] = offsets;
+
+    p.bits = make_close(slot_number, slot_number + 1);
+    program_q.push_back(p);
+  endtask
+
   // Build the whole firmware program with its truths
   task automatic build_program();
     int slot_number;
@@ -424,7 +506,12 @@ module tb_seq #(
       longint deadline;
       dci_desc_t pool[8];
       regions = masks[$urandom_range(0, 2)];
-      if (mode == "order") regions = masks[s%2];
+      if (mode == "order" || mode == "reverse") regions = masks[s%2];
+      if (mode == "reverse") begin
+        add_reverse_slot(s, slot_number, regions);
+        slot_number++;
+        continue;
+      end
       deadline = deadline_min + $urandom_range(0, deadline_span);
       p.bits = make_open(slot_number, deadline, regions);
       p.slot_id = s;
@@ -1020,6 +1107,93 @@ module tb_seq #(
     end
   endtask
 
+  // Cycle from which every unit of a candidate, own and partner, is valid
+  function automatic int units_ready(admitted_t a);
+    int ready;
+    ready = a.admit_cycle;
+    for (int u = 0; u < int'(a.geometry.level); u++) begin
+      int own;
+      int partner;
+      own = int'(a.geometry.region) * REGION_UNITS + int'(a.geometry.first_unit) + u;
+      partner = int'(a.geometry.link_region) * REGION_UNITS + int'(a.geometry.link_unit) + u;
+      if (unit_valid_cycle[own] < 0) return 32'h7FFF_FFFF;
+      if (unit_valid_cycle[own] > ready) ready = unit_valid_cycle[own];
+      if (a.geometry.link_en) begin
+        if (unit_valid_cycle[partner] < 0) return 32'h7FFF_FFFF;
+        if (unit_valid_cycle[partner] > ready) ready = unit_valid_cycle[partner];
+      end
+    end
+    return ready;
+  endfunction
+
+  // Candidates whose own or partner units the last range query found valid. A
+  // candidate counts as seen once both parts are.
+  task automatic mark_seen();
+    foreach (admitted[ring]) begin
+      admitted_t a;
+      int delay;
+      a = admitted[ring];
+      if (a.kind != DESC_DCI || a.error || a.recorded || a.slot_id < 0) continue;
+      if (seen_cycle.exists(ring) || (a.geometry.level != answer_count)) continue;
+      if (int'(a.geometry.region) * REGION_UNITS + int'(a.geometry.first_unit) == int'(answer_base)) begin
+        seen_own[ring] = cycle;
+      end
+      if (a.geometry.link_en &&
+          (int'(a.geometry.link_region) * REGION_UNITS + int'(a.geometry.link_unit) == int'(answer_base))) begin
+        seen_link[ring] = cycle;
+      end
+      if (!seen_own.exists(ring) || (a.geometry.link_en && !seen_link.exists(ring))) continue;
+      seen_cycle[ring] = cycle;
+      delay = cycle - units_ready(a);
+      if (delay > max_seen_delay) max_seen_delay = delay;
+      if (delay > SWEEP_LIMIT) begin
+        fail($sformatf("ring %0d seen ready %0d cycles after its units were valid", ring, delay));
+      end
+    end
+  endtask
+
+  // A decode must not start ahead of an older one that was seen ready in time
+  // for the pick, three cycles before the job handshake
+  task automatic check_reverse_start(input int owner_ring, input int owner_size);
+    bit free;
+    if (owner_ring < 0) begin
+      fail($sformatf("dispatched job A %0d unit %0d has no owner", job.a, job.base_unit));
+      return;
+    end
+    if (started.exists(owner_ring) && started[owner_ring][owner_size]) begin
+      fail($sformatf("decode of ring %0d size %0d started twice", owner_ring, owner_size));
+    end
+    started[owner_ring][owner_size] = 1;
+    free = (crowded_until < cycle - 4);
+    if (free) order_checks++;
+    foreach (admitted[ring]) begin
+      admitted_t a;
+      int ready;
+      a = admitted[ring];
+      if (ring > owner_ring || a.kind != DESC_DCI || a.error || a.recorded || a.slot_id < 0)
+        continue;
+      ready = units_ready(a);
+      for (int z = 0; z < a.sizes; z++) begin
+        if (ring == owner_ring && z >= owner_size) continue;
+        if (started.exists(ring) && started[ring][z]) continue;
+        if (seen_cycle.exists(ring) && seen_cycle[ring] <= cycle - 3) begin
+          if (free) begin
+            fail($sformatf(
+                 "decode of ring %0d size %0d started before ring %0d size %0d, seen ready at cycle %0d",
+                 owner_ring,
+                 owner_size,
+                 ring,
+                 z,
+                 seen_cycle[ring]
+                 ));
+          end
+        end else if (ready <= cycle - 3) begin
+          unseen_passes++;
+        end
+      end
+    end
+  endtask
+
   // Everything of the environment, once per cycle between clock edges
   initial begin
     int program_index;
@@ -1056,6 +1230,13 @@ module tb_seq #(
       unit_delay = 0;
     end
     if (mode == "uci_stall") uci_stall = 1;
+    if (mode == "reverse") begin
+      big_slot_percent = 0;
+      unit_delay = 0;
+      latency_min = 4;
+      latency_span = 8;
+      stall_percent = 0;
+    end
     // One slot whose records all wait for the host far beyond its deadline
     if (mode == "result_full") begin
       deadline_min = 8000;
@@ -1157,6 +1338,7 @@ module tb_seq #(
 
       // Range answer for last cycle's query
       range_ok = range_answer;
+      if (mode == "reverse" && range_answer) mark_seen();
       range_answer = 0;
 
       // Core outcome, an aborted one leaves when the abort is over
@@ -1217,6 +1399,8 @@ module tb_seq #(
           end
         end
         range_answer = all_valid;
+        answer_base  = range_base;
+        answer_count = range_count;
       end
 
       // A slot_open over a current slot closes that slot with its own ring index and tag
@@ -1252,6 +1436,24 @@ module tb_seq #(
               unit = r * REGION_UNITS + u;
               unit_tag[unit] = claim_tag;
               unit_valid_cycle[unit] = cycle + 1 + $urandom_range(0, unit_delay);
+            end
+          end
+        end
+        if (mode == "reverse") begin
+          geometry_t geometries[$];
+          int offsets[$];
+          geometries = reverse_geometry[slots.num()-1];
+          offsets = reverse_offset[slots.num()-1];
+          for (int c = 0; c < geometries.size(); c++) begin
+            geometry_t g;
+            g = geometries[c];
+            for (int u = 0; u < int'(g.level); u++) begin
+              unit_valid_cycle[int'(g.region)*REGION_UNITS+int'(g.first_unit)+u] =
+                  cycle + 1 + REVERSE_LEAD + offsets[c];
+              if (g.link_en) begin
+                unit_valid_cycle[int'(g.link_region)*REGION_UNITS+int'(g.link_unit)+u] =
+                    cycle + 1 + REVERSE_LEAD + offsets[c];
+              end
             end
           end
         end
@@ -1291,7 +1493,7 @@ module tb_seq #(
                  "job dispatched before partner unit %0d was valid", job.link_base_unit + u));
           end
         end
-        if (mode == "order" && slot_id >= 0) begin
+        if ((mode == "order" || mode == "reverse") && slot_id >= 0) begin
           int owner_ring;
           int owner_size;
           owner_ring = -1;
@@ -1312,7 +1514,9 @@ module tb_seq #(
               end
             end
           end
-          if (last_dispatch_ring.exists(
+          if (mode == "reverse") begin
+            check_reverse_start(owner_ring, owner_size);
+          end else if (last_dispatch_ring.exists(
                   slot_id
               ) && ((owner_ring < last_dispatch_ring[slot_id]) ||
                     ((owner_ring == last_dispatch_ring[slot_id]) &&
@@ -1398,6 +1602,11 @@ module tb_seq #(
 
       if (rec_valid && rec_ready) on_record(rec);
 
+      // The dispatch order is checked only where nothing else could have held a pick
+      if (jobs_in_flight >= IN_FLIGHT_MAX - 1 || (desc_valid && (head_open.kind == DESC_DCI))) begin
+        crowded_until = cycle;
+      end
+
       // End of the test
       if (program_index >= program_q.size() && (!desc_valid || desc_taken)) begin
         bit all_done;
@@ -1418,6 +1627,14 @@ module tb_seq #(
             fail("no candidate decoded while the uplink stalled");
           if (mode == "clear" && clears == 0) fail("no soft reset happened");
           if (mode == "no_close" && implicit_closes == 0) fail("no slot was closed by a slot_open");
+          if (mode == "reverse") begin
+            if (status_counts[STATUS_LATE] != 0) fail("late record in a slot with time to spare");
+            if (order_checks == 0) fail("no dispatch was free to be checked for its order");
+            if (unseen_passes == 0) fail("no decode started ahead of an older one not yet seen");
+            $display(
+                "tb_seq reverse: %0d dispatches checked, %0d passed an older decode not yet seen, ready seen at most %0d cycles after its units",
+                order_checks, unseen_passes, max_seen_delay);
+          end
           if (mode != "clear") begin
             if (late_pulses != status_counts[STATUS_LATE]) begin
               fail($sformatf(
