@@ -136,6 +136,10 @@ def main():
     for a, e in sweep(rng):
         jobs.add(a, e, error=rng.randrange(100) < ERROR_PERCENT)
     jobs.add(*random_job(rng), error=True)
+
+    # A small job between two of E = 8,192 must not send the first one's words again
+    for a, e in ((100, E_MAX), (12, 21), (100, E_MAX), (12, 21)):
+        jobs.add(a, e)
     jobs.write(args.out / "sweep.txt", generated)
 
     # Runs of four equal jobs for the gap between back-to-back packets
@@ -147,13 +151,16 @@ def main():
 
     # Each reset round takes five jobs: a short one, one of E = 8,192 that is
     # cut by the reset, two queued behind it, and the first job after the reset.
+    # The second queued job has the largest payload, and the job after the reset
+    # has K above 128 ceil(A/128), so c bits left over from a cut payload read
+    # would land on its CRC.
     jobs = Jobs(rng)
     for _ in range(6):
         jobs.add(*random_job(rng))
         jobs.add(rng.choice((12, 19, 100, 359)), E_MAX)
         jobs.add(*random_job(rng), error=rng.randrange(4) == 0)
-        jobs.add(*random_job(rng))
-        jobs.add(*random_job(rng))
+        jobs.add(1012, rng.randrange(1023, SEGMENT_E))
+        jobs.add(rng.randrange(118, 129), rng.randrange(300, 2000))
     jobs.write(args.out / "resets.txt", generated)
 
 
