@@ -136,7 +136,7 @@ Second review
      - medium
      - A started uplink packet runs to ``TLAST`` before the encoder is
        cleared, and ``SOFT_RESET`` reads 1 until then.
-     - ``host_unit`` (soft reset waits for the uplink); the encoder is not built yet, so no top-level test can show it
+     - ``host_unit``, ``uci_resets``, ``top_uci_soft_reset``
    * - S4
      - Frozen-run penalties saturate the metrics at 1,023 before the first
        information bit, and the difference between paths is lost.
@@ -150,6 +150,119 @@ Second review
      - The buffer, unit index and region registers are sized for 336
        units.
      - ``top_two_slots_full``
+
+Review of the UCI encoder
+-------------------------
+
+The encoder's plan (the UCI encoder page and the parts of the interface it
+touches) was reviewed by a reviewer who had not designed it and read no RTL
+or test. No fault was found in the encoding rules, the bit orders or the
+timing arithmetic. The rows below are the faults found, each worked through a
+concrete case. Rows E1 to E3 describe what the plan allowed, and the RTL was
+checked for each one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A soft reset cuts the payload read of an A = 1,012 job. The next job
+       has A = 128, so its one beat rewrites bits 0 to 127 of the c register,
+       and its CRC bits are ORed over bits 128 to 138 still holding the cut
+       payload.
+     - high
+     - The c register is cleared when a job is taken (so it was in the
+       RTL). The plan now says so.
+     - ``uci_resets`` (rounds with A = 1,012 queued and K above the fetched
+       beats after the reset)
+   * - E2
+     - A job of N = 1,024 is followed by one of N = 32, and the words of u
+       above 32, the parity registers or the packer word keep the first
+       job's bits.
+     - medium
+     - u and the parity registers are cleared when placement starts, and
+       the packer starts each job empty (so it was in the RTL).
+     - ``uci_unit`` (sweep with N changing between jobs)
+   * - E3
+     - After a small job the stream's reader goes back to a half that still
+       counts as written because its packet has not ended, and sends its
+       first word again.
+     - medium
+     - A half has a written flag, cleared when the reader has read it, apart
+       from its ownership, which ends at ``TLAST`` (so it was in the RTL).
+     - ``uci_unit`` (E = 8,192, 21, 8,192, 21 in a row)
+   * - E4
+     - With the uplink stalled, more ``uci`` jobs are admitted than the
+       table holds, because a UCI entry is freed when the encoder takes the
+       job.
+     - medium
+     - The interface states when a UCI entry is freed and that the encoder
+       holds at most eight jobs.
+     - ``top_uplink_stall``, ``seq_uci_stall``
+   * - E5
+     - The pages disagree on where the ``uci_done`` cycles field ends, and
+       none gives it for a job refused at admission.
+     - medium
+     - The record table defines it once, to the writer's hand-off from the
+       encoder, and gives 0 for a refused job.
+     - ``top_uci_mix`` (checked by rule)
+   * - E6
+     - The order of ``uci_done`` against result and ``slot_done`` records is
+       not stated.
+     - low
+     - They fall freely among each other, also before a ``slot_done``.
+     - ``top_uci_mix``
+   * - E7
+     - With four completions waiting, the back end takes no new code, which
+       the plan did not say.
+     - low
+     - Stated in the UCI encoder page.
+     - ``uci_unit_seed2`` (completion ready 40 percent)
+   * - E8
+     - A payload request, code or completion waiting for its ready is
+       withdrawn by a soft reset, against the handshake rule.
+     - low
+     - The rule holds outside ``i_clear``, and both ends clear together.
+     - ``uci_resets``
+   * - E9, E10
+     - The latency breakdowns do not add up to the stated formulas.
+     - low
+     - The back end names its ninth cycle, and the front end's table says
+       its stages overlap.
+     - ``uci_unit`` (latency against the formulas)
+   * - E11
+     - The timing examples use E = 18, which admission refuses.
+     - low
+     - The examples use E = 21.
+     - none needed
+   * - E12
+     - Alternating jobs of E = 8,192 and 21 leave the stream idle about a
+       third of the time.
+     - low
+     - Stated in the UCI encoder page. No requirement sets the uplink's
+       throughput for such a mix.
+     - none
+   * - E13
+     - The sequencer page counts a payload read error as a bad descriptor.
+     - low
+     - Only admission errors set ``BAD_DESC``.
+     - ``top_uci_mix``
+   * - E14
+     - The README and row S3 still say the encoder is not built.
+     - low
+     - Updated.
+     - none needed
+   * - E15
+     - A job of A = 12 to 19 with E of K to K + 2 is admitted, but no code
+       has K + 3 usable positions for it.
+     - medium
+     - Admission refuses E below K + 3 where there are parity-check bits.
+     - ``top_uci_mix`` (refused jobs)
 
 Review of the RTL
 -----------------
