@@ -90,6 +90,7 @@ module rsl_host_job_reader
   logic [AXI_ADDR_W-1:0] fetch_addr;
   logic [AXI_ADDR_W-1:0] fetch_addr_r;
   logic pending_r;
+  count_t ring_limit;
   count_t ring_limit_r;
   count_t page_limit_r;
   logic request;
@@ -105,8 +106,7 @@ module rsl_host_job_reader
   // Burst limits, registered every cycle. They lag fetch_r by one cycle, which
   // is harmless because a request always leaves ar_valid_r set for at least
   // the cycle after it.
-  assign available = (i_prod >= fetch_r) ? {1'b0, i_prod - fetch_r} :
-      {1'b0, i_prod} + {1'b0, i_size} - {1'b0, fetch_r};
+  assign available = {1'b0, i_prod - fetch_r};
   assign to_ring_end = {1'b0, i_size} - {1'b0, fetch_r};
   assign fetch_addr = i_base + (AXI_ADDR_W'(fetch_r) << $clog2(DESC_BYTES));
   assign to_page_end = (PAGE_ENTRY_W + 1)'(PAGE_ENTRIES) - (PAGE_ENTRY_W + 1)'(fetch_addr[11:$clog2(
@@ -121,8 +121,18 @@ module rsl_host_job_reader
     end
   end
 
+  // With the producer behind the fetch index, what is available reaches past
+  // the ring's end, so the end alone limits the burst. This keeps the wrapped
+  // sum off the path.
+  always_comb begin
+    ring_limit = cap(to_ring_end);
+    if (i_prod >= fetch_r) begin
+      ring_limit = smaller(cap(available), ring_limit);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    ring_limit_r <= smaller(cap(available), cap(to_ring_end));
+    ring_limit_r <= ring_limit;
     page_limit_r <= cap((RING_INDEX_W + 1)'(to_page_end));
     fetch_addr_r <= fetch_addr;
   end

@@ -111,6 +111,8 @@ module rsl_host_regs
   logic [            APB_DATA_W-1:0]             cnt_shared_r;
   logic [            APB_DATA_W-1:0]             cnt_late_r;
   logic [            APB_DATA_W-1:0]             cnt_dropped_r;
+  logic                                          decode_event_r;
+  logic                                          shared_event_r;
   logic [            APB_DATA_W-1:0]             ctrl_value;
   logic [            APB_DATA_W-1:0]             status_value;
 
@@ -314,18 +316,23 @@ module rsl_host_regs
     end
   end
 
-  // Counters
+  // Counters. The sequencer's events come late in the cycle, so they are
+  // counted one cycle after they happen.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_soft_reset_done) begin
-      cnt_decodes_r <= '0;
-      cnt_shared_r  <= '0;
-      cnt_late_r    <= '0;
-      cnt_dropped_r <= '0;
+      decode_event_r <= 1'b0;
+      shared_event_r <= 1'b0;
+      cnt_decodes_r  <= '0;
+      cnt_shared_r   <= '0;
+      cnt_late_r     <= '0;
+      cnt_dropped_r  <= '0;
     end else begin
-      cnt_decodes_r <= cnt_decodes_r + 32'(i_cnt_decode);
-      cnt_shared_r  <= cnt_shared_r + 32'(i_cnt_shared);
-      cnt_late_r    <= cnt_late_r + 32'(i_cnt_late);
-      cnt_dropped_r <= cnt_dropped_r + 32'(i_cnt_dropped[0]) + 32'(i_cnt_dropped[1]);
+      decode_event_r <= i_cnt_decode;
+      shared_event_r <= i_cnt_shared;
+      cnt_decodes_r  <= cnt_decodes_r + 32'(decode_event_r);
+      cnt_shared_r   <= cnt_shared_r + 32'(shared_event_r);
+      cnt_late_r     <= cnt_late_r + 32'(i_cnt_late);
+      cnt_dropped_r  <= cnt_dropped_r + 32'(i_cnt_dropped[0]) + 32'(i_cnt_dropped[1]);
     end
   end
 

@@ -92,6 +92,33 @@ module rsl_sc_pe_group
   assign o_first       = first_r;
   assign o_write       = valid_r && !rate0_r;
 
+  // G for both values of the partial sum. The partial sums come from the
+  // path memory late in the cycle, so only the final select waits for them.
+  function automatic logic [LLR_W-1:0] saturate(input logic signed [LLR_W:0] sum);
+    if (sum > $signed((LLR_W + 1)'(LLR_MAX))) begin
+      return LLR_W'(LLR_MAX);
+    end else if (sum < -$signed((LLR_W + 1)'(LLR_MAX))) begin
+      return LLR_W'(-LLR_MAX);
+    end
+    return sum[LLR_W-1:0];
+  endfunction
+
+  logic [LIST_SIZE-1:0][WIDTH-1:0][LLR_W-1:0] g_sum;
+  logic [LIST_SIZE-1:0][WIDTH-1:0][LLR_W-1:0] g_difference;
+
+  always_comb begin
+    for (int p = 0; p < LIST_SIZE; p++) begin
+      for (int k = 0; k < WIDTH; k++) begin
+        logic signed [LLR_W:0] a;
+        logic signed [LLR_W:0] b;
+        a = $signed({low_r[p][k][LLR_W-1], low_r[p][k]});
+        b = $signed({high_r[p][k][LLR_W-1], high_r[p][k]});
+        g_sum[p][k] = saturate(b + a);
+        g_difference[p][k] = saturate(b - a);
+      end
+    end
+  end
+
   // F and G
   always_comb begin
     o_data = '0;
@@ -99,26 +126,16 @@ module rsl_sc_pe_group
       for (int k = 0; k < WIDTH; k++) begin
         logic signed [LLR_W-1:0] a;
         logic signed [LLR_W-1:0] b;
-        logic signed [  LLR_W:0] sum;
         logic        [MAG_W-1:0] a_mag;
         logic        [MAG_W-1:0] b_mag;
         logic        [MAG_W-1:0] low;
         a = $signed(low_r[p][k]);
         b = $signed(high_r[p][k]);
-        sum = '0;
         a_mag = '0;
         b_mag = '0;
         low = '0;
         if (kind_g_r) begin
-          sum = i_ps_bits[p][k] ? ($signed({b[LLR_W-1], b}) - $signed({a[LLR_W-1], a})) :
-              ($signed({b[LLR_W-1], b}) + $signed({a[LLR_W-1], a}));
-          if (sum > $signed((LLR_W + 1)'(LLR_MAX))) begin
-            o_data[p][k] = LLR_W'(LLR_MAX);
-          end else if (sum < -$signed((LLR_W + 1)'(LLR_MAX))) begin
-            o_data[p][k] = LLR_W'(-LLR_MAX);
-          end else begin
-            o_data[p][k] = sum[LLR_W-1:0];
-          end
+          o_data[p][k] = i_ps_bits[p][k] ? g_difference[p][k] : g_sum[p][k];
         end else begin
           a_mag = a[LLR_W-1] ? MAG_W'(-a) : a[MAG_W-1:0];
           b_mag = b[LLR_W-1] ? MAG_W'(-b) : b[MAG_W-1:0];
