@@ -24,6 +24,13 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold is repaired with some margin, because routing after the last repair
+# took up to 5 ps of hold slack at the fast corner
+export HOLD_SLACK_MARGIN ?= 20
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export NUM_CORES ?= $(shell nproc)
+
+# Routed nets and slack per corner, in reports/.../6_final_checks.rpt
+export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/final_checks.tcl

@@ -1,0 +1,2 @@
+rtl/rsl_pkg.sv
+rtl/rsl_metric_sort.sv

@@ -1,0 +1,2 @@
+rtl/rsl_pkg.sv
+rtl/rsl_path_mem.sv

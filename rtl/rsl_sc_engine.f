@@ -1,0 +1,9 @@
+rtl/rsl_pkg.sv
+rtl/rsl_polar_pkg.sv
+rtl/rsl_metric_sort.sv
+rtl/rsl_crc_et.sv
+rtl/rsl_path_mem.sv
+rtl/rsl_sc_pe_group.sv
+rtl/rsl_sc_leaf.sv
+rtl/rsl_sc_frame.sv
+rtl/rsl_sc_engine.sv
