@@ -380,6 +380,7 @@ module rsl_gather_read
   assign o_read_partner_unit = partner_unit_r;
 
   // Assertions
+`ifndef SYNTHESIS
   a_packer_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= GROUP_W'(GROUPS))
   else $error("rsl_gather_read: packer overflow");
@@ -420,5 +421,6 @@ module rsl_gather_read
       (o_read_own |-> {1'b0, own_unit_r} < (UNIT_W + 1)'(LLR_UNITS)) and
       (o_read_partner |-> {1'b0, partner_unit_r} < (UNIT_W + 1)'(LLR_UNITS)))
   else $error("rsl_gather_read: read beyond the buffer");
+`endif
 
 endmodule

@@ -259,6 +259,7 @@ module rsl_gather_stream
   assign o_tag = b_tag_r;
 
   // Assertions
+`ifndef SYNTHESIS
   a_tready_after_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_tready)
   else $error("rsl_gather_stream: TREADY in the cycle after reset");
@@ -286,5 +287,10 @@ module rsl_gather_stream
       {i_tuser, i_tlast}
   ))
   else $error("rsl_gather_stream: unknown TUSER or TLAST");
+
+  a_tready_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_tready))
+  else $error("rsl_gather_stream: unknown TREADY");
+`endif
 
 endmodule

@@ -436,6 +436,7 @@ module rsl_host
   assign o_clear = clear;
 
   // Assertions
+`ifndef SYNTHESIS
   a_no_ar_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_axi_arvalid && !o_axi_awvalid && !o_axi_wvalid)
   else $error("rsl_host: AXI request in the cycle after reset");
@@ -444,7 +445,7 @@ module rsl_host
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axi_arvalid && !i_axi_arready |=>
       o_axi_arvalid && $stable(
-      {o_axi_arid, o_axi_araddr, o_axi_arlen}
+      {o_axi_arid, o_axi_araddr, o_axi_arlen, o_axi_arsize, o_axi_arburst, o_axi_arcache, o_axi_arprot}
   ))
   else $error("rsl_host: AR changed while waiting");
 
@@ -477,5 +478,13 @@ module rsl_host
       {i_axi_rid, i_axi_rresp, i_axi_rlast}
   ))
   else $error("rsl_host: unknown read response control");
+
+  a_pay_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+      o_pay_valid && !i_pay_ready |=> o_pay_valid && $stable(
+      {o_pay_data, o_pay_last, o_pay_error}
+  ))
+  else $error("rsl_host: payload beat changed while waiting");
+`endif
 
 endmodule

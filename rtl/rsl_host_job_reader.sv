@@ -253,6 +253,7 @@ module rsl_host_job_reader
   assign o_idle       = !ar_valid_r && (outstanding_r == '0);
 
   // Assertions
+`ifndef SYNTHESIS
   a_outstanding_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) outstanding_r <= 2'(MAX_OUTSTANDING))
   else $error("rsl_host_job_reader: more than two bursts outstanding");
@@ -283,5 +284,6 @@ module rsl_host_job_reader
       {o_desc, o_desc_index}
   ))
   else $error("rsl_host_job_reader: descriptor changed while waiting");
+`endif
 
 endmodule

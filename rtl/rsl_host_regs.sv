@@ -350,6 +350,7 @@ module rsl_host_regs
   assign o_irq              = |(irq_status_r & irq_enable_r);
 
   // Assertions
+`ifndef SYNTHESIS
   a_pready_after_reset :
   assert property (@(posedge i_clk) !i_rst_n |=> !o_apb_pready)
   else $error("rsl_host_regs: PREADY high in the cycle after reset");
@@ -377,5 +378,19 @@ module rsl_host_regs
       {i_apb_penable, i_apb_pwrite, i_apb_paddr}
   ))
   else $error("rsl_host_regs: unknown APB control");
+
+  // PREADY is low only in the cycle after reset, so an access waits at most one cycle
+  a_access_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_apb_psel && i_apb_penable && !o_apb_pready |=> o_apb_pready)
+  else $error("rsl_host_regs: access held for more than one cycle");
+
+  a_known_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_apb_psel && i_apb_penable && o_apb_pready && !i_apb_pwrite |-> !$isunknown(
+      {o_apb_prdata, o_apb_pslverr}
+  ))
+  else $error("rsl_host_regs: unknown read data");
+`endif
 
 endmodule

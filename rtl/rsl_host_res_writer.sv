@@ -156,6 +156,7 @@ module rsl_host_res_writer
   assign o_idle           = (outstanding_r == '0) && !sending;
 
   // Assertions
+`ifndef SYNTHESIS
   a_outstanding_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       outstanding_r <= COUNT_W'(MAX_OUTSTANDING))
@@ -182,5 +183,6 @@ module rsl_host_res_writer
   a_never_overfill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> issue_next != i_cons)
   else $error("rsl_host_res_writer: record taken into a full ring");
+`endif
 
 endmodule

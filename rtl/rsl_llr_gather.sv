@@ -386,6 +386,7 @@ module rsl_llr_gather
   );
 
   // Assertions
+`ifndef SYNTHESIS
   a_read_valid_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_own |-> valid_r[read_own_unit])
   else $error("rsl_llr_gather: gather read of invalid unit %0d", read_own_unit);
@@ -432,5 +433,6 @@ module rsl_llr_gather
   a_no_write_while_priority :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gather_priority |-> write == '0)
   else $error("rsl_llr_gather: stream write during gather priority");
+`endif
 
 endmodule

@@ -377,6 +377,7 @@ module rsl_rate_recover
   assign o_buffer_older = older_r;
 
   // Protocol and buffer ownership checks
+`ifndef SYNTHESIS
   property p_header_needs_free_buffer;
     @(posedge i_clk) disable iff (!i_rst_n) job_take |-> !(&owned_r);
   endproperty
@@ -425,5 +426,6 @@ module rsl_rate_recover
     assert property (p_full_stays)
     else $error("buffer %0d lost its full flag", buffer);
   end
+`endif
 
 endmodule
