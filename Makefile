@@ -54,7 +54,7 @@ SYNTH_LIBS ?= $(addprefix $(ASAP7_LIB_DIR)/,asap7sc7p5t_INVBUF_RVT_SS_nldm_22012
 	asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib) \
 	$(patsubst rtl/macros/%.sv,$(ASAP7_LIB_DIR)/%.lib,$(MACRO_MODELS))
 
-.PHONY: all setup lint test elab mutants mutants-draw synth model formal polar-pkg clean
+.PHONY: all setup lint test elab mutants mutants-draw fer synth model formal polar-pkg clean
 
 all: lint test elab
 
@@ -84,6 +84,10 @@ mutants:
 # Appends new rows for UNITS, e.g. make mutants-draw UNITS="rsl_fifo" COUNT=2 SEED=1
 mutants-draw:
 	$(PYTHON) dv/mutants/mutants.py draw --units "$(UNITS)" --count $(COUNT) --seed $(SEED)
+
+# The long error-rate comparison quoted in the README, outside CI
+fer:
+	$(PYTHON) -m dv.model.fer --frames 20000 --noise-frames 20000 --configs 4:39,4:57,8:39,8:57
 
 synth:
 	mkdir -p $(SYNTH_DIR)

@@ -96,6 +96,7 @@ def main(argv=None):
           f"{args.frames} frames per point, seed {args.seed}")
     worst = 0.0
     complete = True
+    gaps = []
     for level, A in chosen:
         E = 108 * level
         grid = CONFIGS[(level, A)]
@@ -130,6 +131,7 @@ def main(argv=None):
             complete = False
         else:
             worst = max(worst, gap)
+        gaps.append((level, A, gap))
 
     print()
     for level in sorted({level for level, _ in chosen}):
@@ -142,8 +144,15 @@ def main(argv=None):
     print(f"\nlargest gap {worst:+.2f} dB against a limit of {GAP_LIMIT_DB} dB, {time.time() - start:.0f} s")
     if not complete:
         print("FER 1e-2 not bracketed by the Es/N0 grid")
-        return 1
-    return 0 if worst <= GAP_LIMIT_DB else 1
+
+    # One check per configuration; a gap that cannot be measured fails
+    failed = 0
+    for level, A, gap in gaps:
+        ok = not np.isnan(gap) and gap <= GAP_LIMIT_DB
+        failed += not ok
+        print(f"{'PASS' if ok else 'FAIL'} gap level {level}, A = {A}: {gap:+.2f} dB, limit {GAP_LIMIT_DB} dB")
+    print(f"{len(gaps) - failed} passed, {failed} failed")
+    return 1 if failed or not complete else 0
 
 
 if __name__ == "__main__":
