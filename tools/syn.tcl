@@ -1,7 +1,8 @@
 # Synthesis with gatesyn, driven by the Makefile's synth target.
 # Inputs come from the environment: SYNTH_TOP, SYNTH_FILES (a file list),
 # SYNTH_SDC, SYNTH_LIBS (macros last), SYNTH_OUT and SYNTH_JOBS, and
-# optionally SYNTH_PARAMS (name=value words) and SYNTH_EQUIV.
+# optionally SYNTH_PARAMS (name=value words), SYNTH_KEEP (module names) and
+# SYNTH_EQUIV.
 
 set top $::env(SYNTH_TOP)
 set out $::env(SYNTH_OUT)
@@ -34,6 +35,11 @@ set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 set_design_rules -same_polarity
 set_reset_inputs i_rst_n
+
+# Units kept as modules of their own, for the area report by module
+if {[info exists ::env(SYNTH_KEEP)] && $::env(SYNTH_KEEP) ne ""} {
+  set_keep_hierarchy -in_place {*}$::env(SYNTH_KEEP)
+}
 set parameters {}
 if {[info exists ::env(SYNTH_PARAMS)]} {
   foreach word $::env(SYNTH_PARAMS) {
@@ -54,6 +60,7 @@ if {[info exists ::env(SYNTH_EQUIV)] && $::env(SYNTH_EQUIV) eq "1"} {
 synthesize -effort medium {*}$stages
 
 write_verilog $out/$top.v
+report_checks -path_delay max -group_path_count 20 -format end > $out/endpoints.rpt
 report_checks -path_delay max -group_path_count 5 > $out/timing.rpt
 report_cell_usage > $out/cells.rpt
 report_results > $out/results.rpt
