@@ -53,8 +53,12 @@ SYNTH_LIBS ?= $(addprefix $(ASAP7_LIB_DIR)/,asap7sc7p5t_INVBUF_RVT_SS_nldm_22012
 	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib) \
 	$(patsubst rtl/macros/%.sv,$(ASAP7_LIB_DIR)/%.lib,$(MACRO_MODELS))
+SYNTH_PARAMS ?=
+SYNTH_EQUIV ?= 0
+SYNTH_KEEP ?= $(if $(filter rsl_top,$(TOP)),rsl_host rsl_slot_seq rsl_llr_gather rsl_result_writer \
+	rsl_uci_enc rsl_dec_core)
 
-.PHONY: all setup lint test elab mutants mutants-draw fer synth model formal polar-pkg clean
+.PHONY: all setup lint test elab mutants mutants-draw synth pnr eqcheck gls model formal polar-pkg clean
 
 all: lint test elab
 
@@ -85,15 +89,62 @@ mutants:
 mutants-draw:
 	$(PYTHON) dv/mutants/mutants.py draw --units "$(UNITS)" --count $(COUNT) --seed $(SEED)
 
-# The long error-rate comparison quoted in the README, outside CI
-fer:
-	$(PYTHON) -m dv.model.fer --frames 20000 --noise-frames 20000 --configs 4:39,4:57,8:39,8:57
-
 synth:
 	mkdir -p $(SYNTH_DIR)
 	SYNTH_TOP=$(TOP) SYNTH_FILES=rtl/$(TOP).f SYNTH_SDC=$(SYNTH_SDC) SYNTH_OUT=$(SYNTH_DIR) \
-	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_JOBS=$(JOBS) $(SYNTH) 2>&1 | tee $(SYNTH_DIR)/synth.log
+	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_JOBS=$(JOBS) SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_EQUIV=$(SYNTH_EQUIV) SYNTH_KEEP="$(SYNTH_KEEP)" \
+	$(SYNTH) 2>&1 | tee $(SYNTH_DIR)/synth.log
 	@cat $(SYNTH_DIR)/summary.txt
+
+# Layout of each unit from its own synthesis, outside CI. PNR_PARAMS_<unit>
+# gives a unit parameters for a reduced build.
+PNR_UNITS ?= rsl_host rsl_result_writer rsl_slot_seq rsl_llr_gather rsl_rate_recover \
+	rsl_code_construct rsl_metric_sort rsl_crc_et
+PNR_CORES ?= 4
+PNR_DIR = $(BUILD_DIR)/pnr
+PNR_ROUTED = $(PNR_DIR)/results/asap7/$(1)/base/6_final.v
+PNR_UNIT = echo "synthesis and layout of $(1)"; \
+	rm -rf $(foreach stage,logs reports results objects,$(PNR_DIR)/$(stage)/asap7/$(1)); \
+	{ $(MAKE) --no-print-directory synth TOP=$(1) JOBS=$(PNR_CORES) SYNTH_EQUIV=1 \
+	    SYNTH_PARAMS="$(PNR_PARAMS_$(1))" > $(PNR_DIR)/$(1).synth.log 2>&1 && \
+	  $(call PNR_FLOW,$(1),$(BUILD_DIR)/synth/$(1)/$(1).v,$(PNR_DIR)) > $(PNR_DIR)/$(1).log 2>&1; } || \
+	echo "FAIL layout of $(1), log $(PNR_DIR)/$(1).log"
+
+pnr:
+	@mkdir -p $(PNR_DIR)
+	@$(foreach unit,$(PNR_UNITS),$(call PNR_UNIT,$(unit));)
+	$(PYTHON) scripts/pnr_report.py --work $(PNR_DIR) $(PNR_UNITS)
+
+# Each routed netlist of make pnr against the RTL of its synthesis
+EQCHECK_DIR = $(BUILD_DIR)/eqcheck
+EQCHECK_UNIT = dir=$(EQCHECK_DIR)/$(1); synth=$(BUILD_DIR)/synth/$(1); rm -rf $$dir; mkdir -p $$dir/in; \
+	if cp $$synth/ref.v $$synth/ref.v.boxes $$dir/in/ && cp -r $$synth/stages $$dir/in/ && \
+	  cp $(call PNR_ROUTED,$(1)) $$dir/in/net.v && $(call EQCHECK_JOB,$(1),$$dir/job.yaml) && \
+	  $(call EQCHECK,$$dir); then echo "PASS eqcheck $(1)"; \
+	else echo "FAIL eqcheck $(1), see $$dir"; status=1; fi
+
+eqcheck:
+	@status=0; $(foreach unit,$(PNR_UNITS),$(call EQCHECK_UNIT,$(unit));) exit $$status
+
+# One top-level test on the synthesized netlist of rsl_top, from unknown
+# register values, with the reset check of dv/tb/tb_gls_reset.sv. The
+# testbench's own list names the macro models.
+GLS_TEST ?= top_dci_levels
+GLS_DIR = $(BUILD_DIR)/gls
+GLS_NETLIST ?= $(BUILD_DIR)/synth/rsl_top/rsl_top.v
+GLS_TIMEOUT ?= 36000
+
+gls:
+	@$(call REQUIRE,$(GLS_NETLIST))
+	mkdir -p $(GLS_DIR)
+	{ echo $(abspath $(GLS_NETLIST)); printf '%s\n' $(GLS_CELL_MODELS); \
+	  grep -v '^-f' dv/tb/tb_top.f; echo dv/tb/tb_gls_reset.sv; } > $(GLS_DIR)/tb_top_gls.f
+	awk '$$1 == "$(GLS_TEST)" { $$1 = "gls_" $$1; $$2 = "$(GLS_DIR)/tb_top_gls.f"; print }' \
+	  dv/tests.list > $(GLS_DIR)/tests.list
+	@test -s $(GLS_DIR)/tests.list || { echo "FAIL $(GLS_TEST) is not in dv/tests.list"; exit 1; }
+	$(PYTHON) dv/run_tests.py --list $(GLS_DIR)/tests.list --known /dev/null --out $(GLS_DIR) \
+	  --run '$(GLS_RUN)' --fail-pattern '$(SIM_FAIL_PATTERN)' --jobs 1 --timeout $(GLS_TIMEOUT)
+
 
 # Each model and each variant it names must finish within five minutes
 model:
