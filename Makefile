@@ -58,7 +58,7 @@ SYNTH_EQUIV ?= 0
 SYNTH_KEEP ?= $(if $(filter rsl_top,$(TOP)),rsl_host rsl_slot_seq rsl_llr_gather rsl_result_writer \
 	rsl_uci_enc rsl_dec_core)
 
-.PHONY: all setup lint test elab mutants mutants-draw synth pnr eqcheck gls model formal polar-pkg clean
+.PHONY: all setup lint test elab mutants mutants-draw fer synth pnr eqcheck gls model formal polar-pkg clean
 
 all: lint test elab
 
@@ -88,6 +88,10 @@ mutants:
 # Appends new rows for UNITS, e.g. make mutants-draw UNITS="rsl_fifo" COUNT=2 SEED=1
 mutants-draw:
 	$(PYTHON) dv/mutants/mutants.py draw --units "$(UNITS)" --count $(COUNT) --seed $(SEED)
+
+# The long error-rate comparison quoted in the README, outside CI
+fer:
+	$(PYTHON) -m dv.model.fer --frames 20000 --noise-frames 20000 --configs 4:39,4:57,8:39,8:57
 
 synth:
 	mkdir -p $(SYNTH_DIR)
