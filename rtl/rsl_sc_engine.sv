@@ -414,13 +414,44 @@ module rsl_sc_engine
     assign group_ps_bits[g] = ps_bits[group_out_frame[g]];
   end
 
-  // Write-back and penalties, at most one group per frame and cycle
+  // Write-back fields of each frame, merged from the groups' issue and
+  // registered beside the groups' own fetch registers. The path memory's write
+  // and partial-sum selects then start at a flop instead of behind the merge.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid <= '0;
+      wr_first <= '0;
+      wr_stage <= '0;
+      wr_row   <= '0;
+    end else begin
+      for (int f = 0; f < FRAMES; f++) begin
+        logic               valid;
+        logic               first;
+        logic [N_LOG_W-1:0] stage;
+        logic [        2:0] row;
+        valid = 1'b0;
+        first = 1'b0;
+        stage = '0;
+        row   = '0;
+        for (int g = 0; g < GROUPS; g++) begin
+          if (group_issue[g] && group_frame[g] == FRAME_W'(f)) begin
+            valid = valid | !fetch_rate0[f];
+            first = first | fetch_first[f];
+            stage = stage | (fetch_stage[f] - 1'b1);
+            row   = row | fetch_row[f];
+          end
+        end
+        wr_valid[f] <= valid;
+        wr_first[f] <= first;
+        wr_stage[f] <= stage;
+        wr_row[f]   <= row;
+      end
+    end
+  end
+
+  // Write data and penalties, at most one group per frame and cycle
   always_comb begin
     for (int f = 0; f < FRAMES; f++) begin
-      wr_valid[f]      = 1'b0;
-      wr_first[f]      = 1'b0;
-      wr_stage[f]      = '0;
-      wr_row[f]        = '0;
       wr_data[f]       = '0;
       penalty_valid[f] = 1'b0;
       penalty_first[f] = 1'b0;
@@ -429,11 +460,7 @@ module rsl_sc_engine
       // One-hot, so an OR of the hits rather than a priority chain
       for (int g = 0; g < GROUPS; g++) begin
         if (group_valid[g] && group_out_frame[g] == FRAME_W'(f)) begin
-          wr_valid[f] = wr_valid[f] | group_write[g];
-          wr_first[f] = wr_first[f] | group_first[g];
-          wr_stage[f] = wr_stage[f] | group_child_stage[g];
-          wr_row[f]   = wr_row[f] | group_row[g];
-          wr_data[f]  = wr_data[f] | group_data[g];
+          wr_data[f] = wr_data[f] | group_data[g];
         end
         if (group_penalty_valid[g] && group_penalty_frame[g] == FRAME_W'(f)) begin
           penalty_valid[f] = 1'b1;
@@ -725,6 +752,34 @@ module rsl_sc_engine
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      (grant[f] && fetch_mother[f] && req_unit[f] < UNIT_LEAF) |-> owns_mother[f]);
   end
+
+  // The write-back fields registered at issue match what the groups present
+  logic [FRAMES-1:0]              group_wr_valid;
+  logic [FRAMES-1:0]              group_wr_first;
+  logic [FRAMES-1:0][N_LOG_W-1:0] group_wr_stage;
+  logic [FRAMES-1:0][        2:0] group_wr_row;
+
+  always_comb begin
+    group_wr_valid = '0;
+    group_wr_first = '0;
+    group_wr_stage = '0;
+    group_wr_row   = '0;
+    for (int f = 0; f < FRAMES; f++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (group_valid[g] && group_out_frame[g] == FRAME_W'(f)) begin
+          group_wr_valid[f] = group_wr_valid[f] | group_write[g];
+          group_wr_first[f] = group_wr_first[f] | group_first[g];
+          group_wr_stage[f] = group_wr_stage[f] | group_child_stage[g];
+          group_wr_row[f]   = group_wr_row[f] | group_row[g];
+        end
+      end
+    end
+  end
+
+  a_write_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   {wr_valid, wr_first, wr_stage, wr_row} ==
+                   {group_wr_valid, group_wr_first, group_wr_stage, group_wr_row});
 `endif
 
 endmodule
