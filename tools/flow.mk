@@ -32,7 +32,7 @@ EQCHECK_JOB = printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" 
 	"verilog_design1_top: '$(1)'" "verilog_design2_top: '$(1)'" "liberty_files: [$(EQCHECK_LIBS)]" \
 	"mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['i_clk']" "hints: ['in/stages']" \
 	"report_json: 'report.json'" "budget_wall_s: 3600" > $(2)
-EQCHECK = cd $(1) && eqcheck --config job.yaml > eqcheck.log 2>&1
+EQCHECK = (cd $(1) && eqcheck --config job.yaml > eqcheck.log 2>&1)
 
 # Gate-level simulation with the ASAP7 cell models and no timing
 GLS_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
