@@ -579,9 +579,9 @@ name an open entry, that ``slot_done`` never comes while a candidate of its
 slot has no record, and that a context sends no second ``slot_done`` before
 the first was handed back. We run it from ``formal/seq`` with ``sby -f
 seq.sby``. Bounded model checking finds no violation to depth 30, which is
-not a full proof. The cover task reaches a region release at step 11, a
-full open to complete round trip at step 19 and an entry opened again after
-its hand-off at step 26.
+not a full proof. The cover task runs to the same depth and reaches a
+region release at step 11, a full open to complete round trip at step 19
+and an entry opened again after its hand-off at step 26.
 The UCI queue is a one-entry stand-in in the proof, because the proof
 front end rejects the assertions of its RAM wrapper.
 The same checks are concurrent assertions in ``rsl_seq_table`` and

@@ -84,6 +84,36 @@ N failed``. A task that ends undecided, runs out of time (``FORMAL_TIMEOUT``,
 property also stands as a concurrent assertion in the RTL, so it is checked
 in every simulation at full size.
 
+The times below are from one ``make formal JOBS=2`` on a shared, loaded
+8-core machine, where the whole run took 281 s. With a job per task the
+wall time should be close to that of the sorter's induction, the longest
+task.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Time
+   * - ``sort prove``
+     - smtbmc, Bitwuzla
+     - 200 s
+   * - ``sort cover``
+     - smtbmc, Bitwuzla
+     - 2 s
+   * - ``path_mem prove``
+     - smtbmc, Bitwuzla
+     - 27 s
+   * - ``path_mem cover``
+     - smtbmc, Bitwuzla
+     - 26 s
+   * - ``seq bmc``
+     - ABC ``bmc3``
+     - 82 s
+   * - ``seq cover``
+     - smtbmc, Yices
+     - 55 s
+
 .. list-table::
    :header-rows: 1
 
@@ -118,10 +148,10 @@ PE group. The induction closes at depth 4 in about 10 s. Most of the run
 time (about a minute) is spent elaborating the LLR buffers, which the proof
 then drops because no checked state depends on them.
 
-The sequencer's bounded run uses ABC's ``bmc3``, which reached depth 30 in
-about three minutes where the SMT engine took ten. The sequencer proof does
-not close by induction. Without helper invariants
-k-induction fails at depth 12 on unreachable table states, and writing
+The sequencer's bounded run uses ABC's ``bmc3``, which reaches depth 30 in
+the time given above, where the SMT engine took ten minutes. The sequencer
+proof does not close by induction. Without helper invariants k-induction
+fails at depth 12 on unreachable table states, and writing
 invariants for the table, the dedup pipeline and the slot contexts was not
 attempted. The bounded run covers every input sequence of the first 30
 cycles. At the reduced table that is long enough for a candidate to be
@@ -129,7 +159,17 @@ admitted, decoded, merged and completed (first complete at step 19), and
 for its entry to be handed back and opened again (step 26), so every step
 of the exactly-once path is exercised at least once, but the proof says
 nothing about states that need more cycles, such as a full table with
-several waiting records. The cover task checks those step counts.
+several waiting records.
+
+The cover task checks those step counts. It runs to the same depth of 30,
+so it fails if any point moves out of the bounded run, and the extra depth
+costs nothing while it passes because the solver stops at the last point.
+We run it on Yices, which reaches step 26 in about a minute. Bitwuzla, the
+engine of the other proofs, ran out of the 600 s limit and needed over two
+and a half minutes for step 19 alone. Boolector took two and a half minutes
+in all, and Z3 took three times as long as Yices to reach step 11. Giving
+each cover point a task of its own saved only about 5 s on the reopened
+entry, so the three points share one task.
 
 Cover points
 ------------

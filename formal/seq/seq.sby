@@ -6,11 +6,12 @@ cover
 bmc: mode bmc
 bmc: depth 30
 cover: mode cover
-cover: depth 32
+cover: depth 30
 
 [engines]
 bmc: abc bmc3
-cover: smtbmc bitwuzla
+# Yices reaches the last cover in about a minute, Bitwuzla timed out at ten
+cover: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS --top seq_formal rsl_pkg.sv rsl_seq_pkg.sv uci_queue_model.sv rsl_seq_oldest.sv rsl_seq_dedup.sv rsl_seq_table.sv rsl_slot_seq.sv seq_formal.sv
