@@ -25,11 +25,18 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Hold is repaired with some margin, because routing after the last repair
-# took up to 5 ps of hold slack at the fast corner
+# took up to 14 ps of hold slack at the fast corner
 export HOLD_SLACK_MARGIN ?= 20
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+
+# The rate recovery hands both mother-code buffers out on ports (8,821 pins),
+# more than every second track of its edge can take, so its pins go on every track
+ifneq ($(filter rsl_rate_recover,$(DESIGN_NAME)),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 export NUM_CORES ?= $(shell nproc)
 
 # Routed nets and slack per corner, in reports/.../6_final_checks.rpt
