@@ -58,7 +58,7 @@ SYNTH_EQUIV ?= 0
 SYNTH_KEEP ?= $(if $(filter rsl_top,$(TOP)),rsl_host rsl_slot_seq rsl_llr_gather rsl_result_writer \
 	rsl_uci_enc rsl_dec_core)
 
-.PHONY: all setup lint test elab mutants mutants-draw fer synth pnr eqcheck gls model formal polar-pkg clean
+.PHONY: all setup lint test elab mutants mutants-draw coverage fer synth pnr eqcheck gls model formal polar-pkg clean
 
 all: lint test elab
 
@@ -88,6 +88,25 @@ mutants:
 # Appends new rows for UNITS, e.g. make mutants-draw UNITS="rsl_fifo" COUNT=2 SEED=1
 mutants-draw:
 	$(PYTHON) dv/mutants/mutants.py draw --units "$(UNITS)" --count $(COUNT) --seed $(SEED)
+
+# Line and branch coverage of rtl/rsl_top.f over the test list in Verilator,
+# with the cover points of dv/cover bound into every testbench holding their units
+COVERAGE_DIR = $(BUILD_DIR)/coverage
+COVERAGE_TIMEOUT ?= 900
+# Verilator splits the C++ into this many parts, and tb_top's build is the longest step
+COVERAGE_BUILD_JOBS ?= $(JOBS)
+COVERAGE_BUILD = verilator --binary --timing --assert $(VERILATOR_OPTS) --coverage-line --coverage-user \
+	-f {files} $$($(PYTHON) scripts/coverage.py cover-files {files}) --top-module {top} -Mdir {build} -o sim -j $(COVERAGE_BUILD_JOBS) >/dev/null
+COVERAGE_RUN = $(VERILATOR_RUN) +verilator+coverage+file+{work}/coverage.dat
+SUMMARY_LINE = ^[0-9]+ passed, [0-9]+ failed$$
+
+coverage:
+	mkdir -p $(COVERAGE_DIR)/tests && rm -f $(COVERAGE_DIR)/tests/*/coverage.dat
+	$(PYTHON) dv/run_tests.py --out $(COVERAGE_DIR)/tests --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' \
+	  --fail-pattern '$(VERILATOR_FAIL_PATTERN)' --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) --build-timeout 3600 \
+	  $(if $(TEST_ONLY),--only '$(TEST_ONLY)') | tee $(COVERAGE_DIR)/tests.log | grep --line-buffered -Ev '$(SUMMARY_LINE)' || true
+	$(PYTHON) scripts/coverage.py report --out $(COVERAGE_DIR)/tests --log $(COVERAGE_DIR)/tests.log \
+	  $(if $(TEST_ONLY),--only '$(TEST_ONLY)')
 
 # The long error-rate comparison quoted in the README, outside CI
 fer:

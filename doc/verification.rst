@@ -193,6 +193,224 @@ each of these points:
 - hardware reset and soft reset in mid-traffic, and an access in the first
   cycle after each
 
+Each point is a named ``cover property`` in a checker module under
+``dv/cover``. A ``bind`` statement at the end of each checker file places
+it in the unit that sees the event, where it reads the unit's ports and,
+for an internal event, its signals by name, so the RTL holds no coverage
+code. The encoder's points are those listed under UCI encoder below.
+Only ``make coverage`` compiles the checkers, and a testbench gets a
+checker file only when its file list holds every module that file binds to.
+A point counts only in a test that passed.
+
+Deadline expiry is the only source of an abort, so the two expiry points
+of gather and the engine are the abort points of those units. The AXI
+master uses ID 0 for job reads and result writes and ID 1 for payload
+reads, which gives three error points.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Bound into
+     - Event
+     - First tests that hit it
+   * - ``level_1``, ``level_2``, ``level_4``, ``level_8``, ``level_16``
+     - ``rsl_rate_recover``
+     - a DCI job of each aggregation level taken
+     - ``top_dci_levels``, ``core_clear``
+   * - ``a_1``, ``a_12``, ``a_39``, ``a_57``, ``a_140``
+     - ``rsl_rate_recover``
+     - a DCI job of each payload size taken
+     - ``core_clear``
+   * - ``n_32``, ``n_64``, ``n_128``, ``n_256``, ``n_512``
+     - ``rsl_rate_recover``
+     - the last LLR of a job written, for each N
+     - ``core_noiseless``
+   * - ``repetition``, ``puncturing``, ``shortening``
+     - ``rsl_rate_recover``
+     - the last LLR of a job written, for each bit selection mode (puncturing has 16K <= 7E, shortening the rest below N)
+     - ``top_axi_errors``, ``core_noiseless``
+   * - ``pbch``
+     - ``rsl_rate_recover``
+     - the last LLR of a PBCH job written
+     - ``top_dci_levels``, ``core_clear``
+   * - ``linked_pair``, ``second_payload_size``, ``four_rntis``
+     - ``rsl_slot_seq``
+     - a decode dispatched with a linked partner, for the second size of its candidate, and with four RNTIs
+     - ``seq_clear``
+   * - ``shared_decode``, ``shared_ffff_fffe``
+     - ``rsl_slot_seq``
+     - a candidate joins a pending decode, and a decode is dispatched with both 0xFFFF and 0xFFFE
+     - ``top_dedup_rnti``, ``seq_clear``
+   * - ``early_termination``, ``all_paths_fail_first_crc``
+     - ``rsl_sc_frame``
+     - a frame stops early, and stops at the check of its first CRC bit
+     - ``top_slot48_et``, ``core_clear``
+   * - ``llr_saturated_input``, ``llr_saturated_link_sum``
+     - ``rsl_llr_gather``
+     - a demodulator beat taken with an LLR of -32, -31 or 31, and a linked sum of magnitude 62 or more sent to the core
+     - ``top_axi_errors``, ``gather_unit``
+   * - ``rate0_penalty_over_1023``
+     - ``rsl_sc_frame``
+     - a rate-0 node costs an active path more than 1,023
+     - ``core_clear``
+   * - ``two_frames``
+     - ``rsl_sc_engine``
+     - both frame contexts busy
+     - ``top_axi_errors``, ``core_clear``
+   * - ``abort_in_rate_recovery``, ``abort_in_constructor``, ``abort_in_engine``
+     - ``rsl_rate_recover``, ``rsl_code_construct``, ``rsl_sc_engine``
+     - an abort drops a partly filled buffer, a build or queued start, and a running frame
+     - ``top_deadline``
+   * - ``abort_in_gather``
+     - ``rsl_gather_read``
+     - an abort drops the decode being gathered
+     - ``top_deadline``, ``gather_unit``
+   * - ``outcome_at_expiry``, ``outcome_after_expiry``
+     - ``rsl_slot_seq``
+     - an outcome taken in the expiry cycle of its slot context, and one cycle later
+     - ``top_deadline``
+   * - ``region_reuse``, ``early_packet_kept``, ``late_packet_dropped``
+     - ``rsl_llr_gather``
+     - a region claimed under a new tag, a packet stored into a free region, and a first beat refused because its tag is older than the region's or the unit's
+     - ``top_region_reuse``, ``gather_unit``
+   * - ``table_full``
+     - ``rsl_slot_seq``
+     - all 64 entries in use
+     - ``top_two_slots_full``, ``seq_full_expiry``
+   * - ``result_ring_full``
+     - ``rsl_host_res_writer``
+     - a record waits because the ring has no free entry
+     - ``top_result_full``, ``host_unit``
+   * - ``axi_error_job_read``, ``axi_error_payload_read``, ``axi_error_result_write``
+     - ``rsl_top``
+     - SLVERR or DECERR on a job read, a payload read and a result write
+     - ``top_axi_errors``, ``top_uci_mix``
+   * - ``hard_reset_mid_traffic``, ``soft_reset_mid_traffic``
+     - ``rsl_top``
+     - reset or clear asserted while the sequencer is busy
+     - ``top_hard_reset_random``, ``top_soft_reset``
+   * - ``access_after_hard_reset``, ``access_after_soft_reset``
+     - ``rsl_top``
+     - an APB select in the first cycle after reset or clear ends
+     - ``top_axi_errors``, ``top_hard_reset_random``
+   * - ``uci_a_12``, ``uci_a_19``, ``uci_a_20``, ``uci_a_1012``
+     - ``rsl_uci_enc``
+     - a job of each A taken
+     - ``top_uci_mix``, ``uci_unit``
+   * - ``uci_weight_bit``, ``uci_no_weight_bit``
+     - ``rsl_uci_enc``
+     - a job of A 12 to 19 taken with E - K + 3 above 192 and not above
+     - ``top_uci_mix``, ``uci_unit``
+   * - ``uci_repetition``, ``uci_puncturing``, ``uci_shortening``
+     - ``rsl_uci_enc``
+     - a code handed to the back end in each mode
+     - ``top_uci_mix``, ``uci_resets``
+   * - ``uci_e_8192``
+     - ``rsl_uci_enc``
+     - a job of E 8,192 taken
+     - ``top_uci_hard_reset``, ``uci_resets``
+   * - ``uci_soft_reset_in_flight``
+     - ``rsl_uci_enc``
+     - clear asserted while an uplink packet is in flight
+     - ``top_soft_reset``, ``uci_resets``
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the files of
+``rtl/rsl_top.f`` over every test of ``dv/tests.list``, the same tests that
+``make test SIM=verilator`` runs. Each testbench is built once in Verilator
+with ``--coverage-line --coverage-user`` and without toggle coverage, all
+its tests run from that build in parallel, and each test writes its own
+``coverage.dat``. ``scripts/coverage.py`` then merges the files of the
+passing tests with ``verilator_coverage --write`` and reads the merged file.
+
+Verilator places a point on every straight-line block and on every arm of
+an ``if``, ``case`` or conditional operator, including the missing ``else``
+of an ``if``. We count the points it names ``block`` as lines and the arms
+(``if``, ``else``, ``elsif``, ``case``, ``cond_then`` and ``cond_else``) as
+branches. Note that the summary of ``verilator_coverage`` sorts points by
+their type field instead, which files the arms of some ``if`` statements
+under lines, so its percentages differ from ours. A point is one file, line,
+column and kind, and it is hit when any instance of it in any passing test
+was hit. Testbench files and the checkers do not count.
+
+The target fails when the whole of ``rsl_top`` is below 90 % of its lines
+or of its branches. It prints both figures for each unit of the
+Architecture page and for each file, and it marks a unit below 90 %, which
+does not fail the target by itself. The points that were never hit are
+listed in ``build/coverage/tests/uncovered.txt``.
+
+Exclusions are kept in ``dv/coverage_exclusions.txt``, one line per file
+pattern and line range with its reason. A range is a line number, ``N-M``,
+``all``, or ``ifndef-SYNTHESIS`` for the lines inside a file's
+``ifndef SYNTHESIS`` blocks. An untested feature gets a test, never an
+exclusion. The target also fails when a test fails or crashes, when a
+coverage file is missing or unreadable, when an exclusion matches no point,
+when a point has a kind we do not know, and when a file of
+``rtl/rsl_top.f`` with an ``always`` block has no point in any test. Its
+last line is ``N passed, N failed``, with one check for the test run, one
+for the coverage files, one per threshold and one per cover point.
+
+Results
+~~~~~~~
+
+A full run of ``make coverage`` over the 85 tests of the list passed all
+63 checks. The figures count the points left after the exclusions.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - Host interface
+     - 100.0 % (27 of 27)
+     - 100.0 % (178 of 178)
+   * - Slot sequencer
+     - 100.0 % (92 of 92)
+     - 97.3 % (217 of 223)
+   * - LLR gather
+     - 100.0 % (49 of 49)
+     - 98.0 % (149 of 152)
+   * - Decoder core
+     - 100.0 % (305 of 305)
+     - 98.5 % (606 of 615)
+   * - Result writer
+     - 100.0 % (10 of 10)
+     - 95.7 % (67 of 70)
+   * - UCI encoder
+     - 100.0 % (76 of 76)
+     - 100.0 % (179 of 179)
+   * - Shared pieces
+     - 100.0 % (14 of 14)
+     - 100.0 % (34 of 34)
+   * - ``rsl_top`` as a whole
+     - 100.0 % (573 of 573)
+     - 98.6 % (1,430 of 1,451)
+
+The 21 branches that no test takes are these:
+
+- saturation at +127 and -127 in the repetition sum of rate recovery, in
+  the leaf and in the PE groups
+- slot counts that stop at 255 in the result writer (the sequencer's unit
+  test covers its own counts, but not the writer's)
+- constructor tables marked ``error`` reaching a frame
+- a demodulator packet longer than the beat counter's limit
+- the arms of ``level_bits`` in ``rsl_slot_seq``, the odd-beat arm of
+  ``beat_addr`` in gather and the ``stage >= 6`` arm of ``group_of`` in the
+  frame. Every test passes through these, so we suspect that Verilator
+  turns the functions into tables and loses their points. This has not
+  been checked.
+
+That run took 30 minutes of wall time on a shared 8-core machine, with two
+tests at a time and four compile jobs per build. Most of it goes into the
+C++ compilation of the Verilator builds of ``tb_top``, ``tb_core`` and
+``tb_engine``. The longest tests are ``top_deadline`` and
+``top_slot48_et`` at one to two minutes. CI runs every build and test in
+parallel on eight cores, and the target has not yet been timed there.
+
 UCI encoder
 -----------
 
