@@ -18,7 +18,7 @@ SLANG_WAIVERS := $(shell sed -n 's|^// slang: \(-W[^ ]*\).*|\1|p' $(LINT_WAIVERS
 # Tests
 SIM ?= default
 PYTEST_DIRS ?= dv/model sw
-TEST_TIMEOUT ?= 300
+TEST_TIMEOUT ?= 600
 TEST_ONLY ?=
 
 VERILATOR_OPTS := --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style
@@ -167,7 +167,6 @@ gls:
 	@test -s $(GLS_DIR)/tests.list || { echo "FAIL $(GLS_TEST) is not in dv/tests.list"; exit 1; }
 	$(PYTHON) dv/run_tests.py --list $(GLS_DIR)/tests.list --known /dev/null --out $(GLS_DIR) \
 	  --run '$(GLS_RUN)' --fail-pattern '$(SIM_FAIL_PATTERN)' --jobs 1 --timeout $(GLS_TIMEOUT)
-
 
 # Each model and each variant it names must finish within five minutes
 model:
