@@ -27,6 +27,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Hold is repaired with some margin, because routing after the last repair
 # took up to 14 ps of hold slack at the fast corner
 export HOLD_SLACK_MARGIN ?= 20
+export POST_CTS_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
