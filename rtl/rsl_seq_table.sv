@@ -198,6 +198,8 @@ module rsl_seq_table
 
   // Combinational helpers
   logic         [TABLE_ENTRIES-1:0]                                    free_vector;
+  logic         [        ENTRY_W:0]                                    used_r;
+  logic         [        ENTRY_W:0]                                    used_nxt;
   logic         [      INDEX_W-1:0]                                    free_index_r;
   logic         [TABLE_ENTRIES-1:0]                                    dispatch_request;
   logic         [TABLE_ENTRIES-1:0][    DEC_SIZES-1:0]                 eligible;
@@ -232,13 +234,26 @@ module rsl_seq_table
   // because a commit is at least five cycles behind the one before it.
   always_comb begin
     free_vector = ~(busy_r | waiting_r);
-    o_used      = '0;
     o_slot_busy = '0;
     for (int i = 0; i < TABLE_ENTRIES; i++) begin
-      o_used = o_used + (ENTRY_W + 1)'(!free_vector[i]);
       if (busy_r[i]) o_slot_busy[ctx_r[i]] = 1'b1;
     end
   end
+
+  // The occupancy is kept as a count that a commit raises and a hand-off
+  // lowers, because a sum over the entries sat in front of admission and
+  // took half the cycle.
+  always_comb begin
+    logic used_up;
+    logic used_down;
+    used_up   = i_commit && free_vector[free_index_r];
+    used_down = i_free_valid && waiting_r[INDEX_W'(i_free_entry)];
+    used_nxt  = used_r;
+    if (used_up && !used_down) used_nxt = used_r + 1'b1;
+    if (used_down && !used_up) used_nxt = used_r - 1'b1;
+  end
+
+  assign o_used = used_r;
 
   assign o_full = !(|free_vector);
   assign o_free_entry = ENTRY_W'(free_index_r);
@@ -642,6 +657,7 @@ module rsl_seq_table
       busy_r <= '0;
       waiting_r <= '0;
       free_index_r <= '0;
+      used_r <= '0;
       gen_r <= '0;
       own_r <= '0;
       for (int i = 0; i < TABLE_ENTRIES; i++) begin
@@ -670,6 +686,7 @@ module rsl_seq_table
       busy_r           <= busy_nxt;
       waiting_r        <= waiting_nxt;
       free_index_r     <= first_index(free_vector);
+      used_r           <= used_nxt;
       gen_r            <= gen_nxt;
       own_r            <= own_nxt;
       state_r          <= state_nxt;
@@ -861,6 +878,13 @@ module rsl_seq_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       i_commit |-> !busy_r[free_index_r] && !waiting_r[free_index_r])
   else $error("rsl_seq_table: commit into a busy or waiting entry");
+
+  a_used_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      used_r == (ENTRY_W + 1)'($countones(
+      busy_r | waiting_r
+  )))
+  else $error("rsl_seq_table: occupancy count differs from the entries in use");
 
   a_free_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
