@@ -40,7 +40,8 @@ module rsl_seq_dedup
   // candidate RNTIs k and j are equal.
   function automatic rnti_union_t union_of(
       input rnti_set_t set_rnti, input logic [RNTI_SLOTS-1:0] set_valid, input equal_t set_equal,
-      input equal_t own_equal, input rnti_set_t candidate_rnti, input logic [2:0] candidate_count);
+      input equal_t own_equal, input rnti_set_t candidate_rnti,
+      input logic [RNTI_SLOTS-1:0] in_use);
     rnti_union_t result;
     logic [RNTI_SLOTS-1:0][RNTI_SLOT_W-1:0] placed_by;
     logic found;
@@ -52,7 +53,7 @@ module rsl_seq_dedup
     result.map = '0;
     placed_by = '0;
     for (int k = 0; k < RNTI_SLOTS; k++) begin
-      if (3'(k) < candidate_count) begin
+      if (in_use[k]) begin
         found = 1'b0;
         for (int m = 0; m < RNTI_SLOTS; m++) begin
           same = set_valid[m] ? set_equal[k][m] : own_equal[k][placed_by[m]];
@@ -91,7 +92,9 @@ module rsl_seq_dedup
   logic        [DEC_SIZES-1:0]                                attach_r;
   rnti_union_t [DEC_SIZES-1:0]                                union_r;
   equal_t      [DEC_SIZES-1:0]                                set_equal_r;
-  equal_t                                                     own_equal_r;
+  equal_t      [DEC_SIZES-1:0]                                own_equal_r;
+  rnti_set_t   [DEC_SIZES-1:0]                                own_rnti_r;
+  logic        [DEC_SIZES-1:0][RNTI_SLOTS-1:0]                in_use_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -157,13 +160,17 @@ module rsl_seq_dedup
     end
   end
 
-  // RNTI equalities, so the union below needs no comparator
+  // RNTI equalities, so the union below needs no comparator. Every size
+  // gets its own copy of the candidate's RNTIs and slots in use, because
+  // their fan-out into both unions was too slow from one register.
   always_ff @(posedge i_clk) begin
     if (stage_r[2]) begin
-      for (int k = 0; k < RNTI_SLOTS; k++) begin
-        for (int m = 0; m < RNTI_SLOTS; m++) begin
-          own_equal_r[k][m] <= candidate_r.rnti[k] == candidate_r.rnti[m];
-          for (int n = 0; n < DEC_SIZES; n++) begin
+      for (int n = 0; n < DEC_SIZES; n++) begin
+        own_rnti_r[n] <= candidate_r.rnti;
+        for (int k = 0; k < RNTI_SLOTS; k++) begin
+          in_use_r[n][k] <= 3'(k) < candidate_r.rnti_count;
+          for (int m = 0; m < RNTI_SLOTS; m++) begin
+            own_equal_r[n][k][m] <= candidate_r.rnti[k] == candidate_r.rnti[m];
             set_equal_r[n][k][m] <= set_rnti_r[n][m] == candidate_r.rnti[k];
           end
         end
@@ -176,17 +183,11 @@ module rsl_seq_dedup
     if (stage_r[3]) begin
       for (int n = 0; n < DEC_SIZES; n++) begin
         rnti_union_t joined;
-        joined = union_of(
-          set_rnti_r[n],
-          set_valid_r[n],
-          set_equal_r[n],
-          own_equal_r,
-          candidate_r.rnti,
-          candidate_r.rnti_count
-        );
+        joined = union_of(set_rnti_r[n], set_valid_r[n], set_equal_r[n], own_equal_r[n],
+                          own_rnti_r[n], in_use_r[n]);
         attach_r[n] <= found_r[n] && joined.fits;
         union_r[n] <= (found_r[n] && joined.fits) ? joined : union_of(
-            '0, '0, '0, own_equal_r, candidate_r.rnti, candidate_r.rnti_count
+            '0, '0, '0, own_equal_r[n], own_rnti_r[n], in_use_r[n]
         );
       end
     end
