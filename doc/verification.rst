@@ -390,21 +390,72 @@ A full run of ``make coverage`` over the 85 tests of the list passed all
      - 100.0 % (573 of 573)
      - 98.6 % (1,430 of 1,451)
 
-The 21 branches that no test takes are these:
+In that run 21 branches were never taken. Six of them belonged to features
+without a directed test, and each now has one. Each was seen taken in
+``make coverage TEST_ONLY=...`` over the test named below. Such a partial
+run fails its own summary, because the files that its testbenches do not
+build have no points.
 
-- saturation at +127 and -127 in the repetition sum of rate recovery, in
-  the leaf and in the PE groups
-- slot counts that stop at 255 in the result writer (the sequencer's unit
-  test covers its own counts, but not the writer's)
-- constructor tables marked ``error`` reaching a frame
-- a demodulator packet longer than the beat counter's limit
-- the arms of ``level_bits`` in ``rsl_slot_seq``, the odd-beat arm of
-  ``beat_addr`` in gather and the ``stage >= 6`` arm of ``group_of`` in the
-  frame. Every test passes through these, so we suspect that Verilator
-  turns the functions into tables and loses their points. This has not
-  been checked.
+.. list-table::
+   :header-rows: 1
 
-That run took 30 minutes of wall time on a shared 8-core machine, with two
+   * - Branch
+     - Test that takes it
+     - What the test checks
+   * - ``rsl_result_writer``, slot counts of ``ok``, ``nodci`` and ``error``
+       stopping at 255 (``late`` was already taken)
+     - ``writer_unit``
+     - one slot of 256 ``ok``, 270 ``nodci``, 300 ``late`` and 290 ``error``
+       records, whose ``slot_done`` must carry 255 in all four fields
+   * - ``rsl_gather_stream``, the beat count stopping past the ninth beat
+     - ``gather_unit``
+     - packets of 17 and 25 beats are dropped and leave their units
+       invalid. With a wrapping count the 25th beat would complete the unit.
+   * - ``rsl_sc_frame``, tables marked ``error`` at frame start (the next
+       state and the outcome status)
+     - ``core_corner``
+     - three decodes with E below K (A and E of 140 and 108, 60 and 80, 1
+       and 24) must end in ``OUTCOME_ERROR`` with a zero mask, metric and
+       payload
+
+In the whole block these error tables cannot reach a frame, because
+admission answers a candidate with A + 24 > E with ``error``, and every
+admitted (A, E) leaves at least K usable positions. The decoder core takes
+such a job without checks, so the core tests reach it.
+
+The other 15 branches are arms of functions that end in ``return``: the
+saturation at +127 and -127 in ``saturate_add`` of rate recovery and in
+``saturate`` of the leaf and the PE group, the odd-beat arm of
+``beat_addr`` in both gather files, the ``stage >= 6`` arm of ``group_of``
+in the frame, and the six arms of ``level_bits`` in the sequencer.
+Verilator 5.052 never counts such an arm, however often it runs. A small
+module shows it: in a function that starts with ``if (v > 5) return 9;``,
+the arm reads 0 although calls with v of 6 and 7 return through it, while
+the same function written with one ``return`` at the end counts them. To
+check the design, we rewrote the seven functions with a single ``return``
+in a copy of the RTL outside the repository and ran ``core_corner``,
+``gather_unit``, ``gather_stream_unit``, ``seq_clear`` and ``writer_unit``
+in coverage there. Every one of the 15 arms was taken. The +127 and -127
+arms of rate recovery counted 7,700 and 7,448, the leaf and every PE group
+saturated on both sides, ``group_of`` took its ``stage >= 6`` arm 3,938 times, both gather
+files took the odd-beat arm, and each arm of ``level_bits``, the invalid
+level included, was taken. In the repository's RTL these 15 points stay at
+0 until the functions are written with one ``return`` or the lines are
+excluded.
+
+The saturation had been exercised before as well. Run through the model,
+the noiseless and corner case files saturate repetition sums and G at both
+signs many times, and the core tests compare those decodes bit for bit.
+To tie a test to each check, the corner set now also holds six linked
+level-16 decodes with A of 1, 12 and 20 and E of 1,728, so each position
+of N is summed three to seven times. ``gen_core_cases.py`` keeps such a
+case only when it passes and a copy of the model with one of the six
+saturation checks missing (rate recovery, leaf G or PE group G, at +127 or
+-127) reports a different mask, metric or payload, and the kept cases
+must together catch all six copies. The corner set grew from 50 to 59
+cases, which adds about 6 % to the engine cycles of ``core_corner``.
+
+The full run took 30 minutes of wall time on a shared 8-core machine, with two
 tests at a time and four compile jobs per build. Most of it goes into the
 C++ compilation of the Verilator builds of ``tb_top``, ``tb_core`` and
 ``tb_engine``. The longest tests are ``top_deadline`` and

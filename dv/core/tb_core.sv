@@ -25,6 +25,7 @@ module tb_core;
     int               metric;
     int               winner;
     int               et_leaf;
+    int               error;
     logic [A_MAX-1:0] payload;
   } case_t;
 
@@ -155,6 +156,7 @@ module tb_core;
       read_int(item.metric);
       read_int(item.winner);
       read_int(item.et_leaf);
+      read_int(item.error);
       item.payload = '0;
       for (int k = 0; k < item.a; k++) begin
         read_int(value);
@@ -282,7 +284,7 @@ module tb_core;
       errors++;
       return;
     end
-    status = (item.ok_mask != 0) ? OUTCOME_OK : OUTCOME_NODCI;
+    status = (item.error != 0) ? OUTCOME_ERROR : (item.ok_mask != 0) ? OUTCOME_OK : OUTCOME_NODCI;
     payload_mask = (A_MAX'(1) << item.a) - 1'b1;
     expected_payload = (item.ok_mask != 0) ? item.payload : '0;
     if (outcome.status !== status || outcome.ok_mask !== RNTI_SLOTS'(item.ok_mask) ||
@@ -299,8 +301,8 @@ module tb_core;
                outcome.payload & payload_mask, expected_payload);
       errors++;
     end
-    $display("case %0d (decode %0d): A %0d E %0d %s, %0d engine cycles", run_case[run], run, item.a,
-             item.e, (item.ok_mask != 0) ? "ok" : "nodci", run_first[run] - run_accepted[run]);
+    $display("case %0d (decode %0d): A %0d E %0d %s, %0d engine cycles", run_case[run], run,
+             item.a, item.e, status.name(), run_first[run] - run_accepted[run]);
   endtask
 
   // Outcome held while stalled, except across an abort or a clear

@@ -6,8 +6,9 @@ import pathlib
 import numpy as np
 
 from .channel import llr_from_bits, qpsk_soft, quantise
-from .decoder import decode, link_llrs
-from .polar import DCI, PBCH, attach_crc, attach_crc_dci, downlink_code, encode_block, encode_dci, encode_pbch
+from .decoder import LLR_MAX, ListDecoder, decode, link_llrs
+from .polar import (DCI, PBCH, attach_crc, attach_crc_dci, downlink_code, encode_block, encode_dci,
+                    encode_pbch)
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 OUT_DIR = ROOT / "dv" / "tests" / "cases" / "core"
@@ -195,6 +196,93 @@ def metric_clamp(rng, count):
     return found
 
 
+def clip_but(values, side):
+    """Saturation to +-127, except that one side wraps in 8 bits as if its check were missing."""
+    wrapped = (values + 128) % 256 - 128
+    out = np.clip(values, -LLR_MAX, LLR_MAX)
+    if side == "high":
+        out = np.where(values > LLR_MAX, wrapped, out)
+    elif side == "low":
+        out = np.where(values < -LLR_MAX, wrapped, out)
+    return out
+
+
+class BrokenDecoder(ListDecoder):
+    """The fixed-point decoder with one saturation check of G missing, at the leaf or above it."""
+
+    def __init__(self, code, A, rntis, place, side):
+        super().__init__(code, A, DCI, rntis)
+        self.place = place
+        self.side = side
+
+    def g(self, a, b, u):
+        out = np.where(u.astype(bool), b - a, b + a)
+        leaf = a.shape[-1] == 1
+        broken = (self.place == "leaf") == leaf
+        return clip_but(out, self.side if broken else None)
+
+
+def broken_outcome(llrs, A, E, rntis, place, side):
+    """What the core would report with one saturation check missing, as the fields the testbench compares."""
+    code = downlink_code(A, E)
+    y = np.zeros(code.N, dtype=np.int64)
+    for start in range(0, E, code.N):
+        chunk = llrs[start:start + code.N]
+        y[:len(chunk)] = clip_but(y[:len(chunk)] + chunk, side if place == "rate" else None)
+    d = np.empty_like(y)
+    d[code.J] = y
+    if place == "rate":
+        decoder = ListDecoder(code, A, DCI, rntis)
+    else:
+        decoder = BrokenDecoder(code, A, rntis, place, side)
+    result = decoder.run(d[None, :])
+    ok = int(result["ok_mask"][0])
+    return ok, int(result["metric"][0]) if ok else 0, tuple(result["payload"][0]) if ok else ()
+
+
+def saturation_cases(rng, tries=100):
+    """Strong linked LLRs at level 16 with small A, so that repetition sums and G saturate.
+
+    A decode that passes is kept when it changes the compared outcome of at
+    least one copy of the model with a saturation check missing (rate
+    recovery, leaf G or PE G, each at +127 and -127), and the kept cases
+    together must be caught by all six.
+    """
+    checks = {(place, side) for place in ("rate", "leaf", "pe") for side in ("high", "low")}
+    missing = set(checks)
+    found = []
+    E = 1728
+    for A in (1, 12, 20):
+        for flip in (0.2, 0.38):
+            for _ in range(tries):
+                rnti = int(rng.integers(0, 0x10000))
+                bits = encode_dci(rng.integers(0, 2, A), rnti, E)
+                strength = rng.integers(20, 32, E)
+                llrs = link_llrs(llr_from_bits(bits, strength), llr_from_bits(bits, strength))
+                llrs = llrs * np.where(rng.random(E) < flip, -1, 1)
+                outcome = decode(llrs, A, E, DCI, [rnti])
+                if not outcome.ok_mask:
+                    continue
+                reference = (outcome.ok_mask, outcome.metric, tuple(outcome.payload))
+                caught = {key for key in checks if broken_outcome(llrs, A, E, [rnti], *key) != reference}
+                if caught:
+                    missing -= caught
+                    found.append(make_case(llrs, A, E, DCI, [rnti], 0, 1))
+                    break
+    if missing or len(found) != 6:
+        raise RuntimeError(f"saturation cases: {len(found)} found, none for {sorted(missing)}")
+    return found
+
+
+def constructor_errors():
+    """E below K, so the frozen-set rule leaves fewer than K positions and the decode ends in error."""
+    cases = []
+    for A, E in ((140, 108), (60, 80), (1, 24)):
+        assert not downlink_code(A, E).usable
+        cases.append(make_case(np.full(E, 31), A, E, DCI, [0x1234], 0, 0))
+    return cases
+
+
 def corner_set(rng):
     cases = []
 
@@ -263,6 +351,10 @@ def corner_set(rng):
     # one RNTI in two slots
     bits = encode_dci(rng.integers(0, 2, 57), 0x2222, 432)
     cases.append(make_case(llr_from_bits(bits, 31), 57, 432, DCI, [0x2222, 0x1111, 0x2222], 0, 0))
+
+    # saturated repetition sums and G, and constructor errors
+    cases += saturation_cases(rng)
+    cases += constructor_errors()
     return cases
 
 
@@ -280,7 +372,7 @@ def format_case(case, outcome):
     llrs = case["llrs"]
     for start in range(0, len(llrs), 36):
         lines.append(" ".join(str(int(v)) for v in llrs[start:start + 36]))
-    lines.append(f"{outcome.ok_mask} {outcome.metric} {outcome.winner} {outcome.et_leaf}")
+    lines.append(f"{outcome.ok_mask} {outcome.metric} {outcome.winner} {outcome.et_leaf} {int(outcome.error)}")
     lines.append(" ".join(str(int(v)) for v in outcome.payload))
     return "\n".join(lines)
 
@@ -296,8 +388,9 @@ def write_set(name, out_dir=OUT_DIR):
     body += [format_case(case, outcome) for case, outcome in zip(cases, outcomes)]
     path.write_text("\n".join(body) + "\n")
     ok = sum(1 for outcome in outcomes if outcome.ok_mask)
+    errors = sum(1 for outcome in outcomes if outcome.error)
     stopped = sum(1 for outcome in outcomes if outcome.et_leaf >= 0)
-    print(f"{path}: {len(cases)} cases, {ok} ok, {len(cases) - ok} nodci, "
+    print(f"{path}: {len(cases)} cases, {ok} ok, {len(cases) - ok - errors} nodci, {errors} error, "
           f"{stopped} stopped early, {path.stat().st_size} bytes")
     return cases, outcomes
 
@@ -313,7 +406,8 @@ def read_set(path):
         et, linked = next(values), next(values)
         llrs = np.array([next(values) for _ in range(E)], dtype=np.int64)
         record = {"ok_mask": next(values), "metric": next(values), "winner": next(values),
-                  "et_leaf": next(values), "payload": np.array([next(values) for _ in range(A)])}
+                  "et_leaf": next(values), "error": next(values),
+                  "payload": np.array([next(values) for _ in range(A)])}
         cases.append((make_case(llrs, A, E, kind, rntis, et, linked), record))
     if next(values, None) is not None:
         raise ValueError(f"{path}: trailing tokens")

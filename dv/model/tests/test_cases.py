@@ -30,6 +30,7 @@ def test_records_match_the_model(case_set):
         assert outcome.metric == record["metric"]
         assert outcome.winner == record["winner"]
         assert outcome.et_leaf == record["et_leaf"]
+        assert outcome.error == bool(record["error"])
         assert np.array_equal(outcome.payload, record["payload"])
 
 
@@ -64,9 +65,12 @@ def test_corner_coverage():
     assert any(r["et_leaf"] >= 0 and r["et_leaf"] == first_crc_leaf(c["A"], c["E"]) for c, r in cases)
     assert any(c["A"] == 140 and c["E"] == 1728 and r["ok_mask"] for c, r in cases)
     assert any(r["ok_mask"] == 0b101 for _, r in cases)
+    assert sum(r["error"] for _, r in cases) == 3
 
     rate0 = metric_ceiling = False
-    for case, _ in cases:
+    for case, record in cases:
+        if record["error"]:
+            continue
         outcome = decode(case["llrs"], case["A"], case["E"], case["kind"], case["rntis"], trace=True)
         costs = [event["cost"].max() for event in outcome.trace if event["event"] == "rate0"]
         rate0 |= (case["A"], case["E"]) == (39, 512) and max(costs) > 1023

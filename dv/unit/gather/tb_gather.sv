@@ -519,6 +519,13 @@ module tb_gather;
     packet(1, 4, 1, 10, 10);
     packet(0, 4, 2, 10, 1);
     check_range(100, 3, 10);
+
+    // Packets of 17 and 25 beats. If the beat count wrapped instead of stopping,
+    // the 25th beat would pass as a ninth and mark its unit valid.
+    packet(0, 4, 3, 10, 17);
+    packet(1, 4, 4, 10, 25);
+    check_range(103, 1, 10);
+    check_range(104, 1, 10);
     packet(0, 4, 0, 10);
     check_range(100, 1, 10);
 

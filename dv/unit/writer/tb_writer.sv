@@ -564,11 +564,16 @@ module tb_writer;
       end
     end
 
-    // Saturating slot counts: 300 late and 40 error records in one slot, then a slot of one
+    // Saturating slot counts: every status past 255 in one slot, then a slot of one
     begin
+      int quota[4];
       stage_cmd_t plan[$];
       stage_cmd_t c;
       int waited;
+      int left[4];
+      int status;
+      int entry;
+      int big_done;
       slot_done_rec_t sd;
 
       c = '0;
@@ -578,18 +583,60 @@ module tb_writer;
       c.slot = 16'd200;
       c.ring_index = 16'd2000;
       plan.push_back(c);
-      for (int k = 0; k < 340; k++) begin
-        c = '0;
-        c.op = STAGE_RECORD;
-        c.status = (k % 17 == 5) ? STATUS_ERROR : STATUS_LATE;
-        c.counted = 1'b1;
-        c.slot_ctx = 1'b0;
-        c.tag = 8'(k);
-        c.slot = 16'd201;
-        c.ring_index = 16'(2001 + k);
-        c.rnti = 16'(k);
-        c.a = 8'd20;
-        plan.push_back(c);
+
+      // ok and nodci through an entry, late and error as direct records, interleaved
+      quota  = '{256, 270, 300, 290};
+      left   = quota;
+      status = 0;
+      entry  = 0;
+      for (int k = 0; left[0] + left[1] + left[2] + left[3] != 0; k++) begin
+        while (left[status] == 0) status = (status + 1) % 4;
+        left[status]--;
+        if (status < 2) begin
+          c = '0;
+          c.op = STAGE_OPEN;
+          c.entry = ENTRY_W'(entry);
+          c.slot_ctx = 1'b0;
+          c.counted = 1'b1;
+          c.tag = 8'(k);
+          c.slot = 16'd201;
+          c.ring_index = 16'(2001 + k);
+          c.rnti = 16'(k);
+          c.a = 8'd20;
+          plan.push_back(c);
+          if (status == 0) begin
+            c = '0;
+            c.op = STAGE_MERGE;
+            c.entry = ENTRY_W'(entry);
+            c.slot_ctx = 1'b0;
+            c.status = STATUS_OK;
+            c.rnti = 16'(k);
+            c.a = 8'd20;
+            c.metric = PM_W'(k % 1000);
+            c.payload = {$urandom, $urandom};
+            plan.push_back(c);
+          end
+          c = '0;
+          c.op = STAGE_COMPLETE;
+          c.entry = ENTRY_W'(entry);
+          c.slot_ctx = 1'b0;
+          c.rule = RULE_BEST;
+          plan.push_back(c);
+          entry = (entry + 1) % ENTRIES;
+        end else begin
+          c = '0;
+          c.op = STAGE_RECORD;
+          c.status = (status == 2) ? STATUS_LATE : STATUS_ERROR;
+          c.counted = 1'b1;
+          c.slot_ctx = 1'b0;
+          c.tag = 8'(k);
+          c.slot = 16'd201;
+          c.ring_index = 16'(2001 + k);
+          c.rnti = 16'(k);
+          c.a = 8'd20;
+          plan.push_back(c);
+        end
+        status = (k % 7 == 3) ? (status + 2) % 4 : (status + 1) % 4;
       end
       c = '0;
       c.op = STAGE_SLOT_DONE;
@@ -598,6 +645,7 @@ module tb_writer;
       c.slot = 16'd201;
       c.ring_index = 16'd2400;
       plan.push_back(c);
+      big_done = plan.size() - 1;
       c = '0;
       c.op = STAGE_RECORD;
       c.status = STATUS_LATE;
@@ -619,7 +667,20 @@ module tb_writer;
         @(negedge clk);
         time_now = TIME_W'(time_base + longint'(cycle));
         rec_ready = 1;
-        stage = plan[i];
+        stage_valid = 0;
+        // An entry is opened again only after its record has handed it back
+        waited = 0;
+        while (plan[i].op == STAGE_OPEN && staged[int'(plan[i].entry)].held && waited < 200) begin
+          #0.1;
+          observe();
+          waited++;
+          @(negedge clk);
+          time_now = TIME_W'(time_base + longint'(cycle));
+        end
+        c = plan[i];
+        if (c.op == STAGE_COMPLETE) c.start_time = time_now - 32'd50;
+        c.started = (c.op == STAGE_COMPLETE);
+        stage = c;
         stage_valid = 1;
         waited = 0;
         forever begin
@@ -635,18 +696,24 @@ module tb_writer;
           break;
         end
         // The expected slot_done of the big slot, straight from the field rule
-        if (i == 341) begin
-          if (counts[0][2] != 320 || counts[0][3] != 20) begin
-            fail($sformatf(
-                 "saturation: plan gives %0d late and %0d error", counts[0][2], counts[0][3]));
+        if (i == big_done) begin
+          for (int s = 0; s < 4; s++) begin
+            if (counts[0][s] != quota[s]) begin
+              fail($sformatf(
+                   "saturation: plan gives %0d records of status %0d, %0d intended",
+                   counts[0][s],
+                   s,
+                   quota[s]
+                   ));
+            end
           end
         end
-        apply(plan[i]);
-        if (i == 341) begin
+        apply(stage);
+        if (i == big_done) begin
           sd = slot_done_rec_t'(expected_q[$].bits);
-          if (sd.ok_count != 8'd0 || sd.nodci_count != 8'd0 || sd.late_count != 8'd255 ||
-              sd.error_count != 8'd20) begin
-            fail("saturation: expected slot_done counts are not 0, 0, 255, 20");
+          if (sd.ok_count != 8'd255 || sd.nodci_count != 8'd255 || sd.late_count != 8'd255 ||
+              sd.error_count != 8'd255) begin
+            fail("saturation: expected slot_done counts are not all 255");
           end
         end
         sent++;
