@@ -201,7 +201,8 @@ def report(args):
     out_dir = Path(args.out)
     tests = read_tests(ROOT / args.list)
     if args.only:
-        tests = [t for t in tests if re.search(args.only, t.name)]
+        patterns = args.only.split()
+        tests = [t for t in tests if any(re.fullmatch(p, t.name) for p in patterns)]
     known = read_known_issues(ROOT / args.known)
     results = test_results(args.log)
 
