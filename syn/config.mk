@@ -38,6 +38,11 @@ ifneq ($(filter rsl_rate_recover,$(DESIGN_NAME)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
+# The UCI encoder's register files are placed by hand, see the script
+ifneq ($(filter rsl_uci_enc,$(DESIGN_NAME)),)
+export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/uci_enc_macros.tcl
+endif
+
 export NUM_CORES ?= $(shell nproc)
 
 # Routed nets and slack per corner, in reports/.../6_final_checks.rpt
