@@ -78,29 +78,6 @@ module rsl_seq_dedup
     return result;
   endfunction
 
-  // Whether a decode's RNTI set has room for the candidate's new RNTIs. It
-  // gives the same answer as the fits bit of union_of, but counts in parallel,
-  // so the choice between the two unions is not left to the end of the chain.
-  function automatic logic room_for(input logic [RNTI_SLOTS-1:0] set_valid, input equal_t set_equal,
-                                    input equal_t own_equal, input logic [RNTI_SLOTS-1:0] in_use);
-    logic [RNTI_SLOTS-1:0] fresh;
-    logic [RNTI_SLOT_W+1:0] total;
-    logic known;
-    total = '0;
-    for (int k = 0; k < RNTI_SLOTS; k++) begin
-      known = 1'b0;
-      for (int m = 0; m < RNTI_SLOTS; m++) begin
-        if (set_valid[m] && set_equal[k][m]) known = 1'b1;
-      end
-      for (int j = 0; j < k; j++) begin
-        if (in_use[j] && own_equal[k][j]) known = 1'b1;
-      end
-      fresh[k] = in_use[k] && !known;
-      total = total + (RNTI_SLOT_W + 2)'(fresh[k]) + (RNTI_SLOT_W + 2)'(set_valid[k]);
-    end
-    return total <= (RNTI_SLOT_W + 2)'(RNTI_SLOTS);
-  endfunction
-
   logic        [          4:0]                                stage_r;
   candidate_t                                                 candidate_r;
   logic        [DEC_SIZES-1:0][   ENTRIES-1:0][DEC_SIZES-1:0] match_r;
@@ -118,9 +95,6 @@ module rsl_seq_dedup
   equal_t      [DEC_SIZES-1:0]                                own_equal_r;
   rnti_set_t   [DEC_SIZES-1:0]                                own_rnti_r;
   logic        [DEC_SIZES-1:0][RNTI_SLOTS-1:0]                in_use_r;
-  rnti_union_t [DEC_SIZES-1:0]                                joined;
-  rnti_union_t [DEC_SIZES-1:0]                                alone;
-  logic        [DEC_SIZES-1:0]                                room;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -205,20 +179,16 @@ module rsl_seq_dedup
   end
 
   // Union, or the candidate's own set
-  always_comb begin
-    for (int n = 0; n < DEC_SIZES; n++) begin
-      joined[n] = union_of(set_rnti_r[n], set_valid_r[n], set_equal_r[n], own_equal_r[n],
-                           own_rnti_r[n], in_use_r[n]);
-      alone[n] = union_of('0, '0, '0, own_equal_r[n], own_rnti_r[n], in_use_r[n]);
-      room[n] = room_for(set_valid_r[n], set_equal_r[n], own_equal_r[n], in_use_r[n]);
-    end
-  end
-
   always_ff @(posedge i_clk) begin
     if (stage_r[3]) begin
       for (int n = 0; n < DEC_SIZES; n++) begin
-        attach_r[n] <= found_r[n] && room[n];
-        union_r[n]  <= (found_r[n] && room[n]) ? joined[n] : alone[n];
+        rnti_union_t joined;
+        joined = union_of(set_rnti_r[n], set_valid_r[n], set_equal_r[n], own_equal_r[n],
+                          own_rnti_r[n], in_use_r[n]);
+        attach_r[n] <= found_r[n] && joined.fits;
+        union_r[n] <= (found_r[n] && joined.fits) ? joined : union_of(
+            '0, '0, '0, own_equal_r[n], own_rnti_r[n], in_use_r[n]
+        );
       end
     end
   end
@@ -249,11 +219,6 @@ module rsl_seq_dedup
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
         (o_done && o_attach[n] && (n != 0)) |-> candidate_r.two_sizes)
     else $error("rsl_seq_dedup: second size attached for a one-size candidate");
-
-    a_room_agrees :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-        stage_r[3] |-> (room[n] == joined[n].fits))
-    else $error("rsl_seq_dedup: room count and union disagree for size %0d", n);
 
     a_union_keeps_set :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
