@@ -24,15 +24,15 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 
 # Equivalence of a routed netlist with the reference that synthesis wrote.
 # eqcheck runs in the job's own folder and reads its inputs from in/ below it.
-#   $(call EQCHECK_JOB,top,job file) and $(call EQCHECK,folder)
+#   $(call EQUIV_JOB,top,job file) and $(call EQUIV_RUN,folder)
 eqcheck_comma := ,
 eqcheck_space := $(eqcheck_comma:,=) $(eqcheck_comma:,=)
-EQCHECK_LIBS = $(subst $(eqcheck_space),$(eqcheck_comma)$(eqcheck_space),$(strip $(foreach lib,$(SYNTH_LIBS),'$(lib)')))
-EQCHECK_JOB = printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
-	"verilog_design1_top: '$(1)'" "verilog_design2_top: '$(1)'" "liberty_files: [$(EQCHECK_LIBS)]" \
+EQUIV_LIBS = $(subst $(eqcheck_space),$(eqcheck_comma)$(eqcheck_space),$(strip $(foreach lib,$(SYNTH_LIBS),'$(lib)')))
+EQUIV_JOB = printf '%s\n' "input_paths:" "  - ['in/ref.v', 'in/ref.v.boxes']" "  - ['in/net.v', 'in/ref.v.boxes']" \
+	"verilog_design1_top: '$(1)'" "verilog_design2_top: '$(1)'" "liberty_files: [$(EQUIV_LIBS)]" \
 	"mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['i_clk']" "hints: ['in/stages']" \
 	"report_json: 'report.json'" "budget_wall_s: 3600" > $(2)
-EQCHECK = (cd $(1) && eqcheck --config job.yaml > eqcheck.log 2>&1)
+EQUIV_RUN = (cd $(1) && eqcheck --config job.yaml > eqcheck.log 2>&1)
 
 # Gate-level simulation with the ASAP7 cell models and no timing
 GLS_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
