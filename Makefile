@@ -58,7 +58,7 @@ SYNTH_EQUIV ?= 0
 SYNTH_KEEP ?= $(if $(filter rsl_top,$(TOP)),rsl_host rsl_slot_seq rsl_llr_gather rsl_result_writer \
 	rsl_uci_enc rsl_dec_core)
 
-.PHONY: all setup lint test elab mutants mutants-draw coverage fer synth pnr eqcheck gls model formal polar-pkg clean
+.PHONY: all setup lint test elab mutants mutants-draw coverage fer synth pnr equiv gls model formal polar-pkg clean
 
 all: lint test elab
 
@@ -139,15 +139,15 @@ pnr:
 	$(PYTHON) scripts/pnr_report.py --work $(PNR_DIR) $(PNR_UNITS)
 
 # Each routed netlist of make pnr against the RTL of its synthesis
-EQCHECK_DIR = $(BUILD_DIR)/eqcheck
-EQCHECK_UNIT = dir=$(EQCHECK_DIR)/$(1); synth=$(BUILD_DIR)/synth/$(1); rm -rf $$dir; mkdir -p $$dir/in; \
+EQUIV_DIR = $(BUILD_DIR)/equiv
+EQUIV_UNIT = dir=$(EQUIV_DIR)/$(1); synth=$(BUILD_DIR)/synth/$(1); rm -rf $$dir; mkdir -p $$dir/in; \
 	if cp $$synth/ref.v $$synth/ref.v.boxes $$dir/in/ && cp -r $$synth/stages $$dir/in/ && \
-	  cp $(call PNR_ROUTED,$(1)) $$dir/in/net.v && $(call EQCHECK_JOB,$(1),$$dir/job.yaml) && \
-	  $(call EQCHECK,$$dir); then echo "PASS eqcheck $(1)"; \
-	else echo "FAIL eqcheck $(1), see $$dir"; status=1; fi
+	  cp $(call PNR_ROUTED,$(1)) $$dir/in/net.v && $(call EQUIV_JOB,$(1),$$dir/job.yaml) && \
+	  $(call EQUIV_RUN,$$dir); then echo "PASS equiv $(1)"; \
+	else echo "FAIL equiv $(1), see $$dir"; status=1; fi
 
-eqcheck:
-	@status=0; $(foreach unit,$(PNR_UNITS),$(call EQCHECK_UNIT,$(unit));) exit $$status
+equiv:
+	@status=0; $(foreach unit,$(PNR_UNITS),$(call EQUIV_UNIT,$(unit));) exit $$status
 
 # One top-level test on the synthesized netlist of rsl_top, from unknown
 # register values, with the reset check of dv/tb/tb_gls_reset.sv. The
