@@ -369,17 +369,17 @@ A full run of ``make coverage`` over the 85 tests of the list passed all
      - 100.0 % (27 of 27)
      - 100.0 % (178 of 178)
    * - Slot sequencer
-     - 100.0 % (92 of 92)
-     - 97.3 % (217 of 223)
+     - 100.0 % (93 of 93)
+     - 97.4 % (221 of 227)
    * - LLR gather
      - 100.0 % (49 of 49)
-     - 98.0 % (149 of 152)
+     - 98.7 % (150 of 152)
    * - Decoder core
-     - 100.0 % (305 of 305)
-     - 98.5 % (606 of 615)
+     - 100.0 % (286 of 286)
+     - 98.8 % (578 of 585)
    * - Result writer
      - 100.0 % (10 of 10)
-     - 95.7 % (67 of 70)
+     - 100.0 % (70 of 70)
    * - UCI encoder
      - 100.0 % (76 of 76)
      - 100.0 % (179 of 179)
@@ -387,11 +387,15 @@ A full run of ``make coverage`` over the 85 tests of the list passed all
      - 100.0 % (14 of 14)
      - 100.0 % (34 of 34)
    * - ``rsl_top`` as a whole
-     - 100.0 % (573 of 573)
-     - 98.6 % (1,430 of 1,451)
+     - 100.0 % (555 of 555)
+     - 98.9 % (1,410 of 1,425)
 
-In that run 21 branches were never taken. Six of them belonged to features
-without a directed test, and each now has one. Each was seen taken in
+The 15 branches not taken are the function arms that end in ``return``,
+described below. An earlier run, before the directed tests below were added,
+left 21 branches untaken.
+
+Six of those 21 belonged to features without a directed test, and each
+now has one. Each was seen taken in
 ``make coverage TEST_ONLY=...`` over the test named below. Such a partial
 run fails its own summary, because the files that its testbenches do not
 build have no points.
