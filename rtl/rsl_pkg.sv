@@ -385,7 +385,7 @@ package rsl_pkg;
     return n;
   endfunction
 
-  // Bit selection mode of TS 38.212 section 5.4.1.2
+  // Bit selection mode of TS 38.212 section 5.4.1.2, sized for the UCI codes too
   typedef enum logic [1:0] {
     SELECT_REPEAT  = 2'd0,
     SELECT_PUNCTURE = 2'd1,
@@ -393,8 +393,8 @@ package rsl_pkg;
   } select_mode_e;
 
   function automatic select_mode_e select_mode(input logic [N_LOG_W-1:0] n_log2,
-                                               input logic [K_W-1:0] k,
-                                               input logic [E_W-1:0] e);
+                                               input logic [UCI_A_W-1:0] k,
+                                               input logic [UCI_E_W-1:0] e);
     if (32'(e) >= (32'd1 << n_log2)) return SELECT_REPEAT;
     if (32'd16 * 32'(k) <= 32'd7 * 32'(e)) return SELECT_PUNCTURE;
     return SELECT_SHORTEN;

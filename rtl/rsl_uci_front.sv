@@ -281,14 +281,7 @@ module rsl_uci_front
   );
 
   // Bit selection mode, settled long before the walk ends
-  always_comb begin
-    logic [PRODUCT_W-1:0] n_size;
-    n_size = PRODUCT_W'(1) << frozen_n_log2;
-    if (PRODUCT_W'(job_r.e) >= n_size) mode_nxt = SELECT_REPEAT;
-    else if (PRODUCT_W'(k_r) * PRODUCT_W'(16) <= PRODUCT_W'(job_r.e) * PRODUCT_W'(7))
-      mode_nxt = SELECT_PUNCTURE;
-    else mode_nxt = SELECT_SHORTEN;
-  end
+  assign mode_nxt = select_mode(frozen_n_log2, k_r, job_r.e);
 
   always_ff @(posedge i_clk) begin
     mode_r <= mode_nxt;
