@@ -527,23 +527,28 @@ module tb_uci_enc;
     round_sent = 1'b1;
   endtask
 
-  task automatic soft_reset_round(input int round);
-    int first;
-    int started;
-    int dropped;
-    int clear_cycles;
-    first = round * JOBS_PER_ROUND;
+  // Jobs of one reset round, up to the stall of its E = 8,192 packet
+  task automatic start_round(input int first, input bit holds);
     set_traffic(60, 60, 80, 8, 20);
     stop_sending = 1'b0;
     round_sent = 1'b0;
     u_sink.stalled = 1'b0;
     u_sink.stall_job = -1;
     u_sink.stall_beat = $urandom_range(1, CODED_BITS / UPLINK_DATA_W - 1);
-    u_sink.stall_holds = 1'b1;
+    u_sink.stall_holds = holds;
     fork
       send_round(first);
     join_none
     wait_for_stall();
+  endtask
+
+  task automatic soft_reset_round(input int round);
+    int first;
+    int started;
+    int dropped;
+    int clear_cycles;
+    first = round * JOBS_PER_ROUND;
+    start_round(first, 1'b1);
     repeat ($urandom_range(0, 20)) @(posedge clk);
 
     // Soft reset while the E = 8,192 packet waits on TREADY
@@ -580,17 +585,7 @@ module tb_uci_enc;
   task automatic hard_reset_round(input int round);
     int first;
     first = round * JOBS_PER_ROUND;
-    set_traffic(60, 60, 80, 8, 20);
-    stop_sending = 1'b0;
-    round_sent = 1'b0;
-    u_sink.stalled = 1'b0;
-    u_sink.stall_job = -1;
-    u_sink.stall_beat = $urandom_range(1, CODED_BITS / UPLINK_DATA_W - 1);
-    u_sink.stall_holds = 1'b0;
-    fork
-      send_round(first);
-    join_none
-    wait_for_stall();
+    start_round(first, 1'b0);
     repeat ($urandom_range(0, 3)) @(posedge clk);
 
     // Reset in mid-packet, with the next job offered throughout
