@@ -339,3 +339,149 @@ shown with a concrete case, most of them in a scratch simulation.
      - medium
      - The waiting burst is dropped.
      - ``host_unit``
+
+Release review
+--------------
+
+Before release 1.0 the RTL was read once more, unit by unit, against the
+interface specification, looking only for hangs and data corruption that the
+tests could miss. We read ``rsl_top``, the host (``rsl_host``,
+``rsl_host_regs``, ``rsl_host_job_reader``, ``rsl_host_res_writer``), the
+sequencer (``rsl_slot_seq``, ``rsl_seq_table``, ``rsl_seq_dedup``,
+``rsl_seq_uci_queue``), the result writer, LLR gather (``rsl_llr_gather``,
+``rsl_gather_stream``, ``rsl_gather_read``), ``rsl_fifo``, ``rsl_dec_core``,
+``rsl_rate_recover``, ``rsl_crc_et``, the abort and release paths of
+``rsl_code_construct`` and ``rsl_sc_engine`` and the soft-reset paths of the
+UCI encoder (``rsl_uci_enc``, ``rsl_uci_back``, ``rsl_uci_stream``, the
+payload fetch of ``rsl_uci_front``). We did not read ``rsl_sc_frame``,
+``rsl_sc_pe_group``, ``rsl_sc_leaf``, ``rsl_path_mem``, ``rsl_metric_sort``,
+the rest of ``rsl_code_construct`` and ``rsl_code_frozen``, or
+``rsl_uci_walk``, ``rsl_uci_place``, ``rsl_uci_crc`` and
+``rsl_uci_transform``.
+
+Only R1 was shown, in a scratch case of ``tb_top`` on the simulator, next to
+a control case that differs only in the region writes and passes. The other
+rows are read from the RTL and not yet shown. Synthesis of ``rsl_top``
+(``make synth TOP=rsl_top``) warns of a read past the end of an array only in
+``rsl_crc_et`` and of an unknown value only in ``rsl_code_frozen``, both in
+R6. We found no unknown value that reaches a data output (the record, AXI,
+uplink and APB data registers without reset are always qualified by their
+valid), and no field of the interface that is cut short.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 30 10 8
+
+   * - ID
+     - Finding
+     - Case
+     - Severity
+     - State
+   * - R1
+     - Gather invalidates units by the region they were written through
+       (``rsl_llr_gather.sv`` lines 290 to 295, recorded at line 309), and a
+       ``REGION`` write is accepted while units are valid
+       (``rsl_host_regs.sv`` line 253). After a region is moved, a claim or
+       release misses the units it now covers, so a good packet of the new
+       slot is dropped as a duplicate and its candidate goes late. If the
+       stale unit carries the new slot's tag, the decode reads another
+       region's LLRs, which the interface's own rules allow too. Units should
+       be invalidated when a ``REGION`` register changes, or the interface
+       should ask for a soft reset after such a write.
+     - ``REGION0`` = base 0, count 8 and ``REGION1`` = base 8, count 8 with
+       ``ENABLE`` 0. A 9-beat packet for region 0, unit 0, tag 4 on stream 0
+       is stored in buffer unit 0. Then ``REGION0`` = base 100,
+       ``REGION1`` = base 0, rings set, ``ENABLE`` 1, and descriptors
+       ``slot_open`` (slot 5, regions 0x02, deadline 20,000), ``dci``
+       (region 1, unit 0, AL 1, A0 = 20, one RNTI) and ``slot_close``, then
+       a 9-beat packet for region 1, unit 0, tag 5 on stream 1. Expected a
+       ``nodci`` record soon after the packet. Seen ``late`` at cycle 20,123
+       with cycles 0, and the packet counted as dropped.
+     - corruption
+     - open
+   * - R2
+     - The abort of an expired slot context waits while a job of that
+       context sits in the job register (``rsl_slot_seq.sv`` line 265), and
+       that job waits until gather is idle. Meanwhile the slot's records and
+       its ``slot_done`` can be written and its regions released (line 591),
+       so gather goes on reading units that are no longer valid
+       (``a_read_valid_unit`` fails) and the core spends whole decodes on the
+       expired slot before the abort. No record is wrong, because outcomes of
+       an expired slot are discarded. The job register could be emptied at
+       expiry instead.
+     - Three decodes of slot A in flight: one in the engine, one in gather
+       waiting for a free mother-code buffer, one in the job register. Slot A
+       expires after its ``slot_close``. Expected the abort within a few
+       cycles of expiry and before the release. Suspected: the release comes
+       first and the abort only once gather takes the third job.
+     - low
+     - open
+   * - R3
+     - An outcome that waits at the core's port while the previous outcome's
+       merges go out (``o_outcome_ready`` low, ``rsl_seq_table.sv`` line 751)
+       is discarded if its slot expires before it is taken, because expiry
+       clears the running mark (lines 577 to 585). The interface says an
+       outcome that reaches the sequencer in the cycle of expiry or earlier
+       counts. Either the interface should say "is accepted", or a waiting
+       outcome should count.
+     - Candidates X and Y are the same ``dci`` (one RNTI) and share decode
+       D1, candidate Z has decode D2, and both decodes pass. D2's outcome is
+       presented while D1's two merges are sent. Sweep the deadline so that
+       expiry falls in that window. Expected ``ok`` for Z. Suspected ``late``.
+     - wrong status
+     - open
+   * - R4
+     - A job-ring burst that the reader has handed to the host's AR register
+       (``rsl_host.sv`` lines 392 to 412) is still issued after a read error
+       halts the ring. Row V10 dropped only the burst still held in the
+       reader. The interface says no further read is issued until a soft
+       reset. The data of that burst is dropped, so no descriptor is
+       affected.
+     - ``JOB_PROD`` = 8 so that two bursts of four are fetched. ``ARREADY``
+       is high for the first burst and low for the second, the first returns
+       ``SLVERR`` on its first beat, and ``ARREADY`` rises ten cycles later.
+       Expected no AR after the error. Suspected the second burst's AR (ID 0)
+       after the halt.
+     - low
+     - open
+   * - R5
+     - Descriptors answered at once (``error`` at admission, ``late`` for an
+       expired slot, ``uci`` refused) take no table entry, and a ``uci`` job
+       gives its entry back when the encoder takes it (``rsl_slot_seq.sv``
+       lines 258 and 611 to 615). The interface says every ``dci``, ``pbch``
+       and ``uci`` takes an entry until its record is written. Row E4 meant
+       the interface to say when a UCI entry is freed, but the admission
+       section still says otherwise. ``STATUS`` bits 14:8 and the point
+       where the reader stops differ from the interface.
+     - With ``i_uplink_tready`` low, post 72 valid ``uci`` descriptors.
+       Expected ``JOB_CONS`` to stop at 64. Suspected more than 64 admitted,
+       as the encoder takes jobs. Five ``dci`` with AL 3 in a row: expected
+       ``STATUS`` bits 14:8 to read 5 until their records are written,
+       suspected 0.
+     - low
+     - open
+   * - R6
+     - Synthesis warns that ``crc_pos`` (5 bits) can index past bit 23 of
+       ``acc_r`` and ``pattern_r`` (``rsl_crc_et.sv`` lines 125 and 128). It
+       does so only for payload bits, whose update (line 145) does not use
+       those reads, so no unknown value reaches state or outputs. It also
+       warns of ``best_weight_r`` and ``best_position_r`` without reset in
+       ``rsl_code_frozen.sv`` lines 357 and 366. They are read only after
+       ``best_valid_r`` is cleared in the permute step, and they are constant
+       in the decoder's instance. Masking ``crc_pos`` would remove the first
+       warning.
+     - none needed
+     - cosmetic
+     - open
+   * - R7
+     - The regions of a slot are released when the host takes its
+       ``slot_done`` record, before the write response
+       (``rsl_result_writer.sv`` line 491), and also when that write fails.
+       The interface says the regions are free once the record is written.
+       Early packets of the next slot are stored a little sooner than the
+       interface allows, which is harmless.
+     - ``AWREADY`` and ``BVALID`` held back after the ``slot_done`` record is
+       taken, and a packet for one of its regions with a newer tag sent in
+       that window. Expected a drop, suspected a store.
+     - cosmetic
+     - open
