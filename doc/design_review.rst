@@ -86,23 +86,23 @@ First review
      - high
      - The model implements them and is checked against py3gpp wherever
        py3gpp covers a case.
-     - ``top_region_reuse``, ``gather_unit``0
+     - ``test_encode.py`` and ``test_uci_py3gpp.py`` of the model's suite in ``make test``
    * - R11
      - A one-cycle PE operation does not fit 2.604 ns.
      - high
      - Two-stage PE groups, the second frame in the free issue slots.
-     - ``top_region_reuse``, ``gather_unit``1
+     - ``engine_unit``, ``core_noiseless``, ``top_level16`` (cycles)
    * - R12
      - 48 candidates need more than the planned 112 CCEs per slot.
      - medium
      - The buffer holds 336 units (see case 5 below).
-     - ``top_region_reuse``, ``gather_unit``2
+     - ``top_slot48``, ``top_slot48_et``
    * - R13
      - The result staging store is read and written in one cycle.
      - low
      - None needed: it sits behind the 1R1W wrapper, which returns the old
        word on a read of the address being written.
-     - ``top_region_reuse``, ``gather_unit``3
+     - ``ram_unit``, ``ram_unit_seed2``
 
 Second review
 -------------
