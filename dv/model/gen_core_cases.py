@@ -358,7 +358,33 @@ def corner_set(rng):
     return cases
 
 
-SETS = {"noiseless": (noiseless_set, 1), "noisy": (noisy_set, 2), "corner": (corner_set, 3)}
+CHAIN_CODES = ((8, 32), (40, 64), (104, 128), (102, 126), (103, 127), (140, 164), (140, 166))
+
+
+def chain_set(rng):
+    """Codes whose leaf pairs are mostly two information bits, so most sorts come in chained pairs.
+
+    The largest code is also the longest passing case, so the testbench's aborts
+    and its clear land in a decode made of chained pairs.
+    """
+    cases = []
+    for A, E in CHAIN_CODES:
+        threshold = threshold_db(A, E)
+        for offset, linked, et in ((4.0, 0, 0), (6.0, 0, 1), (0.0, 0, 1), (3.0, 1, 0)):
+            rnti = int(rng.integers(0, 0x10000))
+            bits = encode_dci(rng.integers(0, 2, A), rnti, E)
+            llrs = noisy_llrs(rng, bits, threshold + offset - (3.0 if linked else 0.0), linked)
+            cases.append(make_case(llrs, A, E, DCI, pick_rntis(rng, rnti, int(rng.integers(1, 5))), et, linked))
+        for magnitude, linked in ((31, 0), (62, 1)):
+            rnti = int(rng.integers(0, 0x10000))
+            bits = encode_dci(rng.integers(0, 2, A), rnti, E)
+            llrs = llr_from_bits(bits, magnitude) * np.where(rng.random(E) < 0.01, -1, 1)
+            cases.append(make_case(llrs, A, E, DCI, [rnti], 0, linked))
+    return cases
+
+
+SETS = {"noiseless": (noiseless_set, 1), "noisy": (noisy_set, 2), "corner": (corner_set, 3),
+        "chain": (chain_set, 4)}
 
 
 def expected(case):

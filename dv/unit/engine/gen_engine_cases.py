@@ -6,6 +6,7 @@ and the outcome the decoding rules give for it.
 """
 
 import argparse
+import collections
 import pathlib
 import sys
 
@@ -16,7 +17,8 @@ sys.path.insert(0, str(ROOT / "dv"))
 
 from model.channel import qpsk_soft, quantise  # noqa: E402
 from model.decoder import ListDecoder, initial_term, recover_fixed  # noqa: E402
-from model.polar import DCI, PBCH, downlink_code, encode_dci, encode_pbch  # noqa: E402
+from model.polar import (DCI, PBCH, attach_crc_dci, downlink_code, encode_dci, encode_pbch,  # noqa: E402
+                         place_bits, polar_transform)
 
 OUT_DIR = ROOT / "dv" / "tests" / "cases" / "engine"
 
@@ -75,7 +77,190 @@ def basic_set(rng):
     return cases
 
 
-SETS = {"basic": basic_set}
+# Chained sorts, saturation and shared path buffers
+
+LLR_PEAK = 127
+DENSE_CODES = ((8, 32), (40, 64), (104, 128), (102, 126), (140, 164), (140, 264))
+
+
+def walk(code):
+    """Path-memory writes and leaves in decoding order, as ("write", stage) and ("leaf", index)."""
+    frozen = code.frozen
+
+    def node(stage, first):
+        if stage == 0:
+            yield "leaf", first
+            return
+        half = 1 << (stage - 1)
+        for child in (first, first + half):
+            if stage - 1 >= 2 and frozen[child:child + half].all():
+                continue
+            if stage - 1 >= 1:
+                yield "write", stage - 1
+            yield from node(stage - 1, child)
+
+    yield from node(code.n, 0)
+
+
+def chain_stats(code, trace):
+    """Counts of chained sorts by kind and of stage writes among paths that share a buffer.
+
+    A chained sort is the second bit of a leaf pair whose first bit is also an
+    information bit. Buffer sharing follows the path memory's rule: a write
+    gives every active path a buffer of its own, and a sort lets each survivor
+    take its parent's buffers.
+    """
+    stats = collections.Counter()
+    buffers = {stage: [0] * 8 for stage in range(1, code.n)}
+    fresh = 1
+    active = 1
+    first_bits = None
+    infos = iter(event for event in trace if event["event"] == "info")
+    for kind, value in walk(code):
+        if kind == "write":
+            if len(set(buffers[value][:active])) < active:
+                stats[f"shared_write_{value}"] += 1
+            buffers[value][:active] = range(fresh, fresh + active)
+            fresh += active
+            continue
+        if code.frozen[value]:
+            continue
+        event = next(infos)
+        pairs = np.asarray(event["values"][:2 * active]).reshape(active, 2)
+        if value % 2 == 1 and not code.frozen[value - 1]:
+            metric = pairs.min(axis=1)
+            magnitude = np.abs(pairs[:, 0] - pairs[:, 1])
+            stats["chain"] += 1
+            stats[f"chain_active_{active}"] += 1
+            stats["chain_metric_1023"] += int(metric.max() >= 1023)
+            stats["chain_over_1023"] += int(pairs.max() > 1023)
+            stats["chain_llr_127"] += int(magnitude.max() >= LLR_PEAK)
+            stats["chain_mixed_pick"] += int(first_bits is not None and len(set(first_bits[:active])) == 2)
+        parents = event["parents"]
+        stats["sort"] += 1
+        stats["duplicate"] += int(np.bincount(parents, minlength=8).max() == 2)
+        for stage, owner in buffers.items():
+            buffers[stage] = [owner[p] for p in parents] + [0] * (8 - len(parents))
+        first_bits = event["bits"]
+        active = len(parents)
+    return stats
+
+
+def mother_case(code, A, kind, rntis, et, d):
+    """A case from mother-code LLRs d given directly, as rate recovery would hand them over."""
+    decoder = ListDecoder(code, A, kind, rntis)
+    result = decoder.run(np.asarray(d, dtype=np.int64)[None, :], trace=True)
+    any_alive = bool(result["winner"][0] >= 0)
+    case = {
+        "A": A, "E": code.E, "kind": kind, "n": code.n, "K": code.K, "rntis": rntis, "et": int(et),
+        "crc_init": initial_term(A, kind), "d": np.asarray(d), "frozen": code.frozen.astype(int),
+        "order": code.order, "ok_mask": int(result["ok_mask"][0]),
+        "metric": int(result["metric"][0]), "payload": result["payload"][0],
+        "early_stop": int(et and not any_alive),
+    }
+    return case, chain_stats(code, decoder.trace)
+
+
+def codeword(rng, A, E, rnti):
+    code = downlink_code(A, E)
+    return code, polar_transform(place_bits(attach_crc_dci(rng.integers(0, 2, A), rnti), code))
+
+
+def noisy_mother(rng, A, E, esn0_db, et, rnti_count):
+    """Received LLRs through rate recovery, with the statistics of the model's trace."""
+    code = downlink_code(A, E)
+    rnti = int(rng.integers(0, 0x10000))
+    bits = encode_dci(rng.integers(0, 2, A), rnti, E)
+    llrs = quantise(qpsk_soft(bits, esn0_db, rng))
+    rntis = [rnti] + [int(v) for v in rng.integers(0, 0x10000, rnti_count - 1)]
+    return mother_case(code, A, DCI, rntis, et, recover_fixed(llrs[None, :], code)[0])
+
+
+def pinned_mother(rng, A, E, flip, strength=(LLR_PEAK, LLR_PEAK)):
+    """Mother-code LLRs of magnitude in strength, with a share flip of them of the wrong sign."""
+    rnti = int(rng.integers(0, 0x10000))
+    code, x = codeword(rng, A, E, rnti)
+    magnitude = rng.integers(strength[0], strength[1] + 1, code.N)
+    sign = np.where(x == 1, -1, 1) * np.where(rng.random(code.N) < flip, -1, 1)
+    return mother_case(code, A, DCI, [rnti], 0, sign * magnitude)
+
+
+def report(name, cases, stats):
+    total = sum(stats, collections.Counter())
+    print(f"{name}: " + ", ".join(f"{key} {total[key]}" for key in sorted(total)))
+    return cases
+
+
+def chain_set(rng, tries=400):
+    """Dense codes, one decoded with a nonzero metric and one near or below its waterfall each."""
+    cases, stats = [], []
+    for index, (A, E) in enumerate(DENSE_CODES):
+        threshold = 10.0 * np.log10(2.0 * (A + 24) / E)
+        for want_ok, et in ((True, 0), (False, index % 2)):
+            for _ in range(tries):
+                esn0 = threshold + rng.uniform(1.0, 5.0) if want_ok else threshold + rng.uniform(-1.0, 1.0)
+                case, counts = noisy_mother(rng, A, E, esn0, et, int(rng.integers(1, 5)))
+                if want_ok == (case["ok_mask"] != 0 and case["metric"] > 0):
+                    cases.append(case)
+                    stats.append(counts)
+                    break
+            else:
+                raise RuntimeError(f"chain set: no case for A={A} E={E}")
+    total = sum(stats, collections.Counter())
+    if not (total["chain_active_2"] and total["chain_active_4"] and total["chain_mixed_pick"]):
+        raise RuntimeError("chain set: no chain with two or four paths, or none with mixed first bits")
+    return report("chain", cases, stats)
+
+
+SATURATE_CODES = ((9, 1728), (9, 600), (12, 1728), (14, 1728))
+
+
+def saturate_set(rng, tries=100):
+    """Pinned mother LLRs near 127, kept when a chain sees LLRs of 127 and, for the sparse codes,
+    a metric at 1,023 and a candidate above it.
+
+    The sparse codes have their first information bit long before the first
+    pair of them, so the wrong path of that bit stays in the list, collects
+    frozen penalties up to the ceiling and reaches the chain as a saturated metric.
+    """
+    cases, stats = [], []
+    for A, E in SATURATE_CODES:
+        for _ in range(tries):
+            case, counts = pinned_mother(rng, A, E, rng.choice([0.0, 0.02]), (32, LLR_PEAK))
+            if counts["chain_metric_1023"] and counts["chain_over_1023"] and counts["chain_llr_127"]:
+                cases.append(case)
+                stats.append(counts)
+                break
+        else:
+            raise RuntimeError(f"saturate set: no saturated chain for A={A} E={E}")
+    for index, (A, E) in enumerate(DENSE_CODES):
+        case, counts = pinned_mother(rng, A, E, (0.0, 0.02)[index % 2])
+        if not counts["chain_llr_127"]:
+            raise RuntimeError(f"saturate set: no chain LLR of 127 for A={A} E={E}")
+        cases.append(case)
+        stats.append(counts)
+    return report("saturate", cases, stats)
+
+
+def share_set(rng, tries=50):
+    """Long decodes, kept when every stage is written while paths share its buffers and at least
+    12 sorts keep both children of a parent."""
+    cases, stats = [], []
+    for A, E in ((140, 264), (140, 300), (100, 260), (80, 200), (120, 150), (140, 1728), (57, 432)):
+        code = downlink_code(A, E)
+        for _ in range(tries):
+            esn0 = 10.0 * np.log10(2.0 * (A + 24) / E) + rng.uniform(0.0, 3.0)
+            case, counts = noisy_mother(rng, A, E, esn0, 0, 1)
+            if counts["duplicate"] >= 12 and all(counts[f"shared_write_{stage}"] for stage in range(1, code.n)):
+                cases.append(case)
+                stats.append(counts)
+                break
+        else:
+            raise RuntimeError(f"share set: no case for A={A} E={E}")
+    return report("share", cases, stats)
+
+
+SETS = {"basic": basic_set, "chain": chain_set, "saturate": saturate_set, "share": share_set}
 
 
 def main():
