@@ -6,7 +6,9 @@
 // rules against the unit state and we register the result, so the bank write
 // starts from flops. A first beat that passes the check locks its unit until
 // the packet's last beat leaves, and the other port drops a packet for a
-// locked unit, so only a packet that will be stored ever holds a unit.
+// locked unit, so only a packet that will be stored ever holds a unit. A
+// change of the packet's region register stops the packet wherever it is,
+// because its unit was mapped with the old base.
 module rsl_gather_stream
   import rsl_pkg::*;
 #(
@@ -20,6 +22,7 @@ module rsl_gather_stream
 
     input logic [REGIONS-1:0][UNIT_W-1:0] i_region_base,
     input logic [REGIONS-1:0][UNIT_W-1:0] i_region_count,
+    input logic [REGIONS-1:0]             i_region_moved,
 
     input  logic                    i_tvalid,
     output logic                    o_tready,
@@ -118,12 +121,17 @@ module rsl_gather_stream
   logic a_move;
   logic a_storing;
   logic b_storing;
+  logic port_moved;
+  logic beat_moved;
 
   // Port side
   assign user = demod_user_t'(i_tuser);
   assign start_unit = i_region_base[user.region] + UNIT_W'(user.unit);
   assign start_unit_ok = ({1'b0, user.unit} < i_region_count[user.region]) &&
       ({1'b0, i_region_base[user.region]} + (UNIT_W + 1)'(user.unit) < (UNIT_W + 1)'(LLR_UNITS));
+
+  assign port_moved = i_region_moved[region_r];
+  assign beat_moved = i_region_moved[b_region_r];
 
   assign b_exit = b_valid_r && i_go;
   assign a_move = a_valid_r && (!b_valid_r || b_exit) && !i_hold;
@@ -143,10 +151,19 @@ module rsl_gather_stream
 
   always_ff @(posedge i_clk) begin
     if (accept && first) begin
-      unit_r    <= start_unit;
-      region_r  <= user.region;
-      tag_r     <= user.slot_tag;
+      unit_r   <= start_unit;
+      region_r <= user.region;
+      tag_r    <= user.slot_tag;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unit_ok_r <= 1'b0;
+    end else if (accept && first) begin
       unit_ok_r <= start_unit_ok;
+    end else if (port_moved) begin
+      unit_ok_r <= 1'b0;
     end
   end
 
@@ -174,14 +191,15 @@ module rsl_gather_stream
   // other port, or passing its check in this cycle with priority, is a duplicate.
   assign dup = (i_other_lock_valid && (i_other_lock_unit == unit_r)) ||
       (!FIRST_PRIORITY && i_other_pass && (i_other_pass_unit == unit_r));
-  assign a_storing = (a_first_r ? (i_check_ok && unit_ok_r && !dup) : store_r) && !i_check_cancel;
+  assign a_storing = (a_first_r ? (i_check_ok && unit_ok_r && !dup) : store_r) && !i_check_cancel &&
+      !port_moved;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       store_r <= 1'b0;
     end else if (a_move) begin
       store_r <= a_storing && !a_last_r;
-    end else if (i_check_cancel) begin
+    end else if (i_check_cancel || port_moved) begin
       store_r <= 1'b0;
     end
   end
@@ -208,7 +226,7 @@ module rsl_gather_stream
       b_unit_r   <= unit_r;
       b_region_r <= region_r;
       b_tag_r    <= tag_r;
-    end else if (i_cancel) begin
+    end else if (i_cancel || beat_moved) begin
       b_store_r <= 1'b0;
     end
   end
@@ -224,7 +242,7 @@ module rsl_gather_stream
     end
   end
 
-  assign b_storing = b_store_r && !i_cancel;
+  assign b_storing = b_store_r && !i_cancel && !beat_moved;
   assign o_write = b_exit && b_storing && (b_beat_r <= LAST_BEAT);
   assign o_store_start = b_exit && b_first_r && b_storing;
   assign o_complete = b_exit && b_last_r && b_storing && (b_beat_r == LAST_BEAT);

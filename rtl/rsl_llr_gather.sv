@@ -7,7 +7,10 @@
 // of priority, except that a gather read blocked for two cycles holds both
 // streams for one. Each unit has a valid bit, the slot tag of its data and the
 // region it was written through, all in flops, and the accept rules for a
-// packet are checked against them before its first beat is written.
+// packet are checked against them before its first beat is written. A change
+// of a region register invalidates the units written through that region and
+// drops its packets in flight, because their buffer units were mapped with the
+// old base.
 module rsl_llr_gather
   import rsl_pkg::*;
 (
@@ -87,6 +90,9 @@ module rsl_llr_gather
   // Region state
   logic [REGIONS-1:0] held_r;
   logic [REGIONS-1:0][SLOT_TAG_W-1:0] held_tag_r;
+  logic [REGIONS-1:0][UNIT_W-1:0] seen_base_r;
+  logic [REGIONS-1:0][UNIT_W-1:0] seen_count_r;
+  logic [REGIONS-1:0] region_moved;
 
   // Streams
   logic [1:0] lock_valid;
@@ -141,6 +147,20 @@ module rsl_llr_gather
     end
   end
 
+  // Region register changes. The copy is loaded in every cycle, reset
+  // included, so it matches the registers when reset ends.
+  always_ff @(posedge i_clk) begin
+    seen_base_r  <= i_region_base;
+    seen_count_r <= i_region_count;
+  end
+
+  always_comb begin
+    for (int r = 0; r < REGIONS; r++) begin
+      region_moved[r] = (seen_base_r[r] != i_region_base[r]) ||
+          (seen_count_r[r] != i_region_count[r]);
+    end
+  end
+
   // Demodulator ports
   for (genvar s = 0; s < 2; s++) begin : g_streams
     rsl_gather_stream #(
@@ -153,6 +173,7 @@ module rsl_llr_gather
         .i_active          (active_r),
         .i_region_base     (i_region_base),
         .i_region_count    (i_region_count),
+        .i_region_moved    (region_moved),
         .i_tvalid          (i_stream_tvalid[s]),
         .o_tready          (o_stream_tready[s]),
         .i_tdata           (i_stream_tdata[s]),
@@ -294,6 +315,7 @@ module rsl_llr_gather
         if (i_release_valid && valid_r[u] && i_release_regions[unit_region_r[u]]) begin
           valid_r[u] <= 1'b0;
         end
+        if (valid_r[u] && region_moved[unit_region_r[u]]) valid_r[u] <= 1'b0;
         for (int s = 0; s < 2; s++) begin
           if (store_start[s] && unit[s] == UNIT_W'(u)) valid_r[u] <= 1'b0;
           if (complete[s] && unit[s] == UNIT_W'(u)) valid_r[u] <= 1'b1;
@@ -429,6 +451,23 @@ module rsl_llr_gather
         store_start[s] |-> !(valid_padded[unit[s]] && tag_padded[unit[s]] == tag[s]))
     else $error("rsl_llr_gather: stream %0d stores over valid unit %0d of its tag", s, unit[s]);
   end
+
+  // Every valid unit lies in the present span of the region it was written through
+  function automatic logic units_in_regions();
+    for (int u = 0; u < LLR_UNITS; u++) begin
+      if (valid_r[u] && !region_moved[unit_region_r[u]] &&
+          ((UNIT_W'(u) < i_region_base[unit_region_r[u]]) ||
+           ((UNIT_W + 1)'(u) >= {1'b0, i_region_base[unit_region_r[u]]} +
+            {1'b0, i_region_count[unit_region_r[u]]}))) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_valid_unit_in_region :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) units_in_regions())
+  else $error("rsl_llr_gather: valid unit outside the region it was written through");
 
   a_no_write_while_priority :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gather_priority |-> write == '0)

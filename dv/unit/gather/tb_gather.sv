@@ -312,6 +312,18 @@ module tb_gather;
     end
   endtask
 
+  // A region register write: units written through the region are no longer valid
+  task automatic move_region(input int region, input int base, input int count);
+    @(negedge clk);
+    if (region_base[region] != UNIT_W'(base) || region_count[region] != UNIT_W'(count)) begin
+      for (int u = 0; u < LLR_UNITS; u++) begin
+        if (model_valid[u] && model_region[u] == region) model_valid[u] = 1'b0;
+      end
+    end
+    region_base[region]  = UNIT_W'(base);
+    region_count[region] = UNIT_W'(count);
+  endtask
+
   // Range query against the model
   task automatic check_range(input int base, input int count, input int tag);
     bit expected;
@@ -799,6 +811,53 @@ module tb_gather;
     check_range(104, 1, 65);
     gather(104, 1, 1'b0, 0, 0, cycles);
     release_regions_of(8'b0001_0000);
+
+    // Moving a region. Region 5 at 120 holds tag 90 and 92, then region 5
+    // moves to 200 and region 6 takes 120. A claim of region 6 must not find
+    // those units, neither as duplicates nor as data of its own tag.
+    move_region(5, 120, 8);
+    move_region(6, 128, 8);
+    fill_region(5, 90);
+    packet(0, 5, 0, 92);
+    check_range(120, 8, 90);
+    check_range(120, 1, 92);
+    move_region(5, 120, 8);
+    check_range(121, 7, 90);
+    move_region(5, 200, 8);
+    move_region(6, 120, 8);
+    check_range(121, 1, 90);
+    claim(8'b0100_0000, 92);
+    check_range(120, 1, 92);
+    packet(1, 6, 0, 92);
+    packet(0, 6, 1, 92);
+    check_range(120, 2, 92);
+    gather(120, 2, 1'b0, 0, 0, cycles);
+
+    // A packet of the region in flight when it moves is dropped on either stream
+    for (int s = 0; s < 2; s++) begin
+      int old_base;
+      int new_base;
+      old_base = region_base[6];
+      new_base = (s == 0) ? 130 : 120;
+      for (int k = 0; k < UNIT_LLRS; k++) values0[k] = random_llr();
+      fork
+        send_packet(s, 6, 2 + s, 92, UNIT_BEATS, values0, 1'b0);
+        begin
+          repeat (3 + 2 * s) @(negedge clk);
+          move_region(6, new_base, 8);
+        end
+      join
+      repeat (SETTLE) @(negedge clk);
+      drops_expected[s]++;
+      check_drops("region moved during a packet");
+      check_range(old_base + 2 + s, 1, 92);
+      check_range(new_base + 2 + s, 1, 92);
+    end
+    check_range(120, 1, 92);
+    packet(0, 6, 3, 92);
+    check_range(123, 1, 92);
+    gather(123, 1, 1'b0, 0, 0, cycles);
+    release_regions_of(8'b0100_0000);
 
     // Soft reset clears the buffer and the held regions
     claim(8'b0001_0000, 60);

@@ -64,6 +64,7 @@ module tb_gather_stream;
       .i_active          (active),
       .i_region_base     (region_base),
       .i_region_count    (region_count),
+      .i_region_moved    ('0),
       .i_tvalid          (tvalid),
       .o_tready          (tready),
       .i_tdata           (tdata),
