@@ -226,6 +226,7 @@ module rsl_seq_table
   logic         [      QUERY_W-1:0]                                    pick_r;
   logic         [      QUERY_W-1:0]                                    pick_nxt;
   logic                                                                query_found;
+  logic                                                                job_taken_r;
 
   assign in_flight_total = (IN_FLIGHT_W + 1)'(in_flight_r[0]) + (IN_FLIGHT_W + 1)'(in_flight_r[1]);
   assign outcome_accept  = i_outcome_valid && !held_valid_r && !i_clear;
@@ -442,7 +443,6 @@ module rsl_seq_table
     complete_valid_nxt = complete_valid_r;
     complete_entry_nxt = complete_entry_r;
     o_commit_shared    = 1'b0;
-    o_decode_started   = 1'b0;
 
     // Range answers
     if (answer_valid_r && i_range_ok) begin
@@ -477,8 +477,9 @@ module rsl_seq_table
       end
     end
 
-    // Dispatch: pick, then load the job register
-    if (job_valid_r && i_job_ready) begin
+    // Dispatch: pick, then load the job register. A job whose slot expires
+    // before gather takes it is dropped, so the abort need not wait for it.
+    if (job_valid_r && (i_job_ready || i_expire[job_r.tag.slot_ctx])) begin
       job_valid_nxt = 1'b0;
     end
 
@@ -502,7 +503,6 @@ module rsl_seq_table
       job_nxt.rnti = dec_rnti_r[load_entry][load_size];
       job_nxt.early_term = i_early_term;
       in_flight_nxt[ctx_r[load_entry]] = in_flight_r[ctx_r[load_entry]] + 1'b1;
-      o_decode_started = 1'b1;
 
       // first decode start of every candidate answered by this decode
       for (int i = 0; i < TABLE_ENTRIES; i++) begin
@@ -741,6 +741,19 @@ module rsl_seq_table
     complete_entry_r <= complete_entry_nxt;
   end
 
+  // A decode counts as started once gather takes it, because a job whose slot
+  // expires in the job register never runs. Registered to keep gather's ready
+  // off the path to the host's counters.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      job_taken_r <= 1'b0;
+    end else begin
+      job_taken_r <= job_valid_r && i_job_ready;
+    end
+  end
+
+  assign o_decode_started = job_taken_r;
+
   // Outputs
   assign o_range_valid = range_valid_r;
   assign o_range_base = range_base_r;
@@ -859,7 +872,7 @@ module rsl_seq_table
 
   a_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (o_job_valid && !i_job_ready) |=> (o_job_valid && $stable(
+      (o_job_valid && !i_job_ready && !i_expire[o_job.tag.slot_ctx]) |=> (o_job_valid && $stable(
       o_job
   )))
   else $error("rsl_seq_table: job changed while waiting");

@@ -258,11 +258,12 @@ module rsl_slot_seq
   assign entry_room = ((ENTRY_W + 1)'(table_used) + (ENTRY_W + 1)'(uci_count_r)) <
       (ENTRY_W + 1)'(TABLE_ENTRIES);
 
-  // Abort: one context at a time, after its last job has left the job port
+  // Abort: one context at a time. The table drops a job of the context from
+  // its job register at expiry, so none is left behind the abort.
   always_comb begin
     abort_fire = '0;
     for (int c = SLOT_CONTEXTS - 1; c >= 0; c--) begin
-      if (abort_request_r[c] && !abort_wait_r && !(o_job_valid && (o_job.tag.slot_ctx == 1'(c)))) begin
+      if (abort_request_r[c] && !abort_wait_r) begin
         abort_fire = '0;
         abort_fire[c] = 1'b1;
       end
@@ -416,7 +417,8 @@ module rsl_slot_seq
   always_comb begin
     slot_done_request = '0;
     for (int c = 0; c < SLOT_CONTEXTS; c++) begin
-      slot_done_request[c] = open_r[c] && closed_r[c] && !done_sent_r[c] && !slot_busy[c];
+      slot_done_request[c] = open_r[c] && closed_r[c] && !done_sent_r[c] && !slot_busy[c] &&
+          !expire_now[c] && !abort_request_r[c];
     end
     slot_done_ctx = !slot_done_request[0];
     slot_done_cmd = '0;
@@ -797,6 +799,16 @@ module rsl_slot_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       slot_done_grant |-> closed_r[slot_done_ctx] && !slot_busy[slot_done_ctx])
   else $error("rsl_slot_seq: slot_done before its records");
+
+  a_abort_after_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      o_abort_valid |-> !(o_job_valid && (o_job.tag.slot_ctx == o_abort_slot_ctx)))
+  else $error("rsl_slot_seq: abort while a job of its context waits for gather");
+
+  a_release_after_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      (i_handoff_valid && i_handoff.ends_slot) |-> !abort_request_r[i_handoff.slot_ctx])
+  else $error("rsl_slot_seq: regions released before the abort of their slot");
 
   a_handoff_done_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

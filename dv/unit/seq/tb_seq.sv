@@ -39,6 +39,9 @@ module tb_seq #(
   int big_slot_percent;
   int uci_stall;
   bit plain_slots;
+  bit gather_stalls;
+  int gather_stall_until = 0;
+  int jobs_waiting_at_expiry = 0;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -254,6 +257,8 @@ module tb_seq #(
   int abort_busy_until = 0;
   int jobs_in_flight = 0;
   int job_serial = 0;
+  bit job_shown = 0;
+  int job_shown_cycle = 0;
   int decodes_started = 0;
   int shared_count = 0;
   int late_pulses = 0;
@@ -1230,6 +1235,12 @@ module tb_seq #(
       unit_delay = 0;
     end
     if (mode == "uci_stall") uci_stall = 1;
+    // Gather stops for long stretches, so jobs sit in the job register as their slot expires
+    gather_stalls = (mode == "expiry_stall");
+    if (gather_stalls) begin
+      deadline_min  = 300;
+      deadline_span = 3000;
+    end
     if (mode == "reverse") begin
       big_slot_percent = 0;
       unit_delay = 0;
@@ -1367,6 +1378,10 @@ module tb_seq #(
       abort_busy = (cycle <= abort_busy_until);
 
       job_ready = ($urandom_range(0, 99) >= stall_percent) && !clear;
+      if (gather_stalls && cycle > gather_stall_until && $urandom_range(0, 399) == 0) begin
+        gather_stall_until = cycle + $urandom_range(200, 2000);
+      end
+      if (cycle <= gather_stall_until) job_ready = 0;
       rec_ready = ($urandom_range(0, 99) >= stall_percent) && !clear;
       if (mode == "result_full" && cycle < RING_STALL_CYCLES) rec_ready = 0;
       if (mode == "result_full" && cycle == RING_STALL_CYCLES && entries_used < 4) begin
@@ -1469,11 +1484,31 @@ module tb_seq #(
         if (id < 0)
           fail($sformatf("release of regions %0h that no closed slot holds", release_regions));
         else slots[id].released = 1;
+        // Gather must not be left reading units of the released regions
+        foreach (engine_q[k]) begin
+          if (id >= 0 && engine_q[k].slot_id == id && !engine_q[k].aborting) begin
+            fail($sformatf("regions of slot %0d released before the abort of its decodes", id));
+          end
+        end
         for (int r = 0; r < REGIONS; r++) begin
           if (release_regions[r]) begin
             for (int u = 0; u < REGION_UNITS; u++) unit_valid_cycle[r*REGION_UNITS+u] = -1;
           end
         end
+      end
+
+      // A candidate admitted after its decode was dispatched does not attach to it
+      if (!job_valid) job_shown = 0;
+      if (job_valid && !job_shown) begin
+        job_shown = 1;
+        job_shown_cycle = cycle;
+      end
+
+      if (job_valid && !job_ready) begin
+        int slot_id;
+        slot_id = slot_of_job(job);
+        if (slot_id >= 0 && longint'(cycle) == slots[slot_id].expiry_cycle)
+          jobs_waiting_at_expiry++;
       end
 
       if (job_valid && job_ready) begin
@@ -1483,6 +1518,13 @@ module tb_seq #(
         if (slot_id < 0)
           fail($sformatf(
                "dispatched job A %0d unit %0d answers no open candidate", job.a, job.base_unit));
+        if (slot_id >= 0 && longint'(cycle) > slots[slot_id].expiry_cycle) begin
+          fail($sformatf(
+               "gather took a job of slot %0d %0d cycles after its expiry",
+               slot_id,
+               longint'(cycle) - slots[slot_id].expiry_cycle
+               ));
+        end
         for (int u = 0; u < job.units; u++) begin
           if ((unit_valid_cycle[job.base_unit + u] < 0) || (unit_valid_cycle[job.base_unit + u] > cycle)) begin
             fail($sformatf("job dispatched before unit %0d was valid", job.base_unit + u));
@@ -1535,7 +1577,8 @@ module tb_seq #(
         jobs_taken++;
         e.job = job;
         e.slot_id = slot_id;
-        e.serial = cycle;
+        e.serial = job_shown_cycle;
+        job_shown = 0;
         e.aborting = 0;
         e.done_cycle = cycle + latency_min + $urandom_range(0, latency_span);
         engine_q.push_back(e);
@@ -1619,8 +1662,10 @@ module tb_seq #(
           if (engine_q.size() != 0 || presented_valid) begin
             fail("decodes still in the core after every record");
           end
-          if (mode == "expiry" && status_counts[STATUS_LATE] == 0)
+          if ((mode == "expiry" || gather_stalls) && status_counts[STATUS_LATE] == 0)
             fail("no late record in an expiry run");
+          if (gather_stalls && jobs_waiting_at_expiry == 0)
+            fail("no job waited for gather as its slot expired");
           if (mode == "result_full" && status_counts[STATUS_LATE] != 0)
             fail("late record although every decode finished before the deadline");
           if (mode == "uci_stall" && decoded_early == 0)
@@ -1661,6 +1706,10 @@ module tb_seq #(
                 mode, ring_next, slots.num(), records_seen, status_counts[0], status_counts[1],
                 status_counts[2], status_counts[3], decodes_started, shared_count, stale_taken,
                 implicit_closes);
+            if (gather_stalls) begin
+              $display("tb_seq expiry_stall: %0d jobs waited for gather as their slot expired",
+                       jobs_waiting_at_expiry);
+            end
           end
           $finish;
         end
