@@ -346,9 +346,19 @@ class SlotModel:
             return "full"
         return None
 
+    def close_by_open(self):
+        """A slot_open read while the current slot is open closes it first, even if the open then waits."""
+        if self.halted or self.job_cons in (self.job_prod, self.job_error_index):
+            return
+        value = self.ring[self.job_cons]
+        if get(value, 0, 4) == DESC_SLOT_OPEN and self.current is not None:
+            self.current.close_index = self.job_cons
+            self.current = None
+
     def settle(self):
         while True:
             progress = False
+            self.close_by_open()
             self.blocked = self.admission_block()
             if self.blocked == "halted" and self.job_cons == self.job_error_index:
                 self.halted = True
