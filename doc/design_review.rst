@@ -359,12 +359,12 @@ the rest of ``rsl_code_construct`` and ``rsl_code_frozen``, or
 ``rsl_uci_walk``, ``rsl_uci_place``, ``rsl_uci_crc`` and
 ``rsl_uci_transform``.
 
-Only R1 was shown, in a scratch case of ``tb_top`` on the simulator, next to
+Only P1 was shown, in a scratch case of ``tb_top`` on the simulator, next to
 a control case that differs only in the region writes and passes. The other
 rows are read from the RTL and not yet shown. Synthesis of ``rsl_top``
 (``make synth TOP=rsl_top``) warns of a read past the end of an array only in
 ``rsl_crc_et`` and of an unknown value only in ``rsl_code_frozen``, both in
-R6. We found no unknown value that reaches a data output (the record, AXI,
+P6. We found no unknown value that reaches a data output (the record, AXI,
 uplink and APB data registers without reset are always qualified by their
 valid), and no field of the interface that is cut short.
 
@@ -377,7 +377,7 @@ valid), and no field of the interface that is cut short.
      - Case
      - Severity
      - State
-   * - R1
+   * - P1
      - Gather invalidates units by the region they were written through
        (``rsl_llr_gather.sv`` lines 290 to 295, recorded at line 309), and a
        ``REGION`` write is accepted while units are valid
@@ -398,8 +398,14 @@ valid), and no field of the interface that is cut short.
        ``nodci`` record soon after the packet. Seen ``late`` at cycle 20,123
        with cycles 0, and the packet counted as dropped.
      - corruption
-     - open
-   * - R2
+     - Fixed in the RTL. Gather compares the region registers with their
+       values of the previous cycle. When one changes, the units written
+       through that region are invalidated and its packets in flight are
+       dropped. The rule is stated in the interface (Demodulator streams).
+       ``gather_unit`` moves regions under stored units and under packets
+       on both streams, and fails on the previous RTL. The review's case
+       now gets its ``nodci`` record.
+   * - P2
      - The abort of an expired slot context waits while a job of that
        context sits in the job register (``rsl_slot_seq.sv`` line 265), and
        that job waits until gather is idle. Meanwhile the slot's records and
@@ -415,8 +421,14 @@ valid), and no field of the interface that is cut short.
        cycles of expiry and before the release. Suspected: the release comes
        first and the abort only once gather takes the third job.
      - low
-     - open
-   * - R3
+     - Fixed in the RTL. The table drops a job from its job register when
+       the job's slot expires, so the abort is sent in the next cycle, and
+       ``slot_done`` waits for the abort, so the regions are released only
+       after gather has dropped the slot's jobs. ``CNT_DECODES`` now counts
+       a decode when gather takes it, so a dropped job is not counted.
+       ``seq_expiry_stall`` and ``seq_expiry_stall_seed2`` stall gather for
+       long stretches and fail on the previous RTL.
+   * - P3
      - An outcome that waits at the core's port while the previous outcome's
        merges go out (``o_outcome_ready`` low, ``rsl_seq_table.sv`` line 751)
        is discarded if its slot expires before it is taken, because expiry
@@ -429,8 +441,12 @@ valid), and no field of the interface that is cut short.
        presented while D1's two merges are sent. Sweep the deadline so that
        expiry falls in that window. Expected ``ok`` for Z. Suspected ``late``.
      - wrong status
-     - open
-   * - R4
+     - Interface changed. An outcome counts only if the sequencer accepts
+       it by the expiry cycle, and the interface now says that the next
+       outcome waits while the previous one is merged. We kept the RTL,
+       because counting a waiting outcome would mean keeping that decode
+       running past expiry and holding its candidates' records for it.
+   * - P4
      - A job-ring burst that the reader has handed to the host's AR register
        (``rsl_host.sv`` lines 392 to 412) is still issued after a read error
        halts the ring. Row V10 dropped only the burst still held in the
@@ -443,8 +459,11 @@ valid), and no field of the interface that is cut short.
        Expected no AR after the error. Suspected the second burst's AR (ID 0)
        after the halt.
      - low
-     - open
-   * - R5
+     - Interface changed. The AXI section now says that a read requested up
+       to the cycle of the error response is still issued and its data
+       discarded. The RTL is right, since ``ARVALID`` must not fall before
+       ``ARREADY``.
+   * - P5
      - Descriptors answered at once (``error`` at admission, ``late`` for an
        expired slot, ``uci`` refused) take no table entry, and a ``uci`` job
        gives its entry back when the encoder takes it (``rsl_slot_seq.sv``
@@ -459,8 +478,11 @@ valid), and no field of the interface that is cut short.
        ``STATUS`` bits 14:8 to read 5 until their records are written,
        suspected 0.
      - low
-     - open
-   * - R6
+     - Interface changed. The admission section now says which descriptors
+       take an entry, that a ``uci`` entry is freed when the encoder starts
+       the job, what ``STATUS`` bits 14:8 read and when the reader stops.
+       The RTL is unchanged.
+   * - P6
      - Synthesis warns that ``crc_pos`` (5 bits) can index past bit 23 of
        ``acc_r`` and ``pattern_r`` (``rsl_crc_et.sv`` lines 125 and 128). It
        does so only for payload bits, whose update (line 145) does not use
@@ -472,8 +494,10 @@ valid), and no field of the interface that is cut short.
        warning.
      - none needed
      - cosmetic
-     - open
-   * - R7
+     - Left, cosmetic. No unknown value reaches state or outputs, and
+       ``rsl_crc_et`` and ``rsl_code_frozen`` were being laid out, so their
+       RTL is not changed.
+   * - P7
      - The regions of a slot are released when the host takes its
        ``slot_done`` record, before the write response
        (``rsl_result_writer.sv`` line 491), and also when that write fails.
@@ -484,4 +508,7 @@ valid), and no field of the interface that is cut short.
        taken, and a packet for one of its regions with a newer tag sent in
        that window. Expected a drop, suspected a store.
      - cosmetic
-     - open
+     - Interface changed. The Demodulator streams section now says that the
+       regions are freed when the ``slot_done`` record is taken for writing
+       to the result ring, before the write response, and also when that
+       write fails.

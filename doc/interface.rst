@@ -104,7 +104,9 @@ and ``AxPROT`` = 000. No burst crosses a 4 KB boundary.
 Read data of one ID returns in order. A response of SLVERR or DECERR is an
 error. A job ring read error halts the job ring (``STATUS.JOB_HALTED``):
 the descriptors of the failed burst are not admitted, ``JOB_CONS`` stays at
-the first of them, and no further read is issued until a soft reset. A
+the first of them, and no new read is requested until a soft reset. A read
+requested up to the cycle of the error response is still issued, because
+``ARVALID`` must stay high until ``ARREADY``, and its data is discarded. A
 result write error halts the result ring (``STATUS.RES_HALTED``) in the same
 way, ``RES_PROD`` stays at the failed record, and records back up. A payload
 read error answers that UCI job with ``error`` and does not halt anything.
@@ -212,13 +214,20 @@ not count it. The UCI payload is read from memory with bit a(k) in bit k mod
 Admission and errors
 --------------------
 
-Descriptors are admitted in ring order into a 64-entry candidate table.
-Every ``dci``, ``pbch`` and ``uci`` takes an entry until its record is
-written, also one that is answered at once. ``slot_open`` and
-``slot_close`` take none. The reader stops before a descriptor it cannot
-admit and waits:
+Descriptors are admitted in ring order into a 64-entry candidate table. A
+``dci`` or ``pbch`` that goes to decoding takes an entry from its admission
+until its record is taken for writing to the result ring, which is before
+the write response. A ``uci`` job takes an entry from its admission until
+the UCI encoder starts it. A descriptor that is answered at once (``error``
+at admission, ``late`` for an expired slot, a refused ``uci``) takes none,
+and neither do ``slot_open`` and ``slot_close``. ``STATUS`` bits 14:8 read
+the entries in use. The reader stops before a descriptor it cannot admit
+and waits:
 
-- the table is full and the descriptor needs an entry
+- the descriptor is a ``dci``, ``pbch``, ``uci`` or of an unknown kind and
+  all 64 entries are in use, also when it would be answered at once
+- the descriptor would be answered at once and four records without an
+  entry (answered at once, or ``slot_done``) wait for the result ring
 - the descriptor is a ``slot_open`` and two slots are open
 - the descriptor is a ``slot_open`` whose region mask overlaps a region held
   by the other open slot (it waits for that slot's ``slot_done``)
@@ -295,8 +304,11 @@ of a ``slot_open`` with deadline D, so a deadline of 0 expires in the next
 cycle. Every
 candidate of the slot without a record then gets one: ``ok`` if one of its
 finished decodes passed for one of its RNTIs, ``late`` otherwise. A decode
-outcome that reaches the sequencer in the cycle of expiry or earlier counts
-as finished, and any later outcome of that slot is discarded. Candidates
+outcome that the sequencer accepts in the cycle of expiry or earlier counts
+as finished, and any later outcome of that slot is discarded. The sequencer
+takes one outcome at a time and holds the next one back while the previous
+outcome is merged into its candidates, so an outcome presented shortly
+before expiry can still miss it. Candidates
 admitted to an expired slot get ``late`` at once. No candidate ever gets two
 records.
 
@@ -372,9 +384,9 @@ region (bits 2:0), the unit inside the region (bits 10:3) and the slot tag
 (bits 18:11), and is taken from the first beat.
 
 The LLR buffer holds 336 units. Each region register maps a region to a base
-buffer unit and a unit count. Each buffer unit has a valid bit and the slot
-tag of its data. A slot holds the regions of its ``slot_open`` from
-admission until its ``slot_done``. A packet for unit u of region r with tag t
+buffer unit and a unit count. Each buffer unit has a valid bit, the slot tag
+of its data and the region it was written through. A slot holds the
+regions of its ``slot_open`` from admission until its ``slot_done``. A packet for unit u of region r with tag t
 is stored and its unit marked valid when u is below the region's count, the
 packet is exactly 9 beats long, and either
 
@@ -385,10 +397,23 @@ packet is exactly 9 beats long, and either
 Every other packet is dropped, its beats are still accepted, and
 ``ERR_CAUSE.STREAMn_DROP`` and ``CNT_DROPPED`` record it. A packet that
 fails the first check is never written. When a slot opens, valid units of
-its regions with another tag are invalidated. When its ``slot_done`` is
-written, every unit of its regions is invalidated and the regions are free.
-So late packets of an old slot can never be read as data of a newer one,
-and early packets of the next slot are kept if their region is free.
+its regions with another tag are invalidated. When its ``slot_done`` record
+is taken for writing to the result ring, every unit of its regions is
+invalidated and the regions are free. This happens before the write
+response, and also when that write then fails. So late packets of an old
+slot can never be read as data of a newer one, and early packets of the
+next slot are kept if their region is free.
+
+A write that changes ``REGION`` r invalidates every unit written through
+region r, whatever its tag, and a packet for region r that is in progress
+when the write completes is dropped and counted. Packets whose first beat
+is taken after the write use the new base. A packet is stored a few cycles
+after its ``TLAST``, so one that ends just before the write can be dropped
+as well. Either way, no data written through the old mapping is ever read.
+A write of the value the register already holds changes nothing. For
+example, with ``REGION0`` at base 0 and a packet stored for region 0 unit
+0, moving ``REGION0`` to base 100 and ``REGION1`` to base 0 leaves buffer
+unit 0 invalid, so a later packet for region 1 unit 0 is stored there.
 
 Both ports take one beat per cycle unless both address the same SRAM bank
 in one cycle, when stream 0 goes first and stream 1 waits. A gather read
@@ -506,7 +531,9 @@ sets a bit in the cycle firmware clears it, the bit stays set.
 
 Ring bases, sizes and region registers are written while ``CTRL.ENABLE`` is
 0 and ``STATUS.BUSY`` is 0, and writes to them at other times are ignored.
-A ``REGION`` write whose base plus count exceeds 336 is also ignored.
+A ``REGION`` write whose base plus count exceeds 336 is also ignored. A
+``REGION`` write that changes the register drops the LLRs stored through
+that region (see Demodulator streams).
 Regions must not overlap, or decodes may read another region's LLRs. A write of a producer or
 consumer index at or above the ring size is ignored. A ring's base or size
 is changed only while its indices are 0, that is after a reset or a soft
@@ -554,8 +581,8 @@ Where requests meet
      - the first to pass the first-beat checks is stored and holds the unit
        until its last beat, even if it is then dropped for its length; the
        other is dropped
-   * - An outcome in the cycle of its slot's expiry
-     - counts as finished; one cycle later it is discarded
+   * - An outcome presented in the cycle of its slot's expiry
+     - counts as finished only if the sequencer accepts it in that cycle
    * - A full result ring
      - records wait; deadlines keep counting, and a candidate whose record
        waits is not late, but the table can fill with waiting records, so

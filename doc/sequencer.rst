@@ -187,10 +187,15 @@ is marked late. An outcome accepted in the expiry cycle still counts, and
 one a cycle later is discarded. A candidate committed in the expiry cycle or
 later is answered with ``late`` at once.
 
-The abort of the slot context is sent once no job of that context waits in
-the job register, because a valid job cannot be withdrawn. One abort is in
-progress at a time (``abort_valid`` then ``abort_busy`` low again), and the
-in-flight count of the context is cleared when it is sent. A slot context
+A job of the slot that still waits in the job register at expiry is
+dropped in the same cycle, so the abort of the slot context can be sent in
+the next cycle. Waiting for gather to take the job instead would hold the
+abort for as long as gather waits for a free mother-code buffer, and the
+slot's regions could be released while gather still reads them. One abort
+is in progress at a time (``abort_valid`` then ``abort_busy`` low again),
+and the in-flight count of the context is cleared when it is sent. The
+slot's ``slot_done`` is not sent before its abort, so gather has dropped
+every job of the slot by the time its regions are released. A slot context
 is reused by a new ``slot_open`` only after its abort has finished and while
 no outcome of that context waits at the core's outcome port. Model checking
 found this rule necessary, see below.
@@ -211,7 +216,8 @@ runs to the encoder's handshake. A malformed ``uci`` descriptor gets its
 Counters and soft reset
 -----------------------
 
-``o_count_decode`` pulses when a job is loaded, ``o_count_shared`` when a
+``o_count_decode`` pulses in the cycle after gather takes a job, so a job
+dropped at expiry is not counted. ``o_count_shared`` pulses when a
 committed candidate attached at least one size to an existing decode,
 ``o_count_late`` for every ``late`` record (at once or at completion), and
 ``o_bad_desc`` for every ``error`` record, every ``uci_done`` error of admission and every
@@ -525,7 +531,8 @@ What the models found:
 - Dispatch does not need to wait for an abort. With the context rule above,
   the model without the dispatch wait explores the same states and finds no
   error, because every pending decode of an expired context is dropped.
-  Only the job register has to drain before the abort is sent.
+  In the model the job register drains before the abort is sent. The RTL
+  drops that job at expiry instead, which the model does not include.
 - With the buffer released at the first top-stage read instead of the last,
   a younger frame's G read sees a buffer that rate recovery is refilling.
 - With an abort that frees the frame's buffer without checking the owner, a
@@ -610,6 +617,13 @@ Tests
        every size finished, ``late`` otherwise. Half of the aborted decodes
        still hand back an outcome while the abort is busy, which the
        sequencer must discard.
+   * - ``seq_expiry_stall``, ``seq_expiry_stall_seed2``
+     - as ``seq_expiry``, with gather taking no job for stretches of 200 to
+       2,000 cycles, so jobs wait in the job register as their slot
+       expires. Gather must never take a job after its slot's expiry
+       cycle, the regions of a slot must not be released while one of its
+       decodes is in the core and not aborted, and at least one job must
+       have waited at expiry.
    * - ``seq_order``
      - units valid at the claim and a pause before ``slot_close``, so every
        ready bit is set. Decodes of a slot must start in admission order,
