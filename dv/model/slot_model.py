@@ -256,6 +256,11 @@ class SlotModel:
     # Configuration
 
     def set_region(self, region, base, count):
+        # A changed register drops every unit written through the region,
+        # whatever its tag and wherever the region now points
+        if self.regions[region] != (base, count):
+            for place in [place for place, held in self.units.items() if held[2] == region]:
+                del self.units[place]
         self.regions[region] = (base, count)
 
     def buffer_unit(self, region, unit):
@@ -283,7 +288,7 @@ class SlotModel:
             else:
                 stored = held is None or 1 <= (tag - held[0]) % 256 <= 127
             if stored:
-                self.units[place] = (tag, llrs.copy())
+                self.units[place] = (tag, llrs.copy(), region)
         if not stored:
             self.counters["dropped"] += 1
         self.settle()
@@ -342,7 +347,7 @@ class SlotModel:
             mask = get(value, 64, 8)
             if any(slot.mask & mask for slot in open_slots):
                 return "held"
-        if kind in (DESC_DCI, DESC_PBCH, DESC_UCI) and self.entries >= TABLE_ENTRIES:
+        if kind != DESC_SLOT_OPEN and kind != DESC_SLOT_CLOSE and self.entries >= TABLE_ENTRIES:
             return "full"
         return None
 
