@@ -1068,6 +1068,276 @@ def uci_hard_reset():
     return case
 
 
+# Release review: region moves, expiry, outcomes, ring errors, table entries and region release
+
+def move_region(case, region, base, count):
+    case.write(REG_REGION0 + 4 * region, base | (count << 16))
+    case.model.set_region(region, base, count)
+
+
+def review_region_move(moved=True):
+    name = "review_region_move" if moved else "review_region_control"
+    # The deadline ends a candidate whose units never turn valid, and the
+    # model treats it as no deadline, so such a candidate fails as late
+    deadline = 20000
+    case = Case(name, 61, deadline_never=deadline)
+    case.setup([(0, 8), (8, 8), (200, 8)], enable=False)
+
+    def slot(number, mask, candidates):
+        """candidates: (region, unit, AL, units); every one has A = 39 and its own RNTI."""
+        descriptors = [sm.slot_open_desc(number, deadline, mask)]
+        for position, (region, unit, al, rnti) in enumerate(candidates):
+            descriptors.append(sm.dci_desc(position, region, unit, al, [39], [rnti]))
+        descriptors.append(sm.slot_close_desc(number))
+        return case.ring(*descriptors)
+
+    def quiet():
+        case.write(REG_CTRL, 0)
+        case.wait(50)
+        case.read(REG_STATUS, 0, 0x0003_7F0F)
+
+    # Round 1: REGION0 moves away first, then REGION1 takes its old base.
+    # Stale data of region 0 carries the new slot's tag, and another payload
+    # for the same RNTI, so only the new packets decode to the right payload.
+    tag = 0x31
+    first, second, third = case.rnti(), case.rnti(), case.rnti()
+    case.units(0, 0, tag, case.dci_units(39, first, 4)[1])
+    case.units(0, 4, tag - 1, case.noise_units(2))
+    case.step("waitpkt")
+    case.wait(50)
+    # Region 2 keeps its value, and its packets run across the writes
+    case.knob("demod_gap", 60)
+    case.units(2, 0, tag, case.dci_units(39, third, 4)[1])
+    if moved:
+        move_region(case, 0, 100, 8)
+        move_region(case, 1, 0, 8)
+    else:
+        move_region(case, 0, 0, 8)
+        move_region(case, 1, 8, 8)
+    move_region(case, 2, 200, 8)
+    case.knob("demod_gap", 0)
+    case.write(REG_CTRL, CTRL_ENABLE)
+    indices = slot(0x0131, 0b110, [(1, 0, 4, first), (1, 4, 2, second), (2, 0, 4, third)])
+    case.publish()
+    case.units(1, 0, tag, case.dci_units(39, first, 4)[1])
+    case.units(1, 4, tag, case.dci_units(39, second, 2)[1])
+    case.step("waitpkt")
+    case.wait_record(indices[-1])
+    case.check_counters()
+
+    # Round 2: REGION1 moves onto region 0's base first, then REGION0 moves
+    # away. Stale data written through both regions must go.
+    quiet()
+    tag = 0x32
+    first, second = case.rnti(), case.rnti()
+    base0, base1 = case.model.regions[0][0], case.model.regions[1][0]
+    case.units(0, 0, tag, case.dci_units(39, first, 4)[1])
+    case.units(1, 0, tag - 1, case.noise_units(2))
+    case.step("waitpkt")
+    case.wait(50)
+    if moved:
+        move_region(case, 1, base0, 8)
+        move_region(case, 0, base1, 8)
+    else:
+        move_region(case, 1, base1, 8)
+        move_region(case, 0, base0, 8)
+    case.write(REG_CTRL, CTRL_ENABLE)
+    indices = slot(0x0132, 0b011, [(1, 0, 4, first), (0, 0, 2, second)])
+    case.publish()
+    # The model is untimed, so the packets that complete the slot go last
+    second_units = case.dci_units(39, second, 2)[1]
+    case.units(0, 0, tag, second_units)
+    case.units(1, 0, tag, case.dci_units(39, first, 4)[1])
+    case.step("waitpkt")
+    case.wait_record(indices[-1])
+    case.check_counters()
+    case.finish()
+    for candidate in case.model.candidates:
+        case.notes.append(f"ring {candidate.ring_index}: {sm.STATUS_NAMES[candidate.record[0]]}")
+    return case
+
+
+def review_expiry_job():
+    # Each slot expires while level-16 decodes fill the engine, gather and
+    # the job register, and the next slot reuses its region at once
+    case = Case("review_expiry_job", 62)
+    case.setup([(0, 96), (96, 96)])
+    case.knob("step_limit", 100000)
+    number = 0x0240
+    for deadline in (1200, 1800, 2400):
+        tag = number & 0xFF
+        descriptors = [sm.slot_open_desc(number, deadline, 1)]
+        for unit in range(0, 64, 16):
+            rnti = case.rnti()
+            case.units(0, unit, tag, case.dci_units(140, rnti, 16)[1])
+            descriptors.append(sm.dci_desc(unit, 0, unit, 16, [140], [rnti]))
+        descriptors.append(sm.slot_close_desc(number))
+        indices = case.ring(*descriptors)
+        case.publish(wait_admission=False)
+        case.wait_record(indices[-1])
+        number += 1
+    # A slot without a deadline after the last expiry
+    tag = number & 0xFF
+    rnti = case.rnti()
+    case.units(0, 0, tag, case.dci_units(140, rnti, 16)[1])
+    indices = case.ring(sm.slot_open_desc(number, NEVER, 1), sm.dci_desc(1, 0, 0, 16, [140], [rnti]),
+                        sm.slot_close_desc(number))
+    case.publish(wait_admission=False)
+    case.wait_record(indices[-1])
+    case.step("cntlate")
+    case.finish()
+    return case
+
+
+def review_expiry_outcome():
+    # X and Y are the same dci and share a decode, Z has its own, and the
+    # deadline sweeps across the outcomes cycle by cycle
+    case = Case("review_expiry_outcome", 63)
+    case.setup([(0, 16), (16, 16)])
+    case.knob("step_limit", 100000)
+
+    def slot(number, region, deadline_offset=None):
+        tag = number & 0xFF
+        shared, own = case.rnti(), case.rnti()
+        case.units(region, 0, tag, case.dci_units(20, shared, 1)[1])
+        case.units(region, 1, tag, case.dci_units(20, own, 1)[1])
+        deadline = NEVER if deadline_offset is None else 5000
+        descriptors = [sm.slot_open_desc(number, deadline, 1 << region),
+                       sm.dci_desc(1, region, 0, 1, [20], [shared]),
+                       sm.dci_desc(2, region, 0, 1, [20], [shared]),
+                       sm.dci_desc(3, region, 1, 1, [20], [own]),
+                       sm.slot_close_desc(number)]
+        indices = case.ring(*descriptors)
+        if deadline_offset is not None:
+            case.steps = [line for line in case.steps if not line.startswith(f"desc {indices[0]} ")]
+            case.step("descd", case.entry(indices[0]), deadline_offset, hex_of(descriptors[0], 256))
+        case.publish(wait_admission=False)
+        case.wait_record(indices[-1])
+        case.wait(16)
+        return indices
+
+    calibration = slot(0x0330, 0)
+    case.step("calib", calibration[3])
+    number = 0x0331
+    for offset in range(-30, 6, 3):
+        slot(number, number % 2, offset)
+        number += 1
+    case.step("cntlate")
+    case.finish()
+    return case
+
+
+def review_table_entries():
+    case = Case("review_table_entries", 64)
+
+    # Answered at once with the result ring full: three records in the
+    # ring and four waiting, so the reader stops before the eighth
+    case.setup([(0, 64), (64, 64)], res_size=4)
+    case.step("consumer", 0)
+    indices = case.ring(*[0x7 | (tag << 8) for tag in range(10)])
+    case.publish(wait_admission=False)
+    case.wait(3000)
+    case.step("reccount", 3)
+    case.read(REG_JOB_CONS, 7)
+    case.read(REG_STATUS, 0, 0x7F00)
+    case.step("consumer", 1)
+    case.wait_record(indices[-1])
+    case.soft_reset(mid_traffic=False)
+    case.write(REG_CTRL, 0)
+    case.setup([(0, 64), (64, 64)])
+
+    # 64 candidates without data fill the table. They share one decode, to
+    # keep the run short. Descriptors answered at once wait behind them, and
+    # a uci too.
+    number = 0x0440
+    tag = number & 0xFF
+    rnti = case.rnti()
+    descriptors = [sm.slot_open_desc(number, NEVER, 0b11)]
+    descriptors += [sm.dci_desc(position, 0, 0, 1, [20], [rnti]) for position in range(64)]
+    descriptors += [0x7 | (0xE0 << 8), sm.dci_desc(0xE1, 1, 0, 3, [20], [1]),
+                    sm.uci_desc(0xE2, 5, 180, PAYLOAD_BASE)]
+    descriptors += uci_jobs(case, [(19, 180)], 0xE3, payload_addresses(1))
+    descriptors.append(sm.slot_close_desc(number))
+    indices = case.ring(*descriptors)
+    case.publish(wait_admission=False)
+    case.wait(1000)
+    case.read(REG_JOB_CONS, 65)
+    case.read(REG_STATUS, 64 << 8, 0x7F00)
+    case.step("norecords", 500)
+    case.units(0, 0, tag, case.dci_units(20, rnti, 1)[1])
+    case.step("waitpkt")
+    case.wait_record(indices[-1])
+    case.read(REG_STATUS, 0, 0x7F00)
+
+    # 63 entries held, uci jobs pass through the last one as the encoder starts them
+    number += 1
+    tag = number & 0xFF
+    rnti = case.rnti()
+    descriptors = [sm.slot_open_desc(number, NEVER, 0b01)]
+    descriptors += [sm.dci_desc(position, 0, 0, 1, [20], [rnti]) for position in range(63)]
+    jobs = [(19, 180), (40, 300), (12, 64), (100, 500), (20, 96), (30, 200)]
+    case.ring(*descriptors)
+    uci = case.ring(*uci_jobs(case, jobs, 0xC0, payload_addresses(len(jobs), PAYLOAD_BASE + 0x3000)))
+    close = case.ring(sm.slot_close_desc(number))
+    case.publish(wait_admission=False)
+    for index in uci:
+        case.wait_record(index)
+    case.read(REG_STATUS, 63 << 8, 0x7F00)
+    case.units(0, 0, tag, case.dci_units(20, rnti, 1)[1])
+    case.step("waitpkt")
+    case.wait_record(close[0])
+    case.check_counters()
+    case.finish()
+    return case
+
+
+def review_slot_done_release():
+    # The slot_done write fails, and its regions are free all the same
+    case = Case("review_slot_done_release", 65)
+    case.setup([(0, 16), (16, 16)])
+    number = 0x0570
+    tag = number & 0xFF
+    rnti = case.rnti()
+    case.units(0, 0, tag, case.dci_units(20, rnti, 1)[1])
+    indices = case.ring(sm.slot_open_desc(number, NEVER, 0b01), sm.dci_desc(1, 0, 0, 1, [20], [rnti]),
+                        sm.slot_close_desc(number))
+    # The result record goes to entry 0 and slot_done to entry 1
+    address = RES_BASE + 32
+    case.head.append(f"axierr 1 {hex_of(address, 40)} {hex_of(address + 32, 40)}")
+    case.publish(wait_admission=False)
+    case.wait_record(indices[1])
+    case.model.expects[indices[2]].optional = True
+    case.wait(2000)
+    case.read(REG_STATUS, STATUS_RES_HALTED, STATUS_RES_HALTED)
+    case.read(REG_RES_PROD, 1)
+    case.read(REG_ERR_CAUSE, ERR_RES_WRITE, ERR_RES_WRITE)
+
+    # A newer tag is stored, a second copy is dropped because the unit is valid
+    units = case.dci_units(20, rnti, 1)[1]
+    case.packet(0, 0, tag + 1, units[0], port=0)
+    case.step("waitpkt")
+    case.wait(50)
+    case.read(REG_CNT_DROPPED, 0)
+    case.packet(0, 0, tag + 1, units[0], port=1)
+    case.step("waitpkt")
+    case.wait(50)
+    case.check_counters()
+    case.soft_reset(mid_traffic=False)
+
+    # The same slot on a clean result ring
+    case.write(REG_CTRL, 0)
+    case.setup([(0, 16), (16, 16)], res_base=RES_BASE + 0x1000)
+    case.units(0, 0, tag, case.dci_units(20, rnti, 1)[1])
+    indices = case.ring(sm.slot_open_desc(number, NEVER, 0b01), sm.dci_desc(1, 0, 0, 1, [20], [rnti]),
+                        sm.slot_close_desc(number))
+    case.publish(wait_admission=False)
+    case.wait_record(indices[-1])
+    case.check_counters()
+    case.finish()
+    return case
+
+
+
 CASES = {
     "dci_levels": dci_levels,
     "dedup_rnti": dedup_rnti,
@@ -1087,6 +1357,12 @@ CASES = {
     "uci_mix": uci_mix,
     "uci_soft_reset": uci_soft_reset,
     "uci_hard_reset": uci_hard_reset,
+    "review_region_move": review_region_move,
+    "review_region_control": lambda: review_region_move(moved=False),
+    "review_expiry_job": review_expiry_job,
+    "review_expiry_outcome": review_expiry_outcome,
+    "review_table_entries": review_table_entries,
+    "review_slot_done_release": review_slot_done_release,
 }
 
 
