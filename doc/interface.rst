@@ -227,7 +227,11 @@ and waits:
 - the descriptor is a ``dci``, ``pbch``, ``uci`` or of an unknown kind and
   all 64 entries are in use, also when it would be answered at once
 - the descriptor would be answered at once and four records without an
-  entry (answered at once, or ``slot_done``) wait for the result ring
+  entry (answered at once, or ``slot_done``) wait in the result writer's
+  queue, which does not count the record the writer holds while the result
+  ring is full (with a full ring of size 4, for example, three records are
+  in the ring, one is held and four wait, so the reader stops before the
+  ninth such descriptor)
 - the descriptor is a ``slot_open`` and two slots are open
 - the descriptor is a ``slot_open`` whose region mask overlaps a region held
   by the other open slot (it waits for that slot's ``slot_done``)

@@ -1231,14 +1231,15 @@ def review_table_entries():
     case = Case("review_table_entries", 64)
 
     # Answered at once with the result ring full: three records in the
-    # ring and four waiting, so the reader stops before the eighth
+    # ring, one held by the writer and four waiting, so the reader stops
+    # before the ninth
     case.setup([(0, 64), (64, 64)], res_size=4)
     case.step("consumer", 0)
     indices = case.ring(*[0x7 | (tag << 8) for tag in range(10)])
     case.publish(wait_admission=False)
     case.wait(3000)
     case.step("reccount", 3)
-    case.read(REG_JOB_CONS, 7)
+    case.read(REG_JOB_CONS, 8)
     case.read(REG_STATUS, 0, 0x7F00)
     case.step("consumer", 1)
     case.wait_record(indices[-1])
