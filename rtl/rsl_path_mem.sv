@@ -108,66 +108,90 @@ module rsl_path_mem
     end
   end
 
-  // Buffer allocation on the first row of a write
-  logic [LIST_SIZE-1:0][PATH_W-1:0] key;
-  logic [LIST_SIZE-1:0]             keeper;
-  logic [LIST_SIZE-1:0]             mover;
-  logic [LIST_SIZE-1:0]             free;
-  logic [LIST_SIZE-1:0][PATH_W-1:0] free_list;
-  logic [LIST_SIZE-1:0][PATH_W-1:0] allocated;
-  logic [LIST_SIZE-1:0]             taken;
-  logic [LIST_SIZE-1:0][PATH_W-1:0] write_buffer;
+  // Buffer allocation of every stage. It depends on registers only, so the
+  // written stage and the first-row flag pick finished results and do not
+  // start the long compare and count chain at the write ports.
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0][PATH_W-1:0] stage_key;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0]             stage_mover;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0]             stage_free;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0][PATH_W-1:0] stage_allocated;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0]             stage_taken;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0]             first_hit;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0][PATH_W-1:0] first_lane;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0]             place_hit;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0][PATH_W-1:0] place_lane;
 
   always_comb begin
-    for (int p = 0; p < LIST_SIZE; p++) begin
-      key[p] = pointer_r[p][i_wr_stage];
-    end
+    logic [LIST_SIZE-1:0]                keeper;
+    logic [LIST_SIZE-1:0][LIST_SIZE-1:0] mover_rank;
+    logic [LIST_SIZE-1:0][LIST_SIZE-1:0] free_rank;
+    logic                                match;
 
-    for (int p = 0; p < LIST_SIZE; p++) begin
-      keeper[p] = active_r[p];
-      for (int q = 0; q < p; q++) begin
-        if (active_r[q] && key[q] == key[p]) keeper[p] = 1'b0;
+    stage_key       = '0;
+    stage_mover     = '0;
+    stage_free      = '0;
+    stage_allocated = '0;
+    stage_taken     = '0;
+    first_hit       = '0;
+    first_lane      = '0;
+    place_hit       = '0;
+    place_lane      = '0;
+    keeper          = '0;
+    mover_rank      = '0;
+    free_rank       = '0;
+    match           = 1'b0;
+
+    for (int s = 1; s < STAGES; s++) begin
+      // Keepers and movers
+      for (int p = 0; p < LIST_SIZE; p++) stage_key[s][p] = pointer_r[p][s];
+      for (int p = 0; p < LIST_SIZE; p++) begin
+        keeper[p] = active_r[p];
+        for (int q = 0; q < p; q++) begin
+          if (active_r[q] && stage_key[s][q] == stage_key[s][p]) keeper[p] = 1'b0;
+        end
+        stage_mover[s][p] = active_r[p] && !keeper[p];
       end
-      mover[p] = active_r[p] && !keeper[p];
-    end
+      for (int b = 0; b < LIST_SIZE; b++) stage_free[s][b] = count_r[s][b] == '0;
 
-    for (int b = 0; b < LIST_SIZE; b++) begin
-      free[b] = count_r[i_wr_stage][b] == '0;
-    end
+      // Ranks among movers and among free buffers, kept one-hot. Adders
+      // here put two full-adder stages on the path to the write enables,
+      // while one-hot ranks compare with a single AND-OR.
+      mover_rank[0] = LIST_SIZE'(1);
+      free_rank[0]  = LIST_SIZE'(1);
+      for (int p = 1; p < LIST_SIZE; p++) begin
+        mover_rank[p] = stage_mover[s][p-1] ? mover_rank[p-1] << 1 : mover_rank[p-1];
+        free_rank[p]  = stage_free[s][p-1] ? free_rank[p-1] << 1 : free_rank[p-1];
+      end
 
-    // k-th free buffer, by prefix count
-    free_list = '0;
-    for (int b = 0; b < LIST_SIZE; b++) begin
-      logic [COUNT_W-1:0] below;
-      below = '0;
-      for (int c = 0; c < b; c++) below = below + COUNT_W'(free[c]);
-      if (free[b]) free_list[below[PATH_W-1:0]] = PATH_W'(b);
-    end
-
-    taken = '0;
-    for (int p = 0; p < LIST_SIZE; p++) begin
-      logic [COUNT_W-1:0] rank;
-      rank = '0;
-      for (int q = 0; q < p; q++) rank = rank + COUNT_W'(mover[q]);
-      allocated[p] = mover[p] ? free_list[rank[PATH_W-1:0]] : key[p];
-      if (mover[p]) taken[free_list[rank[PATH_W-1:0]]] = 1'b1;
-      write_buffer[p] = i_wr_first ? allocated[p] : key[p];
+      // The k-th mover takes the k-th free buffer
+      for (int p = 0; p < LIST_SIZE; p++) begin
+        stage_allocated[s][p] = stage_mover[s][p] ? '0 : stage_key[s][p];
+        for (int b = 0; b < LIST_SIZE; b++) begin
+          match = stage_mover[s][p] && stage_free[s][b] && (mover_rank[p] & free_rank[b]) != '0;
+          if (match) begin
+            stage_allocated[s][p] = stage_allocated[s][p] | PATH_W'(b);
+            stage_taken[s][b]     = 1'b1;
+          end
+          if (match || (keeper[p] && stage_key[s][p] == PATH_W'(b))) begin
+            first_hit[s][b]  = 1'b1;
+            first_lane[s][b] = first_lane[s][b] | PATH_W'(p);
+          end
+          if (active_r[p] && stage_key[s][p] == PATH_W'(b)) begin
+            place_hit[s][b]  = 1'b1;
+            place_lane[s][b] = place_lane[s][b] | PATH_W'(p);
+          end
+        end
+      end
     end
   end
 
-  // Lane writing each buffer
-  logic [LIST_SIZE-1:0]             buffer_hit;
-  logic [LIST_SIZE-1:0][PATH_W-1:0] buffer_lane;
+  // Lane writing each buffer of the written stage
+  logic [LIST_SIZE-1:0][  PATH_W-1:0]            buffer_lane;
+  logic [LIST_SIZE-1:0][ROW_LLRS-1:0][LLR_W-1:0] write_row;
 
   always_comb begin
-    buffer_hit  = '0;
-    buffer_lane = '0;
-    for (int p = 0; p < LIST_SIZE; p++) begin
-      if (active_r[p]) begin
-        buffer_hit[write_buffer[p]]  = 1'b1;
-        buffer_lane[write_buffer[p]] = PATH_W'(p);
-      end
-    end
+    buffer_lane = i_wr_first ? first_lane[i_wr_stage] : place_lane[i_wr_stage];
+    for (int b = 0; b < LIST_SIZE; b++) write_row[b] = i_wr_data[buffer_lane[b]];
   end
 
   // LLR buffers
@@ -176,10 +200,10 @@ module rsl_path_mem
       for (int s = 1; s < STAGES; s++) begin
         if (i_wr_stage == N_LOG_W'(s)) begin
           for (int b = 0; b < LIST_SIZE; b++) begin
-            if (buffer_hit[b]) begin
+            if (i_wr_first ? first_hit[s][b] : place_hit[s][b]) begin
               for (int i = 0; i < (1 << s); i++) begin
                 if (s < 5 || i_wr_row == 3'(i / ROW_LLRS)) begin
-                  llr_r[s][b][i] <= i_wr_data[buffer_lane[b]][i%ROW_LLRS];
+                  llr_r[s][b][i] <= write_row[b][i%ROW_LLRS];
                 end
               end
             end
@@ -216,11 +240,15 @@ module rsl_path_mem
         end
       end
     end else if (allocate) begin
-      for (int p = 0; p < LIST_SIZE; p++) begin
-        if (active_r[p]) pointer_nxt[p][i_wr_stage] = allocated[p];
-      end
-      for (int b = 0; b < LIST_SIZE; b++) begin
-        count_nxt[i_wr_stage][b] = COUNT_W'(!free[b] || taken[b]);
+      for (int s = 1; s < STAGES; s++) begin
+        if (i_wr_stage == N_LOG_W'(s)) begin
+          for (int p = 0; p < LIST_SIZE; p++) begin
+            if (active_r[p]) pointer_nxt[p][s] = stage_allocated[s][p];
+          end
+          for (int b = 0; b < LIST_SIZE; b++) begin
+            count_nxt[s][b] = COUNT_W'(!stage_free[s][b] || stage_taken[s][b]);
+          end
+        end
       end
     end
   end
@@ -309,6 +337,23 @@ module rsl_path_mem
   // formal/path_mem reads these very lines. Reset is folded into the
   // expression because the proof front end takes no disable iff.
 
+  // Allocation of the written stage, as the checks and the proof read it
+  logic [LIST_SIZE-1:0][PATH_W-1:0] key;
+  logic [LIST_SIZE-1:0]             mover;
+  logic [LIST_SIZE-1:0]             free;
+  logic [LIST_SIZE-1:0][PATH_W-1:0] allocated;
+  logic [LIST_SIZE-1:0][PATH_W-1:0] write_buffer;
+  logic [LIST_SIZE-1:0]             buffer_hit;
+
+  always_comb begin
+    buffer_hit = i_wr_first ? first_hit[i_wr_stage] : place_hit[i_wr_stage];
+    key        = stage_key[i_wr_stage];
+    mover      = stage_mover[i_wr_stage];
+    free       = stage_free[i_wr_stage];
+    allocated  = stage_allocated[i_wr_stage];
+    for (int p = 0; p < LIST_SIZE; p++) write_buffer[p] = i_wr_first ? allocated[p] : key[p];
+  end
+
   // Active paths of every stage and the buffers they point at
   function automatic logic [COUNT_W-1:0] pointing(input int s, input logic [PATH_W-1:0] b);
     logic [COUNT_W-1:0] total;
@@ -357,6 +402,7 @@ module rsl_path_mem
   logic allocation_fresh;
   logic written_owned;
   logic stage_exclusive;
+  logic writes_selected;
 
   always_comb begin
     counts_match = 1'b1;
@@ -377,6 +423,19 @@ module rsl_path_mem
         end
       end
       if (mover[p] && !free[allocated[p]]) allocation_fresh = 1'b0;
+    end
+
+    writes_selected = 1'b1;
+    for (int b = 0; b < LIST_SIZE; b++) begin
+      logic hit;
+      hit = 1'b0;
+      for (int p = 0; p < LIST_SIZE; p++) begin
+        if (active_r[p] && write_buffer[p] == PATH_W'(b)) begin
+          hit = 1'b1;
+          if (buffer_lane[b] != PATH_W'(p)) writes_selected = 1'b0;
+        end
+      end
+      if (buffer_hit[b] != hit) writes_selected = 1'b0;
     end
 
     stage_exclusive = 1'b1;
@@ -416,6 +475,10 @@ module rsl_path_mem
 
   a_allocation_fresh :
   assert property (@(posedge i_clk) !i_rst_n || !allocate || allocation_fresh);
+
+  // The buffers written, and the lane each takes, are those of write_buffer
+  a_writes_selected :
+  assert property (@(posedge i_clk) !i_rst_n || !i_wr_valid || writes_selected);
 
   // After a write row each writer points at its buffer and no other path
   // does, and this holds for the written stage until the next sort
