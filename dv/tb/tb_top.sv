@@ -338,30 +338,36 @@ module tb_top;
              cycles);
   endfunction
 
+  function automatic bit record_matches(input int index, input logic [255:0] value);
+    for (int alternative = 0; alternative < expect_count[index]; alternative++) begin
+      int key = index * 8 + alternative;
+      if ((value & expect_mask[key]) == expect_value[key]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void check_record(input logic [255:0] value);
     int index, ring_index;
-    bit matched;
     // Expectations are keyed by descriptor count, which the ring index
-    // repeats once the job ring wraps; the oldest open one is meant.
+    // repeats once the job ring wraps. Records complete out of order, so the
+    // oldest open one that the record matches is meant, else the oldest.
     ring_index = int'(value[47:32]);
     records++;
     index = -1;
     foreach (expect_count[key]) begin
       if (job_size != 0 && key % int'(job_size) == ring_index && !seen_record.exists(key)) begin
-        index = key;
-        break;
+        if (index < 0) index = key;
+        if (record_matches(key, value)) begin
+          index = key;
+          break;
+        end
       end
     end
     if (index < 0) begin
       fail($sformatf("unexpected or second record: %s", record_text(value)));
       return;
     end
-    matched = 1'b0;
-    for (int alternative = 0; alternative < expect_count[index]; alternative++) begin
-      int key = index * 8 + alternative;
-      if ((value & expect_mask[key]) == expect_value[key]) matched = 1'b1;
-    end
-    if (!matched) begin
+    if (!record_matches(index, value)) begin
       fail($sformatf("record for ring index %0d differs", index));
       $display("    got      %s", record_text(value));
       for (int alternative = 0; alternative < expect_count[index]; alternative++)
@@ -734,6 +740,23 @@ module tb_top;
             apb_read(REG_JOB_CONS, data, error);
           end while (int'(data[15:0]) != value && cycle < stop_at);
           if (int'(data[15:0]) != value) fail($sformatf("JOB_CONS stays at %0d, expected %0d", data[15:0], value));
+        end
+        "waitreg": begin
+          logic [11:0] address;
+          logic [31:0] value, mask, data;
+          logic error;
+          longint stop_at;
+          address = 12'(read_hex());
+          value = 32'(read_hex());
+          mask = 32'(read_hex());
+          stop_at = cycle + step_limit;
+          do begin
+            wait_cycles(16);
+            apb_read(address, data, error);
+          end while ((data & mask) != (value & mask) && cycle < stop_at);
+          if ((data & mask) != (value & mask))
+            fail($sformatf("register %h stays at %h, waited for %h under mask %h", address, data,
+                           value, mask));
         end
         "waitrec": begin
           int index, limit;
