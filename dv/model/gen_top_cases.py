@@ -1068,6 +1068,659 @@ def uci_hard_reset():
     return case
 
 
+# Soak: random slots back to back over several epochs
+
+SOAK_REGIONS = [(0, 40), (40, 40), (80, 24), (104, 24), (128, 56), (184, 56), (240, 48), (288, 48)]
+SOAK_GROUPS = ((0, 2, 4, 6), (1, 3, 5, 7))
+SOAK_LEVEL_WEIGHTS = (0.35, 0.3, 0.2, 0.1, 0.05)
+SOAK_SIZES = (12, 20, 39, 57, 140)
+SOAK_ENDINGS = ("job_halt", "result_halt", "hard_reset")
+STATUS_IDLE_MASK = 0x0003_7F0F
+
+
+class SoakSlot:
+    """A published slot and the records that free its regions and table entries."""
+
+    def __init__(self, number, regions):
+        self.number = number
+        self.regions = regions
+        self.done_index = None
+        self.uci = []
+
+
+class Soak:
+    """Slots of random candidates, UCI jobs and faults, in epochs that end in a ring error or a reset.
+
+    Slots alternate between two groups of regions, so the data of a slot can
+    be sent while the slot before it still decodes. Everything whose outcome
+    depends on timing is kept out of the checks or given every allowed outcome.
+    """
+
+    def __init__(self, seed):
+        self.case = Case(f"soak_{seed}", 7000 + seed)
+        self.rng = self.case.rng
+        self.number = 0x1000 * seed + 0x40
+        self.payload_next = PAYLOAD_BASE + 0x4000
+        self.epoch = -1
+        self.slot_count = 0
+        self.pending = []
+        self.unclosed = None
+        self.tally = {}
+
+    def count(self, name, amount=1):
+        self.tally[name] = self.tally.get(name, 0) + amount
+
+    def chance(self, probability):
+        return self.rng.random() < probability
+
+    def pick(self, low, high):
+        """An integer in [low, high]."""
+        return int(self.rng.integers(low, high + 1))
+
+    # Epochs
+
+    def start_epoch(self, after=None, flood=False):
+        case = self.case
+        self.epoch += 1
+        self.pending = []
+        self.unclosed = None
+        self.racing = False
+        self.racy_ports = False
+        self.job_size = 64 if flood else int(self.rng.choice((16, 32, 64)))
+        self.res_size = 8 if flood else int(self.rng.choice((8, 16, 64)))
+        case.early_term = self.chance(0.5)
+        if after == "hard":
+            case.read(0x000, ID_VALUE)
+        elif after == "soft":
+            case.write(REG_CTRL, 0)
+        # Each epoch moves both rings, away from the error ranges of the last one
+        case.setup(SOAK_REGIONS, job_size=self.job_size, res_size=self.res_size,
+                   irq_enable=self.pick(0, 15), job_base=JOB_BASE + 0x4000 * self.epoch,
+                   res_base=RES_BASE + 0x1000 * self.epoch)
+        for name, low, high in (("axi_ready", 40, 100), ("axi_latency", 0, 40), ("axi_gap", 0, 30),
+                                ("demod_gap", 0, 60), ("uplink_ready", 30, 100),
+                                ("consume_period", 16, 300)):
+            case.knob(name, self.pick(low, high))
+        case.knob("step_limit", 60000)
+
+    def wait_pending(self, keep):
+        """Waits for the slot_done and uci_done records of all but the newest keep slots."""
+        if self.pending and self.pending[-1].done_index is None:
+            keep = max(keep, 1)
+        while len(self.pending) > keep:
+            slot = self.pending.pop(0)
+            self.case.wait_record(slot.done_index)
+            for index in slot.uci:
+                self.case.wait_record(index)
+
+    def bad_descriptor_seen(self):
+        model = self.case.model
+        admitted = {candidate.ring_index for candidate in model.candidates}
+        if any(candidate.error for candidate in model.candidates):
+            return True
+        if any(job.bad for job in model.uci_jobs):
+            return True
+        if any(expect.kind == sm.REC_RESULT and index not in admitted
+               for index, expect in model.expects.items()):
+            return True
+        return any(slot.close_index is not None
+                   and sm.get(model.ring[slot.close_index], 0, 4) == sm.DESC_SLOT_OPEN
+                   for slot in model.slots)
+
+    def check_registers(self, extra_cause=0):
+        """Counters, ERR_CAUSE and IRQ_STATUS of a quiet epoch."""
+        case = self.case
+        model = case.model
+        counters = model.counters
+        if not self.racing:
+            case.read(REG_CNT_DECODES, counters["decodes"])
+        case.read(REG_CNT_SHARED, counters["shared"])
+        case.read(REG_CNT_DROPPED, counters["dropped"])
+        case.step("cntlate")
+        cause = extra_cause
+        mask = 0x3F
+        for port, bit in enumerate(ERR_STREAM_DROP):
+            if case.drops[port]:
+                cause |= bit
+            elif self.racy_ports:
+                mask &= ~bit
+        if any(job.read_error for job in model.uci_jobs):
+            cause |= ERR_PAYLOAD_READ
+        if self.bad_descriptor_seen():
+            cause |= ERR_BAD_DESC
+        case.read(REG_ERR_CAUSE, cause, mask)
+        kinds = {expect.kind for expect in model.expects.values()}
+        irq = (int(sm.REC_RESULT in kinds) | int(sm.REC_SLOT_DONE in kinds) << 1
+               | int(cause != 0) << 2 | int(sm.REC_UCI_DONE in kinds) << 3)
+        case.step("irq", hex_of(irq, 32))
+
+    def tag_slot_done(self):
+        """slot_done carries the tag of the descriptor that closed its slot."""
+        model = self.case.model
+        for index, expect in model.expects.items():
+            if expect.kind != sm.REC_SLOT_DONE:
+                continue
+            tag = sm.get(model.ring[index], 8, 8)
+            expect.alternatives = [(value | tag << 8, mask | sm.field_mask(sm.F_TAG))
+                                   for value, mask in expect.alternatives]
+
+    def close_epoch(self, ending):
+        case = self.case
+        self.tag_slot_done()
+        self.count("epochs")
+        if ending == "soft":
+            case.soft_reset(mid_traffic=True)
+            self.count("soft resets")
+        elif ending == "soft_quiet":
+            case.soft_reset(mid_traffic=False)
+            self.count("soft resets")
+        elif ending == "hard":
+            case.hard_reset(self.pick(1, 20))
+            self.count("hard resets")
+        else:
+            case.close_epoch()
+
+    # Stimulus
+
+    def rnti(self):
+        if self.chance(0.1):
+            return int(self.rng.choice((0xFFFF, 0xFFFE)))
+        return self.case.rnti()
+
+    def rnti_set(self, count, avoid=()):
+        chosen = []
+        while len(chosen) < count:
+            rnti = self.rnti()
+            if rnti not in chosen and rnti not in avoid:
+                chosen.append(rnti)
+        return chosen
+
+    def payload_size(self, E):
+        limit = min(sm.A_MAX, E - 24)
+        usual = [A for A in SOAK_SIZES if A <= limit]
+        if usual and self.chance(0.5):
+            return int(self.rng.choice(usual))
+        return self.pick(1, limit)
+
+    def sizes_for(self, al, explicit_e):
+        from .polar import downlink_code
+        while True:
+            E = sm.UNIT_LLRS * al
+            sizes = [self.payload_size(E)]
+            if self.chance(0.3):
+                second = self.payload_size(E)
+                if second != sizes[0]:
+                    sizes.append(second)
+            E_field = 0
+            if explicit_e:
+                E_field = self.pick(max(sizes) + 24, E)
+                E = E_field
+            if all(downlink_code(A, E).usable for A in sizes):
+                return sizes, E_field, E
+
+    def levels_that_fit(self, allocator, regions):
+        return [al for al in sm.LEVELS if any(allocator.free[region] >= al for region in regions)]
+
+    def site(self, allocator, regions, shared):
+        """Descriptors and packets of one decode site: a candidate, and copies of it with other RNTIs."""
+        case = self.case
+        if self.chance(0.08) and any(allocator.free[region] >= sm.PBCH_UNITS for region in regions):
+            place = allocator.take(sm.PBCH_UNITS, regions)
+            _, units = case.pbch_units(None if self.chance(0.7) else float(self.rng.uniform(-2, 2)))
+            self.count("pbch")
+            return [sm.pbch_desc(self.pick(0, 255), *place)], [(*place, units)]
+        levels = self.levels_that_fit(allocator, regions)
+        if not levels:
+            return None
+        weights = np.array([SOAK_LEVEL_WEIGHTS[sm.LEVELS.index(al)] for al in levels])
+        al = int(self.rng.choice(levels, p=weights / weights.sum()))
+        place = allocator.take(al, regions)
+        link = None
+        if self.chance(0.12) and al in self.levels_that_fit(allocator, regions):
+            link = allocator.take(al, regions)
+            self.count("linked")
+        sizes, E_field, E = self.sizes_for(al, self.chance(0.25))
+        rntis = self.rnti_set(self.pick(1, 4))
+        self.count(f"level {al}")
+        self.count("two sizes" if len(sizes) > 1 else "one size")
+
+        # Payload under one RNTI and size, under an RNTI nobody asks for, or noise alone
+        roll = self.rng.random()
+        packets = []
+        if roll < 0.15:
+            self.count("noise only")
+            packets.append((*place, case.noise_units(al)))
+            if link:
+                packets.append((*link, case.noise_units(al)))
+        else:
+            rnti = self.rnti_set(1, rntis)[0] if roll < 0.2 else int(self.rng.choice(rntis))
+            A = int(self.rng.choice(sizes))
+            bits = encode_dci(self.rng.integers(0, 2, A), rnti, E)
+            if link:
+                for where in (place, link):
+                    noise = None if self.chance(0.4) else float(self.rng.uniform(-4, 1))
+                    packets.append((*where, case.coded_units(bits, al, noise)))
+            else:
+                noise = None if self.chance(0.6) else float(self.rng.uniform(-1, 4))
+                packets.append((*place, case.coded_units(bits, al, noise)))
+            self.count("wrong RNTI" if roll < 0.2 else "signal")
+
+        descriptors = [sm.dci_desc(self.pick(0, 255), *place, al, sizes, rntis, E=E_field, link=link)]
+        if shared and self.chance(0.3):
+            for _ in range(self.pick(1, 2)):
+                kept = [rnti for rnti in rntis if self.chance(0.5)]
+                others = self.rnti_set(self.pick(0, 4 - len(kept)) if len(kept) < 4 else 0, rntis)
+                copy_rntis = kept + others or rntis[:1]
+                self.rng.shuffle(copy_rntis)
+                copy_sizes = list(sizes)
+                if len(sizes) > 1 and self.chance(0.5):
+                    copy_sizes = [int(self.rng.choice(sizes))] if self.chance(0.5) else sizes[::-1]
+                copy_e = E_field
+                if E == sm.UNIT_LLRS * al and self.chance(0.3):
+                    copy_e = 0 if E_field else E
+                descriptors.append(sm.dci_desc(self.pick(0, 255), *place, al, copy_sizes, copy_rntis,
+                                               E=copy_e, link=link))
+                self.count("copies")
+        return descriptors, packets
+
+    def bad_candidate(self, regions):
+        """A dci or pbch that admission answers with error."""
+        rng = self.rng
+        tag = self.pick(0, 255)
+        region = int(rng.choice(regions))
+        count = SOAK_REGIONS[region][1]
+        outside = [r for r in range(sm.REGIONS) if r not in regions]
+        rnti = [self.rnti()]
+        reason = self.pick(0, 9)
+        self.count("malformed")
+        if reason == 0:
+            return sm.dci_desc(tag, int(rng.choice(outside)), 0, 2, [39], rnti)
+        if reason == 1:
+            return sm.dci_desc(tag, region, 0, int(rng.choice((0, 3, 5, 6, 12, 24, 31))), [20], rnti)
+        if reason == 2:
+            al = int(rng.choice((2, 4, 8, 16)))
+            return sm.dci_desc(tag, region, count - al + self.pick(1, al - 1), al, [20], rnti)
+        if reason == 3:
+            return sm.dci_desc(tag, region, 0, 2, [39], rnti, link=(int(rng.choice(outside)), 0))
+        if reason == 4:
+            return sm.dci_desc(tag, region, 0, 2, [39], rnti * 4, rnti_count=int(rng.choice((0, 5, 6, 7))))
+        if reason == 5:
+            return sm.dci_desc(tag, region, 0, 4, [int(rng.choice((0, 141, 200, 255)))], rnti)
+        if reason == 6:
+            return sm.dci_desc(tag, region, 0, 4, [39, self.pick(141, 255)], rnti)
+        if reason == 7:
+            A = self.pick(30, 100)
+            return sm.dci_desc(tag, region, 0, 2, [A], rnti, E=self.pick(1, A + 23))
+        if reason == 8:
+            al = int(rng.choice((1, 2, 4)))
+            return sm.dci_desc(tag, region, 0, al, [20], rnti, E=self.pick(sm.UNIT_LLRS * al + 1, 2047))
+        return sm.pbch_desc(tag, region, count - self.pick(1, 7))
+
+    def payload_address(self, A):
+        lines = (A + 127) // 128
+        if lines > 1 and self.chance(0.15):
+            # Across a 4 KB boundary, read in two bursts
+            page_end = (self.payload_next // 4096 + 2) * 4096
+            address = page_end - 16 * self.pick(1, lines - 1)
+            self.payload_next = page_end + 256
+            self.count("uci across 4 KB")
+            return address
+        address = self.payload_next
+        self.payload_next += 256
+        return address
+
+    def uci_job(self):
+        from .polar import uci_code
+        case = self.case
+        tag = self.pick(0, 255)
+        if self.chance(0.12):
+            self.count("uci refused")
+            reason = self.pick(0, 4)
+            address = self.payload_address(12)
+            if reason == 0:
+                return sm.uci_desc(tag, self.pick(1, 11), 500, address)
+            if reason == 1:
+                return sm.uci_desc(tag, self.pick(1013, 1023), 2000, address)
+            if reason == 2:
+                return sm.uci_desc(tag, 100, self.pick(8193, 16383), address)
+            if reason == 3:
+                A = self.pick(12, 300)
+                return sm.uci_desc(tag, A, self.pick(1, A + (8 if A < 20 else 10)), address)
+            if reason == 4:
+                return sm.uci_desc(tag, self.pick(360, 1012), self.pick(1088, 8192), address)
+        roll = self.rng.random()
+        A = (self.pick(12, 19) if roll < 0.3 else self.pick(20, 40) if roll < 0.5
+             else self.pick(41, 359) if roll < 0.8 else self.pick(360, 1012))
+        least = A + (9 if A < 20 else 11)
+        if A >= 360:
+            E = self.pick(least, 1087)
+        elif self.chance(0.12):
+            E = self.pick(least, 8192)
+        else:
+            E = self.pick(least, least + 1200)
+        assert uci_code(A, E).usable
+        address = self.payload_address(A)
+        if self.chance(0.06):
+            self.count("uci refused")
+            return sm.uci_desc(tag, A, E, address + 8 * self.pick(1, 1))
+        case.uci_payload(address, A)
+        if self.chance(0.1):
+            line = address + 16 * self.pick(0, (A + 127) // 128 - 1)
+            case.payload_error(line, line + 16, decode_error=self.chance(0.5))
+            self.count("uci payload error")
+        else:
+            self.count("uci sent")
+        self.count("uci E over 4000" if E > 4000 else "uci")
+        return sm.uci_desc(tag, A, E, address)
+
+    def send(self, tag, packets, duplicate=0.0):
+        """Unit packets, and now and then one unit on both ports at once."""
+        case = self.case
+        flat = [(region, first + offset, llrs) for region, first, units in packets
+                for offset, llrs in enumerate(units)]
+        for position, (region, unit, llrs) in enumerate(flat):
+            # The last unit can complete the slot in the model, which would then
+            # see the second copy land in a free region.
+            if self.chance(duplicate) and position < len(flat) - 1:
+                # Exactly one copy is dropped, but which port drops it depends on timing
+                case.packet(region, unit, tag, llrs, port=0)
+                case.packet(region, unit, tag, llrs, port=1)
+                case.drops[1] -= 1
+                self.racy_ports = True
+                self.count("unit on both ports")
+            else:
+                case.packet(region, unit, tag, llrs)
+
+    def stale_packets(self, group, used, tag):
+        """Packets of an old slot into free regions of the group, on units this slot leaves alone."""
+        case = self.case
+        for _ in range(self.pick(1, 2)):
+            region = int(self.rng.choice(group))
+            free = [unit for unit in range(SOAK_REGIONS[region][1]) if (region, unit) not in used]
+            if not free:
+                continue
+            old = (tag - self.pick(1, 6)) & 0xFF
+            case.packet(region, int(self.rng.choice(free)), old, self.rng.integers(-31, 32, sm.UNIT_LLRS))
+            self.count("stale packet")
+
+    def bad_packets(self, regions, used, tag, data_sent):
+        """Packets the block must drop while the slot holds its regions and has no slot_close yet."""
+        case = self.case
+        for _ in range(self.pick(1, 3)):
+            region = int(self.rng.choice(regions))
+            count = SOAK_REGIONS[region][1]
+            llrs = self.rng.integers(-31, 32, sm.UNIT_LLRS)
+            free = [unit for unit in range(count) if (region, unit) not in used]
+            kind = self.pick(0, 3)
+            port = self.pick(0, 1)
+            if kind == 0:
+                case.packet(region, self.pick(0, count - 1), (tag + self.pick(1, 200)) & 0xFF, llrs, port=port)
+                self.count("packet of another tag")
+            elif kind == 1:
+                case.packet(region, self.pick(count, 255), tag, llrs, port=port)
+                self.count("packet past the region")
+            elif kind == 2 and free:
+                case.packet(region, int(self.rng.choice(free)), tag, llrs, beats=int(self.rng.choice((8, 10))),
+                            port=port)
+                self.count("packet of wrong length")
+            elif kind == 3 and data_sent and used:
+                unit = sorted(used)[self.pick(0, len(used) - 1)]
+                case.packet(*unit, tag, llrs, port=port)
+                self.count("second packet for a unit")
+
+    # Slots
+
+    def slot(self, timing=None, data=None, close=True, fail_at=None, error_hook=None):
+        """One slot, published in pieces that fit the job ring.
+
+        fail_at makes the job ring read fail at that position of the slot's
+        descriptors. error_hook runs after the last piece is published.
+        """
+        case, rng = self.case, self.rng
+        group = SOAK_GROUPS[self.slot_count % 2]
+        self.slot_count += 1
+        regions = sorted(int(r) for r in rng.choice(group, self.pick(1, 3), replace=False))
+        number = self.number
+        self.number += 1
+        tag = number & 0xFF
+        timing = timing or ("at_once" if self.chance(0.08) else "race" if self.chance(0.25) else "never")
+        data = data or ("late" if timing == "never" and self.chance(0.35) else "early")
+        self.count(f"deadline {timing}")
+        self.count(f"data {data}")
+        deadline = {"at_once": self.pick(0, 12), "race": self.pick(1000, 5000), "never": NEVER}[timing]
+        if timing == "race":
+            self.racing = True
+        mask = sum(1 << region for region in regions)
+
+        # Candidates, copies, malformed candidates and UCI jobs in random order
+        allocator = Allocator({region: SOAK_REGIONS[region][1] for region in regions})
+        body, packets, uci_positions = [], [], []
+        for _ in range(self.pick(2, 5)):
+            site = self.site(allocator, regions, shared=timing != "at_once")
+            if site is None:
+                break
+            body.append(site[0])
+            packets += site[1]
+        for _ in range(self.pick(0, 3)):
+            body.append([("uci", self.uci_job())])
+        for _ in range(self.pick(0, 1) + int(self.chance(0.3))):
+            body.append([self.bad_candidate(regions)])
+        if self.chance(0.2):
+            body.append([self.pick(6, 15) | self.pick(0, 255) << 8])
+            self.count("unknown kind")
+        rng.shuffle(body)
+        descriptors = [sm.slot_open_desc(number, deadline, mask, tag=self.pick(0, 255))]
+        for group_items in body:
+            for item in group_items:
+                if isinstance(item, tuple):
+                    uci_positions.append(len(descriptors))
+                    item = item[1]
+                descriptors.append(item)
+        close_position = None
+        if close:
+            close_position = len(descriptors)
+            descriptors.append(sm.slot_close_desc(number, tag=self.pick(0, 255)))
+            if self.chance(0.15):
+                descriptors.append(sm.slot_close_desc(number + 7))
+                self.count("slot_close with no slot")
+            if self.chance(0.15):
+                descriptors.append(sm.dci_desc(self.pick(0, 255), regions[0], 0, 1, [20], [self.rnti()]))
+                self.count("dci with no slot")
+        else:
+            self.count("slot_open closing the open slot")
+        used = {(region, first + offset) for region, first, units in packets for offset in range(len(units))}
+        if fail_at is True:
+            fail_at = self.pick(0, len(descriptors) - 1)
+
+        # Early data goes into regions that the slot two back has freed
+        self.wait_pending(keep=1 if data == "early" else 2)
+        slot = SoakSlot(number, regions)
+        if data == "early":
+            self.stale_packets(group, used, tag)
+            if timing != "at_once":
+                self.send(tag, packets, duplicate=0.02)
+
+        # Pieces, with dropped packets between the first one and the slot_close
+        position, indices, pieces = 0, [], 0
+        while position < len(descriptors):
+            size = min(self.job_size - 1, self.pick(3, 16))
+            if fail_at is not None and position < fail_at < position + size:
+                size = fail_at - position
+            if fail_at is not None and position == fail_at:
+                failed = case.next_index
+                address = JOB_BASE + 0x4000 * self.epoch + 32 * case.entry(failed)
+                case.step("axierr", 0, hex_of(address, 40), hex_of(address + 32, 40))
+                case.model.fail_job_read(failed)
+                self.count("job ring read errors")
+                indices += case.ring(*descriptors[position:position + size])
+                case.publish(wait_admission=False)
+                self.failed = failed
+                break
+            piece = case.ring(*descriptors[position:position + size])
+            if position == 0 and self.unclosed is not None:
+                self.unclosed.done_index = piece[0]
+                self.unclosed = None
+            indices += piece
+            position += size
+            last = position >= len(descriptors)
+            case.publish()
+            pieces += 1
+            if pieces == 1 and not last:
+                self.bad_packets(regions, used, tag, data == "early")
+        if error_hook:
+            error_hook()
+        if data == "late":
+            self.send(tag, packets, duplicate=0.02)
+        slot.uci = [indices[position] for position in uci_positions if position < len(indices)]
+        names = {sm.DESC_SLOT_OPEN: "slot_open", sm.DESC_DCI: "dci", sm.DESC_PBCH: "pbch",
+                 sm.DESC_UCI: "uci", sm.DESC_SLOT_CLOSE: "slot_close"}
+        for value in descriptors[:len(indices)]:
+            self.count(f"descriptors {names.get(sm.get(value, 0, 4), 'of unknown kind')}")
+        if close_position is not None and close_position < len(indices):
+            slot.done_index = indices[close_position]
+        if not close:
+            self.unclosed = slot
+        if fail_at is None:
+            self.pending.append(slot)
+        self.count("slots")
+        return slot
+
+    def flood(self):
+        """More candidates than the table holds, with no data, in a slot whose deadline frees them.
+
+        Every candidate is late, whether admitted before the expiry or after
+        it, so the order in which the table fills and drains is free. The
+        consumer stops for a while as the last piece goes in, and admission is
+        not checked until it resumes.
+        """
+        case = self.case
+        group = SOAK_GROUPS[self.slot_count % 2]
+        self.slot_count += 1
+        regions = sorted(int(r) for r in self.rng.choice(group, self.pick(1, 2), replace=False))
+        number = self.number
+        self.number += 1
+        self.wait_pending(keep=1)
+        descriptors = [sm.slot_open_desc(number, self.pick(1500, 3000), sum(1 << r for r in regions),
+                                         tag=self.pick(0, 255))]
+        count = self.pick(66, 75)
+        for position in range(count):
+            region = regions[position % len(regions)]
+            unit = (position // len(regions)) % SOAK_REGIONS[region][1]
+            # A differs between candidates on one unit, so no two share a decode
+            A = 12 + position // (len(regions) * SOAK_REGIONS[region][1])
+            descriptors.append(sm.dci_desc(self.pick(0, 255), region, unit, 1, [A], self.rnti_set(self.pick(1, 4))))
+        for _ in range(self.pick(0, 3)):
+            descriptors.insert(self.pick(1, len(descriptors)), self.bad_candidate(regions))
+        descriptors.append(sm.slot_close_desc(number, tag=self.pick(0, 255)))
+        if self.unclosed is not None:
+            self.unclosed.done_index = case.next_index
+            self.unclosed = None
+        slot = SoakSlot(number, regions)
+        position = 0
+        while position < len(descriptors):
+            size = min(self.pick(20, 40), len(descriptors) - position)
+            indices = case.ring(*descriptors[position:position + size])
+            position += size
+            if position < len(descriptors):
+                case.publish()
+        case.step("consumer", 0)
+        case.publish(wait_admission=False)
+        case.wait(self.pick(1000, 2500))
+        case.step("consumer", 1)
+        # The model frees its full table only at the expiry
+        case.model.expire(case.model.slot_of(number))
+        case.step("waitcons", case.entry(case.model.job_cons))
+        case.confirmed_cons = case.model.job_cons
+        slot.done_index = indices[-1]
+        self.pending.append(slot)
+        self.count("table floods")
+        self.count("flood candidates", count)
+        self.count("slots")
+
+    # Epochs and their endings
+
+    def traffic(self, slots, flood=False):
+        case = self.case
+        flood_at = self.pick(0, slots - 1) if flood else -1
+        for position in range(slots):
+            if position == flood_at:
+                self.flood()
+            self.slot(close=position == slots - 1 or not self.chance(0.12))
+            if self.chance(0.25):
+                case.write(REG_CTRL, CTRL_ENABLE | (CTRL_EARLY_TERM if self.chance(0.5) else 0))
+                self.count("early termination changes")
+            if self.chance(0.2):
+                case.step("consumer", 0)
+                case.wait(self.pick(300, 2000))
+                case.step("consumer", 1)
+                self.count("result consumer pauses")
+
+    def end_job_halt(self):
+        """A job ring read fails inside a new slot or at its slot_open, and the ring halts there."""
+        case = self.case
+        self.slot(timing="never", data="early", fail_at=True)
+        case.step("done")
+        model = case.model
+        case.read(REG_STATUS, STATUS_JOB_HALTED | len(model.open_slots()) << 16,
+                  STATUS_JOB_HALTED | STATUS_RES_HALTED | 0x0003_7F00)
+        case.read(REG_JOB_CONS, case.entry(self.failed))
+        case.read(REG_RES_PROD, len(model.expects) % self.res_size)
+        self.check_registers(extra_cause=ERR_JOB_READ)
+        case.step("norecords", 600)
+        case.step("waitpkt")
+        self.close_epoch("soft_quiet")
+
+    def end_result_halt(self):
+        """Every result ring write fails from a point in mid-traffic, and the records back up."""
+        case = self.case
+        base = RES_BASE + 0x1000 * self.epoch
+
+        def fail_writes():
+            case.step("axierr", 1, hex_of(base, 40), hex_of(base + 32 * self.res_size, 40))
+            self.count("result ring write errors")
+
+        # The soft reset follows the halt closely, so decodes are still running
+        self.slot(timing="never", data="late", error_hook=fail_writes)
+        case.step("waitreg", hex_of(REG_STATUS, 12), hex_of(STATUS_RES_HALTED, 32),
+                  hex_of(STATUS_RES_HALTED, 32))
+        case.read(REG_ERR_CAUSE, ERR_RES_WRITE, ERR_RES_WRITE)
+        case.step("norecords", self.pick(100, 600))
+        case.step("waitpkt")
+        self.close_epoch("soft")
+
+    def end_hard_reset(self):
+        self.slot()
+        self.case.wait(self.pick(0, 2000))
+        self.close_epoch("hard")
+
+    def end_drain(self):
+        """Every record in, then the block must be idle."""
+        case = self.case
+        self.wait_pending(keep=0)
+        case.step("done")
+        case.read(REG_JOB_CONS, case.entry(case.model.job_cons))
+        case.read(REG_RES_PROD, len(case.model.expects) % self.res_size)
+        case.read(REG_STATUS, 0, STATUS_IDLE_MASK)
+        self.check_registers()
+        self.close_epoch("end")
+
+
+def soak(seed):
+    run = Soak(seed)
+    endings = list(SOAK_ENDINGS)
+    run.rng.shuffle(endings)
+    flood_epoch = run.pick(0, len(endings))
+    after = None
+    for epoch, ending in enumerate(endings + ["drain"]):
+        run.start_epoch(after, flood=epoch == flood_epoch)
+        run.traffic(2 if ending != "drain" else 3, flood=epoch == flood_epoch)
+        getattr(run, f"end_{ending}")()
+        after = "hard" if ending == "hard_reset" else "soft"
+    run.case.head.append("# mix: " + ", ".join(f"{name} {count}" for name, count in sorted(run.tally.items())))
+    return run.case
+
+
+
 # Release review: region moves, expiry, outcomes, ring errors, table entries and region release
 
 def move_region(case, region, base, count):
@@ -1358,6 +2011,10 @@ CASES = {
     "uci_mix": uci_mix,
     "uci_soft_reset": uci_soft_reset,
     "uci_hard_reset": uci_hard_reset,
+    "soak_1": lambda: soak(1),
+    "soak_2": lambda: soak(2),
+    "soak_3": lambda: soak(3),
+    "soak_13": lambda: soak(13),
     "review_region_move": review_region_move,
     "review_region_control": lambda: review_region_move(moved=False),
     "review_expiry_job": review_expiry_job,
