@@ -367,8 +367,10 @@ module rsl_host_regs
     else $error("rsl_host_regs: region %0d reaches beyond the LLR buffer", r);
   end
 
+  // The sampled reset in the antecedent keeps a reset of one edge, which
+  // the disable sees released already, from starting a check
   a_config_locked :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !config_open |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !config_open |=> $stable(
       {job_base_r, job_size_r, res_base_r, res_size_r, region_base_r, region_count_r}
   ))
   else $error("rsl_host_regs: configuration changed while locked");
