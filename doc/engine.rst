@@ -95,6 +95,15 @@ cycle 101, sorts its first bit in cycle 102, gets the survivors and sorts the
 second bit in cycle 104, and fetches the next G in cycle 106 while the
 second sort's survivors are written into the pointers and partial sums.
 
+A chained sort takes nothing from its frame in the cycle it issues. With the
+first sort's request the frame also hands the sorter the second bit's LLR of
+every candidate (candidate 2p + b gets path p's G for a first bit b). The
+sorter picks these by rank beside the metrics and registers the survivors'
+values (``o_next_llr``), so the second sort's metrics and LLRs are the
+sorter's own output flops. Whether a result starts a chained sort is a flop
+of the frame too, set while it waits for a first bit whose second bit is an
+information bit.
+
 A rate-0 node (all leaves frozen, stage 2 or higher) is computed by the
 operation that produces it but is not written and not descended. Its group
 forms the magnitudes of the row's negative LLRs in one cycle and sums them per
@@ -143,13 +152,17 @@ Two frames
 A decode starts in a free context when its mother-code buffer is full and its
 tables are valid, and the buffer that filled first starts first. The frame
 that started first wins every unit it asks for in the same cycle as the other
-frame. The sorter's input is picked by one-hot selects formed from the sort
-requests alone. A chained sort always comes from the frame whose sorter result
-is out in that cycle, so its select uses the registered result frame and does
-not wait for the frame pick. The frame keeps its two state decodes that start
-a sort request (``FS_BIT`` and ``FS_SORT_WAIT``) as flops of their own, which
-takes a few gates off the sorter's input select. A frame waiting for its sorter result or its write-back leaves every
-group free, and the other frame fills those cycles. Interleaving is on.
+frame, and that includes a chained sort of the younger frame. The losing
+chain waits one cycle in ``FS_BIT`` and is then requested again from the
+frame's own registers. The sorter gets the chained request and every frame's
+request side by side, adds and compares each of them in full, and a one-hot
+select formed from the sort requests alone picks one just before the stage-1
+flops. We do it this way because every request starts at flops while the
+select settles late. The frame also keeps its two state decodes that start a
+sort request (``FS_BIT`` and ``FS_SORT_WAIT``) as flops of their own, which
+takes a few gates off that select. A frame waiting for its sorter result or
+its write-back leaves every group free, and the other frame fills those
+cycles. Interleaving is on.
 
 The mother-code buffer is handed back in the cycle after the last row of the
 root's G is fetched, so the next decode's rate recovery runs beside the

@@ -39,11 +39,14 @@ module rsl_sc_engine
   localparam int PENALTY_W = 15;
   localparam int GROUPS = 5;
   localparam int BUFFER_W = $clog2(MOTHER_BUFFERS);
+  localparam int CANDIDATES = 2 * LIST_SIZE;
+  localparam int SORT_SOURCES = FRAMES + 1;
   localparam logic [2:0] UNIT_LEAF = 3'd5;
   localparam logic [2:0] UNIT_SORT = 3'd6;
   localparam logic [2:0] UNIT_FINAL = 3'd7;
 
   typedef logic [LIST_SIZE-1:0][ROW_LLRS-1:0][LLR_W-1:0] row_t;
+  typedef logic [CANDIDATES-1:0][LLR_W-1:0] next_llr_t;
 
   // Frame context signals
   logic         [        FRAMES-1:0]                               start;
@@ -69,7 +72,7 @@ module rsl_sc_engine
   logic         [        FRAMES-1:0][LIST_SIZE-1:0][    LLR_W-1:0] sort_llr;
   logic         [        FRAMES-1:0][LIST_SIZE-1:0]                sort_active;
   logic         [        FRAMES-1:0]                               sort_chain;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0][    LLR_W-1:0] chain_llr;
+  next_llr_t    [        FRAMES-1:0]                               sort_next_llr;
   logic         [        FRAMES-1:0][      K_W-1:0]                info_index;
   logic         [        FRAMES-1:0]                               pm_init;
   logic         [        FRAMES-1:0]                               pm_remap_valid;
@@ -127,6 +130,7 @@ module rsl_sc_engine
   logic         [     LIST_SIZE-1:0]                               sorted_bit;
   logic         [     LIST_SIZE-1:0][     PM_W-1:0]                sorted_metric;
   logic         [     LIST_SIZE-1:0]                               sorted_active;
+  logic         [     LIST_SIZE-1:0][    LLR_W-1:0]                sorted_next_llr;
   logic                                                            final_issue;
   logic         [       FRAME_W-1:0]                               final_frame;
   logic                                                            crc_final_valid;
@@ -238,12 +242,13 @@ module rsl_sc_engine
         .o_sort_llr       (sort_llr[f]),
         .o_sort_active    (sort_active[f]),
         .o_sort_chain     (sort_chain[f]),
-        .o_chain_llr      (chain_llr[f]),
+        .o_sort_next_llr  (sort_next_llr[f]),
         .i_sort_valid     (sort_valid[f]),
         .i_sort_parent    (sorted_parent),
         .i_sort_bit       (sorted_bit),
         .i_sort_metric    (sorted_metric),
         .i_sort_active    (sorted_active),
+        .i_sort_next_llr  (sorted_next_llr),
         .o_info_index     (info_index[f]),
         .i_leaf_valid     (leaf_valid[f]),
         .i_llr0           (leaf_llr0),
@@ -507,17 +512,19 @@ module rsl_sc_engine
   // Sorter
 
 
-  // The sorter's input is an AND-OR of one-hot selects built from the sort
-  // requests alone, rather than the full arbitration. A chained sort belongs
-  // to the frame whose result is out this cycle (the registered sorted_frame),
-  // so the chain select does not wait for the frame pick.
-  logic                            chain_request;
-  logic                            chain_select;
-  logic [   FRAMES-1:0]            frame_wins;
-  logic [   FRAMES-1:0]            frame_select;
-  logic [LIST_SIZE-1:0][ PM_W-1:0] sort_in_metric;
-  logic [LIST_SIZE-1:0][LLR_W-1:0] sort_in_llr;
-  logic [LIST_SIZE-1:0]            sort_in_active;
+  // The sorter takes every possible request (the chained sort as source 0,
+  // then each frame) and a one-hot select built from the sort requests alone,
+  // which it applies after its comparators. A chained sort starts from the
+  // sorter's own output flops, and its frame's chain flag is a flop too.
+  logic                                                   chain_request;
+  logic                                                   chain_select;
+  logic      [      FRAMES-1:0]                           frame_wins;
+  logic      [      FRAMES-1:0]                           frame_select;
+  logic      [SORT_SOURCES-1:0]                           sort_select;
+  logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0][ PM_W-1:0] sort_in_metric;
+  logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0][LLR_W-1:0] sort_in_llr;
+  logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0]            sort_in_active;
+  next_llr_t                                              sort_in_next_llr;
 
   for (genvar f = 0; f < FRAMES; f++) begin : g_sort_select
     assign frame_wins[f]   = req_sort[f] && (!req_sort[FRAMES-1-f] || first_frame_r == FRAME_W'(f));
@@ -525,35 +532,38 @@ module rsl_sc_engine
   end
 
   assign chain_request = |sort_chain;
-  assign chain_select  = chain_request && frame_wins[sorted_frame];
+  assign chain_select  = |(sort_chain & frame_wins);
   assign sort_issue    = |req_sort;
   assign sort_frame    = frame_wins[1] ? FRAME_W'(1) : FRAME_W'(0);
+  assign sort_select   = {frame_select, chain_select};
 
-  always_comb begin
-    sort_in_metric = chain_select ? sorted_metric : '0;
-    sort_in_active = chain_select ? sorted_active : '0;
-    sort_in_llr    = chain_select ? chain_llr[sorted_frame] : '0;
-    for (int f = 0; f < FRAMES; f++) begin
-      sort_in_metric = sort_in_metric | (frame_select[f] ? sort_metric[f] : '0);
-      sort_in_active = sort_in_active | (frame_select[f] ? sort_active[f] : '0);
-      sort_in_llr    = sort_in_llr | (frame_select[f] ? sort_llr[f] : '0);
-    end
-  end
+  assign sort_in_metric = {sort_metric, sorted_metric};
+  assign sort_in_llr    = {sort_llr, sorted_next_llr};
+  assign sort_in_active = {sort_active, sorted_active};
 
-  rsl_metric_sort u_sort (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (sort_issue),
-      .i_frame (sort_frame),
-      .i_metric(sort_in_metric),
-      .i_llr   (sort_in_llr),
-      .i_active(sort_in_active),
-      .o_valid (sorted_valid),
-      .o_frame (sorted_frame),
-      .o_parent(sorted_parent),
-      .o_bit   (sorted_bit),
-      .o_metric(sorted_metric),
-      .o_active(sorted_active)
+  // Only a first-bit sort's next LLRs are used, and they go straight into
+  // stage-1 flops, so the full frame pick is early enough
+  assign sort_in_next_llr = sort_next_llr[sort_frame];
+
+  rsl_metric_sort #(
+      .SOURCES(SORT_SOURCES)
+  ) u_sort (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (sort_issue),
+      .i_frame   (sort_frame),
+      .i_select  (sort_select),
+      .i_metric  (sort_in_metric),
+      .i_llr     (sort_in_llr),
+      .i_active  (sort_in_active),
+      .i_next_llr(sort_in_next_llr),
+      .o_valid   (sorted_valid),
+      .o_frame   (sorted_frame),
+      .o_parent  (sorted_parent),
+      .o_bit     (sorted_bit),
+      .o_metric  (sorted_metric),
+      .o_active  (sorted_active),
+      .o_next_llr(sorted_next_llr)
   );
 
   // CRC, alive bits and the winner

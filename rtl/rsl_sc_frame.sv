@@ -46,7 +46,9 @@ module rsl_sc_frame
     output logic [LIST_SIZE-1:0][LLR_W-1:0] o_sort_llr,
     output logic [LIST_SIZE-1:0]            o_sort_active,
     output logic                            o_sort_chain,
-    output logic [LIST_SIZE-1:0][LLR_W-1:0] o_chain_llr,
+
+    // Second-bit LLRs by sort candidate
+    output logic [2*LIST_SIZE-1:0][LLR_W-1:0] o_sort_next_llr,
 
     // Sorter result of this frame
     input  logic                             i_sort_valid,
@@ -54,6 +56,7 @@ module rsl_sc_frame
     input  logic [LIST_SIZE-1:0]             i_sort_bit,
     input  logic [LIST_SIZE-1:0][  PM_W-1:0] i_sort_metric,
     input  logic [LIST_SIZE-1:0]             i_sort_active,
+    input  logic [LIST_SIZE-1:0][ LLR_W-1:0] i_sort_next_llr,
     output logic [      K_W-1:0]             o_info_index,
 
     // Leaf unit result of this frame
@@ -124,6 +127,9 @@ module rsl_sc_frame
   // feeds the sorter's input select late in the cycle
   logic                                        in_bit_r;
   logic                                        in_sort_wait_r;
+  // Waiting for a first bit whose second bit is an information bit, so its
+  // result starts a chained sort
+  logic                                        chain_wait_r;
 
   // Decode context
   logic         [    N_LOG_W-1:0]              n_log2_r;
@@ -297,13 +303,12 @@ module rsl_sc_frame
 
   // Leaf pair
   // Frozen flags of the pair, looked up when its stage-1 node is written
-  logic [          1:0]            pair_frozen_r;
-  logic                            bit_frozen;
-  logic                            second_frozen;
-  logic                            frozen_update;
-  logic                            sort_result;
-  logic [LIST_SIZE-1:0][LLR_W-1:0] llr1_picked;
-  logic [LIST_SIZE-1:0]            first_bit_picked;
+  logic [          1:0] pair_frozen_r;
+  logic                 bit_frozen;
+  logic                 second_frozen;
+  logic                 frozen_update;
+  logic                 sort_result;
+  logic [LIST_SIZE-1:0] first_bit_picked;
 
   assign bit_frozen    = bit_r ? pair_frozen_r[1] : pair_frozen_r[0];
   assign second_frozen = pair_frozen_r[1];
@@ -312,7 +317,6 @@ module rsl_sc_frame
 
   always_comb begin
     for (int j = 0; j < LIST_SIZE; j++) begin
-      llr1_picked[j] = i_sort_bit[j] ? llr1_one_r[i_sort_parent[j]] : llr1_zero_r[i_sort_parent[j]];
       first_bit_picked[j] = first_bit_r[i_sort_parent[j]];
     end
   end
@@ -422,7 +426,7 @@ module rsl_sc_frame
   logic final_request;
   logic op_request;
 
-  assign sort_chain = sort_result && !bit_r && !second_frozen;
+  assign sort_chain = chain_wait_r && i_sort_valid;
   assign sort_request = (in_bit_r && !metric_busy && !bit_frozen) || sort_chain;
   assign leaf_request = (state_r == FS_LEAF) && !hold_r;
   assign final_request = (state_r == FS_FINAL) && !metric_busy && (wait_r == '0);
@@ -456,13 +460,10 @@ module rsl_sc_frame
   assign o_fetch_mother    = !leaf_request && (view_stage == n_log2_r);
   assign o_n_log2          = n_log2_r;
 
-  // A second sort straight from the first one's survivors takes the sorter's
-  // own outputs, and only the second bit's LLR comes from here
   assign o_sort_metric     = metric_r;
   assign o_sort_active     = active_r;
   assign o_sort_llr        = bit_llr_r;
   assign o_sort_chain      = sort_chain;
-  assign o_chain_llr       = llr1_picked;
 
   assign o_info_index      = info_index_r[info_count_r];
 
@@ -475,6 +476,16 @@ module rsl_sc_frame
   assign o_pm_done_stage   = complete_leaf ? N_LOG_W'(1) : view_child;
   assign o_pm_done_target  = top_stage;
   assign o_pm_done_beta    = complete_beta;
+
+  // A chained sort takes its metrics and its second-bit LLRs from the sorter's
+  // own outputs, which picks the latter by rank from these candidates (2p +
+  // first bit)
+  always_comb begin
+    for (int p = 0; p < LIST_SIZE; p++) begin
+      o_sort_next_llr[2*p]   = llr1_zero_r[p];
+      o_sort_next_llr[2*p+1] = llr1_one_r[p];
+    end
+  end
 
   // Early termination looks at the alive bits once a CRC bit has landed
   logic crc_bit;
@@ -551,10 +562,12 @@ module rsl_sc_frame
       state_r        <= FS_IDLE;
       in_bit_r       <= 1'b0;
       in_sort_wait_r <= 1'b0;
+      chain_wait_r   <= 1'b0;
     end else begin
       state_r        <= state_nxt;
       in_bit_r       <= state_nxt == FS_BIT;
       in_sort_wait_r <= state_nxt == FS_SORT_WAIT;
+      chain_wait_r   <= state_nxt == FS_SORT_WAIT && !sort_result && !bit_r && !second_frozen;
     end
   end
 
@@ -667,8 +680,8 @@ module rsl_sc_frame
       bit_cost_r  <= zero_cost(llr1_zero_r);
       first_bit_r <= '0;
     end else if (sort_result && !bit_r) begin
-      bit_llr_r   <= llr1_picked;
-      bit_cost_r  <= zero_cost(llr1_picked);
+      bit_llr_r   <= i_sort_next_llr;
+      bit_cost_r  <= zero_cost(i_sort_next_llr);
       first_bit_r <= i_sort_bit;
     end
   end
@@ -788,6 +801,10 @@ module rsl_sc_frame
   a_state_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    in_bit_r == (state_r == FS_BIT) && in_sort_wait_r == (state_r == FS_SORT_WAIT));
+
+  a_chain_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   chain_wait_r == (in_sort_wait_r && !bit_r && !second_frozen));
 
   // One completion per cycle, and metric users wait for rate-0 penalties
   a_single_completion :

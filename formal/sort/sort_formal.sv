@@ -1,16 +1,19 @@
-// Proof harness for rsl_metric_sort at list size 4 and 6-bit metrics
+// Proof harness for rsl_metric_sort at list size 4, 6-bit metrics and two sources
 module sort_formal #(
     parameter int LIST_SIZE = 4,
     parameter int PM_W = 6,
-    parameter int LLR_W = 5
+    parameter int LLR_W = 5,
+    parameter int SOURCES = 2
 ) (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            in_valid,
-    input logic                            in_frame,
-    input logic [LIST_SIZE-1:0][ PM_W-1:0] in_metric,
-    input logic [LIST_SIZE-1:0][LLR_W-1:0] in_llr,
-    input logic [LIST_SIZE-1:0]            in_active
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic                                             in_valid,
+    input logic                                             in_frame,
+    input logic [    SOURCES-1:0]                           in_select,
+    input logic [    SOURCES-1:0][LIST_SIZE-1:0][ PM_W-1:0] in_metric,
+    input logic [    SOURCES-1:0][LIST_SIZE-1:0][LLR_W-1:0] in_llr,
+    input logic [    SOURCES-1:0][LIST_SIZE-1:0]            in_active,
+    input logic [2*LIST_SIZE-1:0][    LLR_W-1:0]            in_next_llr
 );
 
   localparam int PATH_W = $clog2(LIST_SIZE);
@@ -25,26 +28,31 @@ module sort_formal #(
   logic [LIST_SIZE-1:0]             out_bit;
   logic [LIST_SIZE-1:0][  PM_W-1:0] out_metric;
   logic [LIST_SIZE-1:0]             out_active;
+  logic [LIST_SIZE-1:0][ LLR_W-1:0] out_next_llr;
 
   rsl_metric_sort #(
       .LIST_SIZE(LIST_SIZE),
       .PM_W     (PM_W),
       .LLR_W    (LLR_W),
-      .FRAME_W  (1)
+      .FRAME_W  (1),
+      .SOURCES  (SOURCES)
   ) u_dut (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .i_valid (in_valid),
-      .i_frame (in_frame),
-      .i_metric(in_metric),
-      .i_llr   (in_llr),
-      .i_active(in_active),
-      .o_valid (out_valid),
-      .o_frame (out_frame),
-      .o_parent(out_parent),
-      .o_bit   (out_bit),
-      .o_metric(out_metric),
-      .o_active(out_active)
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_valid   (in_valid),
+      .i_frame   (in_frame),
+      .i_select  (in_select),
+      .i_metric  (in_metric),
+      .i_llr     (in_llr),
+      .i_active  (in_active),
+      .i_next_llr(in_next_llr),
+      .o_valid   (out_valid),
+      .o_frame   (out_frame),
+      .o_parent  (out_parent),
+      .o_bit     (out_bit),
+      .o_metric  (out_metric),
+      .o_active  (out_active),
+      .o_next_llr(out_next_llr)
   );
 
   // Start in reset
@@ -56,17 +64,42 @@ module sort_formal #(
     if (!started) assume (!rst_n);
   end
 
+  // One source per request
+  always_comb begin
+    if (started && in_valid) assume (in_select != '0 && (in_select & (in_select - 1'b1)) == '0);
+  end
+
+  // The selected request
+  logic [LIST_SIZE-1:0][ PM_W-1:0] request_metric;
+  logic [LIST_SIZE-1:0][LLR_W-1:0] request_llr;
+  logic [LIST_SIZE-1:0]            request_active;
+
+  always_comb begin
+    request_metric = '0;
+    request_llr    = '0;
+    request_active = '0;
+    for (int s = 0; s < SOURCES; s++) begin
+      if (in_select[s]) begin
+        request_metric = request_metric | in_metric[s];
+        request_llr    = request_llr | in_llr[s];
+        request_active = request_active | in_active[s];
+      end
+    end
+  end
+
   // Requests delayed by two cycles
-  logic                            valid_d1;
-  logic                            valid_d2;
-  logic                            frame_d1;
-  logic                            frame_d2;
-  logic [LIST_SIZE-1:0][ PM_W-1:0] metric_d1;
-  logic [LIST_SIZE-1:0][ PM_W-1:0] metric_d2;
-  logic [LIST_SIZE-1:0][LLR_W-1:0] llr_d1;
-  logic [LIST_SIZE-1:0][LLR_W-1:0] llr_d2;
-  logic [LIST_SIZE-1:0]            active_d1;
-  logic [LIST_SIZE-1:0]            active_d2;
+  logic                             valid_d1;
+  logic                             valid_d2;
+  logic                             frame_d1;
+  logic                             frame_d2;
+  logic [ LIST_SIZE-1:0][ PM_W-1:0] metric_d1;
+  logic [ LIST_SIZE-1:0][ PM_W-1:0] metric_d2;
+  logic [ LIST_SIZE-1:0][LLR_W-1:0] llr_d1;
+  logic [ LIST_SIZE-1:0][LLR_W-1:0] llr_d2;
+  logic [ LIST_SIZE-1:0]            active_d1;
+  logic [ LIST_SIZE-1:0]            active_d2;
+  logic [CANDIDATES-1:0][LLR_W-1:0] next_llr_d1;
+  logic [CANDIDATES-1:0][LLR_W-1:0] next_llr_d2;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -78,12 +111,14 @@ module sort_formal #(
     end
     frame_d1  <= in_frame;
     frame_d2  <= frame_d1;
-    metric_d1 <= in_metric;
+    metric_d1 <= request_metric;
     metric_d2 <= metric_d1;
-    llr_d1    <= in_llr;
+    llr_d1    <= request_llr;
     llr_d2    <= llr_d1;
-    active_d1 <= in_active;
+    active_d1 <= request_active;
     active_d2 <= active_d1;
+    next_llr_d1 <= in_next_llr;
+    next_llr_d2 <= next_llr_d1;
   end
 
   // Candidate values of the delayed request
@@ -129,6 +164,7 @@ module sort_formal #(
         logic [VALUE_W-1:0] gap;
         gap = value[survivor[j]] - value[survivor[0]];
         if (!candidate_valid[survivor[j]]) sort_ok = 1'b0;
+        if (out_next_llr[j] != next_llr_d2[survivor[j]]) sort_ok = 1'b0;
         if (j > 0 && !out_active[j-1]) sort_ok = 1'b0;
         if (out_metric[j] != ((gap > METRIC_LIMIT) ? METRIC_LIMIT[PM_W-1:0] : gap[PM_W-1:0])) begin
           sort_ok = 1'b0;

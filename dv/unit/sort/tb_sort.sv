@@ -5,6 +5,7 @@ module tb_sort;
 
   localparam int REQUESTS = 20000;
   localparam int CANDIDATES = 2 * LIST_SIZE;
+  localparam int SOURCES = FRAMES + 1;
 
   typedef struct {
     int                               frame;
@@ -12,54 +13,67 @@ module tb_sort;
     logic [LIST_SIZE-1:0][PATH_W-1:0] parent;
     logic [LIST_SIZE-1:0]             bits;
     logic [LIST_SIZE-1:0][PM_W-1:0]   metric;
+    logic [LIST_SIZE-1:0][LLR_W-1:0]  next_llr;
     int                               due;
   } expect_t;
 
-  logic                                clk = 1'b0;
-  logic                                rst_n = 1'b0;
-  int                                  cycle = 0;
-  int                                  errors = 0;
-  int                                  checked = 0;
-  int                                  saturated = 0;
-  int                                  partial = 0;
+  logic                                               clk = 1'b0;
+  logic                                               rst_n = 1'b0;
+  int                                                 cycle = 0;
+  int                                                 errors = 0;
+  int                                                 checked = 0;
+  int                                                 saturated = 0;
+  int                                                 partial = 0;
 
-  logic                                in_valid;
-  logic    [  FRAME_W-1:0]             in_frame;
-  logic    [LIST_SIZE-1:0][  PM_W-1:0] in_metric;
-  logic    [LIST_SIZE-1:0][ LLR_W-1:0] in_llr;
-  logic    [LIST_SIZE-1:0]             in_active;
-  logic                                out_valid;
-  logic    [  FRAME_W-1:0]             out_frame;
-  logic    [LIST_SIZE-1:0][PATH_W-1:0] out_parent;
-  logic    [LIST_SIZE-1:0]             out_bit;
-  logic    [LIST_SIZE-1:0][  PM_W-1:0] out_metric;
-  logic    [LIST_SIZE-1:0]             out_active;
-  expect_t                             pending       [$];
+  logic                                               in_valid;
+  logic    [   FRAME_W-1:0]                           in_frame;
+  logic    [ LIST_SIZE-1:0][     PM_W-1:0]            in_metric;
+  logic    [ LIST_SIZE-1:0][    LLR_W-1:0]            in_llr;
+  logic    [ LIST_SIZE-1:0]                           in_active;
+  logic    [CANDIDATES-1:0][    LLR_W-1:0]            in_next_llr;
+  logic                                               out_valid;
+  logic    [   FRAME_W-1:0]                           out_frame;
+  logic    [ LIST_SIZE-1:0][   PATH_W-1:0]            out_parent;
+  logic    [ LIST_SIZE-1:0]                           out_bit;
+  logic    [ LIST_SIZE-1:0][     PM_W-1:0]            out_metric;
+  logic    [ LIST_SIZE-1:0]                           out_active;
+  logic    [ LIST_SIZE-1:0][    LLR_W-1:0]            out_next_llr;
+  expect_t                                            pending       [      $];
+
+  // The request goes to one source of the sorter, and the others carry garbage
+  logic    [   SOURCES-1:0]                           in_select;
+  logic    [   SOURCES-1:0][LIST_SIZE-1:0][ PM_W-1:0] source_metric;
+  logic    [   SOURCES-1:0][LIST_SIZE-1:0][LLR_W-1:0] source_llr;
+  logic    [   SOURCES-1:0][LIST_SIZE-1:0]            source_active;
+  int                                                 source_used   [SOURCES];
 
   always #1 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
 
   rsl_metric_sort u_dut (
-      .i_clk   (clk),
-      .i_rst_n (rst_n),
-      .i_valid (in_valid),
-      .i_frame (in_frame),
-      .i_metric(in_metric),
-      .i_llr   (in_llr),
-      .i_active(in_active),
-      .o_valid (out_valid),
-      .o_frame (out_frame),
-      .o_parent(out_parent),
-      .o_bit   (out_bit),
-      .o_metric(out_metric),
-      .o_active(out_active)
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_valid   (in_valid),
+      .i_frame   (in_frame),
+      .i_select  (in_select),
+      .i_metric  (source_metric),
+      .i_llr     (source_llr),
+      .i_active  (source_active),
+      .i_next_llr(in_next_llr),
+      .o_valid   (out_valid),
+      .o_frame   (out_frame),
+      .o_parent  (out_parent),
+      .o_bit     (out_bit),
+      .o_metric  (out_metric),
+      .o_active  (out_active),
+      .o_next_llr(out_next_llr)
   );
 
   // Reference ranking
-  function automatic expect_t reference(input logic [LIST_SIZE-1:0][PM_W-1:0] metric,
-                                        input logic [LIST_SIZE-1:0][LLR_W-1:0] llr,
-                                        input logic [LIST_SIZE-1:0] active);
+  function automatic expect_t reference(
+      input logic [LIST_SIZE-1:0][PM_W-1:0] metric, input logic [LIST_SIZE-1:0][LLR_W-1:0] llr,
+      input logic [LIST_SIZE-1:0] active, input logic [CANDIDATES-1:0][LLR_W-1:0] next_llr);
     expect_t result;
     int value[CANDIDATES];
     bit used[CANDIDATES];
@@ -91,8 +105,9 @@ module tb_sort;
 
     result.active = '0;
     result.parent = '0;
-    result.bits   = '0;
+    result.bits = '0;
     result.metric = '0;
+    result.next_llr = '0;
     for (int j = 0; j < LIST_SIZE; j++) begin
       if (order[j] >= 0) begin
         int gap;
@@ -101,6 +116,7 @@ module tb_sort;
         result.parent[j] = PATH_W'(order[j] / 2);
         result.bits[j] = order[j][0];
         result.metric[j] = PM_W'((gap > PM_MAX) ? PM_MAX : gap);
+        result.next_llr[j] = next_llr[order[j]];
       end
     end
     return result;
@@ -115,6 +131,7 @@ module tb_sort;
   // One request in one of several value mixes
   task automatic drive_request(input int mix);
     int paths;
+    int source;
     expect_t expected;
 
     case ($urandom_range(
@@ -156,10 +173,28 @@ module tb_sort;
         in_llr[p]    = LLR_W'($urandom);
       end
     end
+    for (int c = 0; c < CANDIDATES; c++) in_next_llr[c] = LLR_W'($urandom);
+
+    source = $urandom_range(SOURCES - 1);
+    source_used[source]++;
+    for (int s = 0; s < SOURCES; s++) begin
+      in_select[s] = (s == source);
+      if (s == source) begin
+        source_metric[s] = in_metric;
+        source_llr[s]    = in_llr;
+        source_active[s] = in_active;
+      end else begin
+        for (int p = 0; p < LIST_SIZE; p++) begin
+          source_metric[s][p] = ($urandom_range(3) == 0) ? 'x : PM_W'($urandom);
+          source_llr[s][p]    = LLR_W'($urandom);
+          source_active[s][p] = $urandom_range(1);
+        end
+      end
+    end
 
     in_valid = 1'b1;
     in_frame = FRAME_W'($urandom_range(FRAMES - 1));
-    expected = reference(in_metric, in_llr, in_active);
+    expected = reference(in_metric, in_llr, in_active, in_next_llr);
     expected.frame = in_frame;
     expected.due = cycle + 2;
     pending.push_back(expected);
@@ -192,6 +227,11 @@ module tb_sort;
                      expected.bits[j], expected.metric[j]);
             errors++;
           end
+          if (expected.active[j] && out_next_llr[j] !== expected.next_llr[j]) begin
+            $display("FAIL cycle %0d: survivor %0d next LLR %0d, expected %0d", cycle, j,
+                     $signed(out_next_llr[j]), $signed(expected.next_llr[j]));
+            errors++;
+          end
           if (expected.active[j] && expected.metric[j] == PM_MAX) saturated++;
         end
         if (expected.active != '1) partial++;
@@ -213,6 +253,12 @@ module tb_sort;
     in_metric = '0;
     in_llr    = '0;
     in_active = '0;
+    in_next_llr = '0;
+    in_select = '0;
+    source_metric = '0;
+    source_llr = '0;
+    source_active = '0;
+    for (int s = 0; s < SOURCES; s++) source_used[s] = 0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -221,9 +267,14 @@ module tb_sort;
       @(negedge clk);
       gap_percent = ((sent / 1000) % 2 == 0) ? 0 : 40;
       if ($urandom_range(99) < gap_percent) begin
-        in_valid  = 1'b0;
-        in_metric = 'x;
-        in_llr    = 'x;
+        in_valid      = 1'b0;
+        in_metric     = 'x;
+        in_llr        = 'x;
+        in_next_llr   = 'x;
+        in_select     = '0;
+        source_metric = 'x;
+        source_llr    = 'x;
+        source_active = 'x;
       end else begin
         drive_request(sent % 4);
         sent++;
@@ -235,6 +286,12 @@ module tb_sort;
 
     $display("tb_sort: %0d results checked, %0d with fewer than %0d paths, %0d saturated metrics",
              checked, partial, LIST_SIZE, saturated);
+    for (int s = 0; s < SOURCES; s++) begin
+      if (source_used[s] == 0) begin
+        $display("FAIL tb_sort: no request through source %0d", s);
+        $fatal(1);
+      end
+    end
     if (checked != REQUESTS || saturated == 0 || partial == 0) begin
       $display("FAIL tb_sort: %0d of %0d results seen", checked, REQUESTS);
       $fatal(1);
