@@ -1,0 +1,3 @@
+rtl/rsl_pkg.sv
+rtl/rsl_polar_pkg.sv
+rtl/rsl_sc_frame.sv
