@@ -159,13 +159,18 @@ Metric sorter (``rsl_metric_sort``)
       * - Port
         - Dir
         - Meaning
-      * - ``i_valid``, ``i_frame``
+      * - ``i_valid``, ``i_frame``, ``i_select[SOURCES]``
         - in
-        - request
-      * - ``i_metric[LIST_SIZE]`` (``PM_W``), ``i_llr[LIST_SIZE]``
-          (``LLR_W``, signed), ``i_active[LIST_SIZE]``
+        - request, and its one-hot source (0 the chained sort, 1 + f
+          frame f)
+      * - ``i_metric[SOURCES][LIST_SIZE]`` (``PM_W``),
+          ``i_llr[SOURCES][LIST_SIZE]`` (``LLR_W``, signed),
+          ``i_active[SOURCES][LIST_SIZE]``
         - in
-        - path metrics, the leaf LLR of each path, active paths
+        - path metrics, the leaf LLR of each path, active paths, per source
+      * - ``i_next_llr[2 LIST_SIZE]`` (``LLR_W``, signed)
+        - in
+        - second-bit LLR of candidate 2p + b, carried for a chained sort
       * - ``o_valid``, ``o_frame``
         - out
         - result, exactly two cycles after the request
@@ -174,6 +179,9 @@ Metric sorter (``rsl_metric_sort``)
         - out
         - survivor j comes from path ``o_parent[j]`` with bit
           ``o_bit[j]``, with its normalised metric
+      * - ``o_next_llr[LIST_SIZE]`` (``LLR_W``, signed)
+        - out
+        - second-bit LLR of survivor j, the chained sort's leaf LLR
 
 CRC and early termination (``rsl_crc_et``)
    Per frame and path: a 24-bit accumulator, a 4-bit alive mask and the
