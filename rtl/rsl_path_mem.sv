@@ -108,18 +108,41 @@ module rsl_path_mem
     end
   end
 
+  // Set bits of a vector below position p, counted one-hot. The two halves
+  // are counted apart and combined, which keeps the chain half as deep.
+  function automatic logic [LIST_SIZE-1:0] count_below(input logic [LIST_SIZE-1:0] bits,
+                                                       input int p);
+    logic [LIST_SIZE-1:0] low;
+    logic [LIST_SIZE-1:0] high;
+    low  = LIST_SIZE'(1);
+    high = LIST_SIZE'(1);
+    for (int q = 0; q < p; q++) begin
+      if (q < LIST_SIZE / 2) begin
+        low = bits[q] ? low << 1 : low;
+      end else begin
+        high = bits[q] ? high << 1 : high;
+      end
+    end
+    count_below = '0;
+    for (int i = 0; i < LIST_SIZE; i++) begin
+      for (int j = 0; i + j < LIST_SIZE; j++) begin
+        if (low[i] && high[j]) count_below[i+j] = 1'b1;
+      end
+    end
+  endfunction
+
   // Buffer allocation of every stage. It depends on registers only, so the
   // written stage and the first-row flag pick finished results and do not
   // start the long compare and count chain at the write ports.
-  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0][PATH_W-1:0] stage_key;
-  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0]             stage_mover;
-  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0]             stage_free;
-  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0][PATH_W-1:0] stage_allocated;
-  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0]             stage_taken;
-  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0]             first_hit;
-  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0][PATH_W-1:0] first_lane;
-  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0]             place_hit;
-  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0][PATH_W-1:0] place_lane;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0][   PATH_W-1:0] stage_key;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0]                stage_mover;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0]                stage_free;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0][   PATH_W-1:0] stage_allocated;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0]                stage_taken;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0]                first_hit;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0][LIST_SIZE-1:0] first_lane;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0]                place_hit;
+  logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0][LIST_SIZE-1:0] place_lane;
 
   always_comb begin
     logic [LIST_SIZE-1:0]                keeper;
@@ -156,11 +179,9 @@ module rsl_path_mem
       // Ranks among movers and among free buffers, kept one-hot. Adders
       // here put two full-adder stages on the path to the write enables,
       // while one-hot ranks compare with a single AND-OR.
-      mover_rank[0] = LIST_SIZE'(1);
-      free_rank[0]  = LIST_SIZE'(1);
-      for (int p = 1; p < LIST_SIZE; p++) begin
-        mover_rank[p] = stage_mover[s][p-1] ? mover_rank[p-1] << 1 : mover_rank[p-1];
-        free_rank[p]  = stage_free[s][p-1] ? free_rank[p-1] << 1 : free_rank[p-1];
+      for (int p = 0; p < LIST_SIZE; p++) begin
+        mover_rank[p] = count_below(stage_mover[s], p);
+        free_rank[p]  = count_below(stage_free[s], p);
       end
 
       // The k-th mover takes the k-th free buffer
@@ -173,25 +194,30 @@ module rsl_path_mem
             stage_taken[s][b]     = 1'b1;
           end
           if (match || (keeper[p] && stage_key[s][p] == PATH_W'(b))) begin
-            first_hit[s][b]  = 1'b1;
-            first_lane[s][b] = first_lane[s][b] | PATH_W'(p);
+            first_hit[s][b]     = 1'b1;
+            first_lane[s][b][p] = 1'b1;
           end
           if (active_r[p] && stage_key[s][p] == PATH_W'(b)) begin
-            place_hit[s][b]  = 1'b1;
-            place_lane[s][b] = place_lane[s][b] | PATH_W'(p);
+            place_hit[s][b]     = 1'b1;
+            place_lane[s][b][p] = 1'b1;
           end
         end
       end
     end
   end
 
-  // Lane writing each buffer of the written stage
-  logic [LIST_SIZE-1:0][  PATH_W-1:0]            buffer_lane;
-  logic [LIST_SIZE-1:0][ROW_LLRS-1:0][LLR_W-1:0] write_row;
+  // Lane writing each buffer of the written stage, one-hot
+  logic [LIST_SIZE-1:0][LIST_SIZE-1:0]            buffer_lane;
+  logic [LIST_SIZE-1:0][ ROW_LLRS-1:0][LLR_W-1:0] write_row;
 
   always_comb begin
     buffer_lane = i_wr_first ? first_lane[i_wr_stage] : place_lane[i_wr_stage];
-    for (int b = 0; b < LIST_SIZE; b++) write_row[b] = i_wr_data[buffer_lane[b]];
+    write_row   = '0;
+    for (int b = 0; b < LIST_SIZE; b++) begin
+      for (int p = 0; p < LIST_SIZE; p++) begin
+        if (buffer_lane[b][p]) write_row[b] = write_row[b] | i_wr_data[p];
+      end
+    end
   end
 
   // LLR buffers
@@ -432,7 +458,7 @@ module rsl_path_mem
       for (int p = 0; p < LIST_SIZE; p++) begin
         if (active_r[p] && write_buffer[p] == PATH_W'(b)) begin
           hit = 1'b1;
-          if (buffer_lane[b] != PATH_W'(p)) writes_selected = 1'b0;
+          if (buffer_lane[b] != LIST_SIZE'(1) << p) writes_selected = 1'b0;
         end
       end
       if (buffer_hit[b] != hit) writes_selected = 1'b0;
