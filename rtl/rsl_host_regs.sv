@@ -68,53 +68,69 @@ module rsl_host_regs
     return result;
   endfunction
 
-  logic                                          active_r;
-  logic                                          access;
-  logic                                          write;
-  logic [            APB_ADDR_W-1:0]             addr;
-  logic                                          mapped;
-  logic [            APB_DATA_W-1:0]             read_value;
-  logic [            APB_DATA_W-1:0]             written;
-  logic [              ERR_BITS-1:0]             clear_mask;
-  logic                                          busy_r;
-  logic                                          config_open;
-  logic [                  UNIT_W:0]             region_end;
+  logic                                              active_r;
+  logic                                              access;
+  logic                                              write;
+  logic [            APB_ADDR_W-1:0]                 addr;
+  logic                                              mapped;
+  logic [            APB_DATA_W-1:0]                 read_value;
+  logic [              ERR_BITS-1:0]                 clear_mask;
+  logic                                              busy_r;
+  logic                                              config_open;
 
-  logic                                          enable_r;
-  logic                                          enable_nxt;
-  logic                                          early_term_r;
-  logic                                          early_term_nxt;
-  logic                                          soft_reset_start;
-  logic [              IRQ_BITS-1:0]             irq_status_r;
-  logic [              IRQ_BITS-1:0]             irq_status_nxt;
-  logic [              IRQ_BITS-1:0]             irq_enable_r;
-  logic [              IRQ_BITS-1:0]             irq_enable_nxt;
-  logic [              ERR_BITS-1:0]             err_cause_r;
-  logic [              ERR_BITS-1:0]             err_cause_nxt;
-  logic [AXI_ADDR_W-1:BASE_LO_SHIFT]             job_base_r;
-  logic [AXI_ADDR_W-1:BASE_LO_SHIFT]             job_base_nxt;
-  logic [          RING_INDEX_W-1:0]             job_size_r;
-  logic [          RING_INDEX_W-1:0]             job_size_nxt;
-  logic [          RING_INDEX_W-1:0]             job_prod_r;
-  logic [          RING_INDEX_W-1:0]             job_prod_nxt;
-  logic [AXI_ADDR_W-1:BASE_LO_SHIFT]             res_base_r;
-  logic [AXI_ADDR_W-1:BASE_LO_SHIFT]             res_base_nxt;
-  logic [          RING_INDEX_W-1:0]             res_size_r;
-  logic [          RING_INDEX_W-1:0]             res_size_nxt;
-  logic [          RING_INDEX_W-1:0]             res_cons_r;
-  logic [          RING_INDEX_W-1:0]             res_cons_nxt;
-  logic [               REGIONS-1:0][UNIT_W-1:0] region_base_r;
-  logic [               REGIONS-1:0][UNIT_W-1:0] region_base_nxt;
-  logic [               REGIONS-1:0][UNIT_W-1:0] region_count_r;
-  logic [               REGIONS-1:0][UNIT_W-1:0] region_count_nxt;
-  logic [            APB_DATA_W-1:0]             cnt_decodes_r;
-  logic [            APB_DATA_W-1:0]             cnt_shared_r;
-  logic [            APB_DATA_W-1:0]             cnt_late_r;
-  logic [            APB_DATA_W-1:0]             cnt_dropped_r;
-  logic                                          decode_event_r;
-  logic                                          shared_event_r;
-  logic [            APB_DATA_W-1:0]             ctrl_value;
-  logic [            APB_DATA_W-1:0]             status_value;
+  logic                                              enable_r;
+  logic                                              enable_nxt;
+  logic                                              early_term_r;
+  logic                                              early_term_nxt;
+  logic                                              soft_reset_start;
+  logic [              IRQ_BITS-1:0]                 irq_status_r;
+  logic [              IRQ_BITS-1:0]                 irq_status_nxt;
+  logic [              IRQ_BITS-1:0]                 irq_enable_r;
+  logic [              IRQ_BITS-1:0]                 irq_enable_nxt;
+  logic [              ERR_BITS-1:0]                 err_cause_r;
+  logic [              ERR_BITS-1:0]                 err_cause_nxt;
+  logic [AXI_ADDR_W-1:BASE_LO_SHIFT]                 job_base_r;
+  logic [AXI_ADDR_W-1:BASE_LO_SHIFT]                 job_base_nxt;
+  logic [          RING_INDEX_W-1:0]                 job_size_r;
+  logic [          RING_INDEX_W-1:0]                 job_size_nxt;
+  logic [          RING_INDEX_W-1:0]                 job_prod_r;
+  logic [          RING_INDEX_W-1:0]                 job_prod_nxt;
+  logic [AXI_ADDR_W-1:BASE_LO_SHIFT]                 res_base_r;
+  logic [AXI_ADDR_W-1:BASE_LO_SHIFT]                 res_base_nxt;
+  logic [          RING_INDEX_W-1:0]                 res_size_r;
+  logic [          RING_INDEX_W-1:0]                 res_size_nxt;
+  logic [          RING_INDEX_W-1:0]                 res_cons_r;
+  logic [          RING_INDEX_W-1:0]                 res_cons_nxt;
+  logic [               REGIONS-1:0][    UNIT_W-1:0] region_base_r;
+  logic [               REGIONS-1:0][    UNIT_W-1:0] region_base_nxt;
+  logic [               REGIONS-1:0][    UNIT_W-1:0] region_count_r;
+  logic [               REGIONS-1:0][    UNIT_W-1:0] region_count_nxt;
+  logic [            APB_DATA_W-1:0]                 cnt_decodes_r;
+  logic [            APB_DATA_W-1:0]                 cnt_shared_r;
+  logic [            APB_DATA_W-1:0]                 cnt_late_r;
+  logic [            APB_DATA_W-1:0]                 cnt_dropped_r;
+  logic                                              decode_event_r;
+  logic                                              shared_event_r;
+  logic [            APB_DATA_W-1:0]                 ctrl_value;
+  logic [            APB_DATA_W-1:0]                 status_value;
+
+  // Merged words, of which each register keeps its own bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [            APB_DATA_W-1:0]                 ctrl_written;
+  logic [            APB_DATA_W-1:0]                 irq_enable_written;
+  logic [            APB_DATA_W-1:0]                 job_base_lo_written;
+  logic [            APB_DATA_W-1:0]                 job_base_hi_written;
+  logic [            APB_DATA_W-1:0]                 job_size_written;
+  logic [            APB_DATA_W-1:0]                 job_prod_written;
+  logic                                              job_prod_fits;
+  logic [            APB_DATA_W-1:0]                 res_base_lo_written;
+  logic [            APB_DATA_W-1:0]                 res_base_hi_written;
+  logic [            APB_DATA_W-1:0]                 res_size_written;
+  logic [            APB_DATA_W-1:0]                 res_cons_written;
+  logic                                              res_cons_fits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [               REGIONS-1:0][APB_DATA_W-1:0] region_written;
+  logic [               REGIONS-1:0]                 region_fits;
 
   // Ports accept nothing in the first cycle after reset
   always_ff @(posedge i_clk) begin
@@ -194,9 +210,40 @@ module rsl_host_regs
   assign o_apb_prdata = read_value;
   assign o_apb_pslverr = access && !mapped;
 
-  assign written = merge(read_value, i_apb_pwdata, i_apb_pstrb);
   assign clear_mask = i_apb_pwdata[ERR_BITS-1:0] & {ERR_BITS{i_apb_pstrb[0]}};
-  assign region_end = {1'b0, written[UNIT_W-1:0]} + {1'b0, written[16+:UNIT_W]};
+
+  // Each register merges the write with its own old value rather than with
+  // the read mux. The address then skips the read mux, the merge and the
+  // range checks on its way to the write enables, which the input delay needs.
+  assign ctrl_written = merge(ctrl_value, i_apb_pwdata, i_apb_pstrb);
+  assign irq_enable_written = merge(32'(irq_enable_r), i_apb_pwdata, i_apb_pstrb);
+  assign job_base_lo_written = merge(
+      {job_base_r[31:BASE_LO_SHIFT], 5'd0}, i_apb_pwdata, i_apb_pstrb
+  );
+  assign job_base_hi_written = merge(32'(job_base_r[AXI_ADDR_W-1:32]), i_apb_pwdata, i_apb_pstrb);
+  assign job_size_written = merge(32'(job_size_r), i_apb_pwdata, i_apb_pstrb);
+  assign job_prod_written = merge(32'(job_prod_r), i_apb_pwdata, i_apb_pstrb);
+  assign res_base_lo_written = merge(
+      {res_base_r[31:BASE_LO_SHIFT], 5'd0}, i_apb_pwdata, i_apb_pstrb
+  );
+  assign res_base_hi_written = merge(32'(res_base_r[AXI_ADDR_W-1:32]), i_apb_pwdata, i_apb_pstrb);
+  assign res_size_written = merge(32'(res_size_r), i_apb_pwdata, i_apb_pstrb);
+  assign res_cons_written = merge(32'(res_cons_r), i_apb_pwdata, i_apb_pstrb);
+
+  assign job_prod_fits = job_prod_written[31:RING_INDEX_W] == '0 &&
+      job_prod_written[RING_INDEX_W-1:0] < job_size_r;
+  assign res_cons_fits = res_cons_written[31:RING_INDEX_W] == '0 &&
+      res_cons_written[RING_INDEX_W-1:0] < res_size_r;
+
+  // Regions
+  always_comb begin
+    for (int r = 0; r < REGIONS; r++) begin
+      region_written[r] =
+          merge(32'(region_count_r[r]) << 16 | 32'(region_base_r[r]), i_apb_pwdata, i_apb_pstrb);
+      region_fits[r] = {1'b0, region_written[r][UNIT_W-1:0]} +
+          {1'b0, region_written[r][16+:UNIT_W]} <= (UNIT_W + 1)'(LLR_UNITS);
+    end
+  end
 
   // Register writes
   always_comb begin
@@ -216,44 +263,40 @@ module rsl_host_regs
     if (write) begin
       unique case (addr)
         REG_CTRL: begin
-          enable_nxt       = written[CTRL_ENABLE];
-          early_term_nxt   = written[CTRL_EARLY_TERM];
-          soft_reset_start = written[CTRL_SOFT_RESET] && !i_soft_reset_busy;
+          enable_nxt       = ctrl_written[CTRL_ENABLE];
+          early_term_nxt   = ctrl_written[CTRL_EARLY_TERM];
+          soft_reset_start = ctrl_written[CTRL_SOFT_RESET] && !i_soft_reset_busy;
         end
-        REG_IRQ_ENABLE: irq_enable_nxt = written[IRQ_BITS-1:0];
+        REG_IRQ_ENABLE: irq_enable_nxt = irq_enable_written[IRQ_BITS-1:0];
         REG_JOB_BASE_LO: begin
-          if (config_open) job_base_nxt[31:BASE_LO_SHIFT] = written[31:BASE_LO_SHIFT];
+          if (config_open) job_base_nxt[31:BASE_LO_SHIFT] = job_base_lo_written[31:BASE_LO_SHIFT];
         end
         REG_JOB_BASE_HI: begin
-          if (config_open) job_base_nxt[AXI_ADDR_W-1:32] = written[AXI_ADDR_W-33:0];
+          if (config_open) job_base_nxt[AXI_ADDR_W-1:32] = job_base_hi_written[AXI_ADDR_W-33:0];
         end
         REG_JOB_SIZE: begin
-          if (config_open) job_size_nxt = written[RING_INDEX_W-1:0];
+          if (config_open) job_size_nxt = job_size_written[RING_INDEX_W-1:0];
         end
         REG_JOB_PROD: begin
-          if (written[31:RING_INDEX_W] == '0 && written[RING_INDEX_W-1:0] < job_size_r) begin
-            job_prod_nxt = written[RING_INDEX_W-1:0];
-          end
+          if (job_prod_fits) job_prod_nxt = job_prod_written[RING_INDEX_W-1:0];
         end
         REG_RES_BASE_LO: begin
-          if (config_open) res_base_nxt[31:BASE_LO_SHIFT] = written[31:BASE_LO_SHIFT];
+          if (config_open) res_base_nxt[31:BASE_LO_SHIFT] = res_base_lo_written[31:BASE_LO_SHIFT];
         end
         REG_RES_BASE_HI: begin
-          if (config_open) res_base_nxt[AXI_ADDR_W-1:32] = written[AXI_ADDR_W-33:0];
+          if (config_open) res_base_nxt[AXI_ADDR_W-1:32] = res_base_hi_written[AXI_ADDR_W-33:0];
         end
         REG_RES_SIZE: begin
-          if (config_open) res_size_nxt = written[RING_INDEX_W-1:0];
+          if (config_open) res_size_nxt = res_size_written[RING_INDEX_W-1:0];
         end
         REG_RES_CONS: begin
-          if (written[31:RING_INDEX_W] == '0 && written[RING_INDEX_W-1:0] < res_size_r) begin
-            res_cons_nxt = written[RING_INDEX_W-1:0];
-          end
+          if (res_cons_fits) res_cons_nxt = res_cons_written[RING_INDEX_W-1:0];
         end
         default: begin
           if (config_open && addr[APB_ADDR_W-1:5] == REG_REGION0[APB_ADDR_W-1:5] &&
-              region_end <= (UNIT_W + 1)'(LLR_UNITS)) begin
-            region_base_nxt[addr[4:2]]  = written[UNIT_W-1:0];
-            region_count_nxt[addr[4:2]] = written[16+:UNIT_W];
+              region_fits[addr[4:2]]) begin
+            region_base_nxt[addr[4:2]]  = region_written[addr[4:2]][UNIT_W-1:0];
+            region_count_nxt[addr[4:2]] = region_written[addr[4:2]][16+:UNIT_W];
           end
         end
       endcase

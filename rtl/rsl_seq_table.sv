@@ -68,6 +68,8 @@ module rsl_seq_table
   localparam int INDEX_W = $clog2(TABLE_ENTRIES);
   localparam int QUERY_W = INDEX_W + 1;
   localparam int QUERIES = 2 * TABLE_ENTRIES;
+  localparam int QUERY_GROUP = (QUERIES < 8) ? QUERIES : 8;
+  localparam int QUERY_GROUPS = QUERIES / QUERY_GROUP;
 
   typedef enum logic [1:0] {
     DEC_IDLE    = 2'd0,
@@ -83,6 +85,25 @@ module rsl_seq_table
       if (vector[i]) index = INDEX_W'(i);
     end
     return index;
+  endfunction
+
+  // Every position above the lowest set bit, in groups of eight to keep
+  // both the depth and the area of the OR small
+  function automatic logic [QUERIES-1:0] above_lowest(input logic [QUERIES-1:0] vector);
+    logic [QUERY_GROUPS-1:0] group_any;
+    logic [QUERY_GROUPS-1:0] group_below;
+    logic [     QUERIES-1:0] mask;
+    for (int g = 0; g < QUERY_GROUPS; g++) begin
+      group_any[g] = |vector[QUERY_GROUP*g+:QUERY_GROUP];
+    end
+    for (int g = 0; g < QUERY_GROUPS; g++) begin
+      group_below[g] = |(group_any & ((QUERY_GROUPS'(1) << g) - 1'b1));
+      for (int k = 0; k < QUERY_GROUP; k++) begin
+        mask[QUERY_GROUP*g+k] = group_below[g] ||
+            (|(vector[QUERY_GROUP*g+:QUERY_GROUP] & ((QUERY_GROUP'(1) << k) - 1'b1)));
+      end
+    end
+    return mask;
   endfunction
 
   function automatic logic [UNIT_W-1:0] buffer_unit(input logic [UNIT_W-1:0] base,
@@ -214,6 +235,7 @@ module rsl_seq_table
   logic         [    DEC_SIZES-1:0]                                    dedup_size;
   rnti_union_t  [    DEC_SIZES-1:0]                                    dedup_union;
   logic         [      QUERIES-1:0]                                    query_need;
+  logic         [      QUERIES-1:0]                                    query_ahead;
   logic         [TABLE_ENTRIES-1:0]                                    merge_request;
   logic         [TABLE_ENTRIES-1:0]                                    complete_request;
   logic         [    IN_FLIGHT_W:0]                                    in_flight_total;
@@ -283,7 +305,6 @@ module rsl_seq_table
 
   // Range queries still needed, one per entry and part
   always_comb begin
-    logic [QUERIES-1:0] ahead;
     for (int i = 0; i < TABLE_ENTRIES; i++) begin
       for (int p = 0; p < 2; p++) begin
         query_need[2*i+p] = busy_r[i] && !ready_r[i][p] &&
@@ -293,13 +314,13 @@ module rsl_seq_table
       end
     end
     for (int q = 0; q < QUERIES; q++) begin
-      ahead[q] = query_need[q] && query_above_r[q];
+      query_ahead[q] = query_need[q] && query_above_r[q];
     end
     query_found = |query_need;
     query_pick  = '0;
-    if (|ahead) begin
+    if (|query_ahead) begin
       for (int q = QUERIES - 1; q >= 0; q--) begin
-        if (ahead[q]) query_pick = QUERY_W'(q);
+        if (query_ahead[q]) query_pick = QUERY_W'(q);
       end
     end else begin
       for (int q = QUERIES - 1; q >= 0; q--) begin
@@ -454,12 +475,11 @@ module rsl_seq_table
     // Next range query: pick one cycle, read its fields the next
     pick_valid_nxt = query_found;
     pick_nxt = query_pick;
-    // The sweep position is kept as a mask of the queries after the last pick,
-    // which takes the compare and its fan-out off the pick path.
+    // The sweep position is kept as a mask of the queries after the last pick.
+    // We build it from the request vectors rather than the encoded pick, so the
+    // 128-way encoder and a compare are not in series on the busy_r path.
     if (query_found) begin
-      for (int q = 0; q < QUERIES; q++) begin
-        query_above_nxt[q] = QUERY_W'(q) > query_pick;
-      end
+      query_above_nxt = (|query_ahead) ? above_lowest(query_ahead) : above_lowest(query_need);
     end
 
     if (pick_valid_r) begin
