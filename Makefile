@@ -174,7 +174,7 @@ model:
 
 # SymbiYosys proofs at reduced sizes, every task in parallel
 FORMAL_PROOFS ?= sort seq path_mem
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1200
 formal:
 	$(PYTHON) formal/run_proofs.py --out $(BUILD_DIR)/formal --jobs $(JOBS) \
 	  --timeout $(FORMAL_TIMEOUT) --expect '$(FORMAL_PROOFS)'

@@ -65,7 +65,11 @@ Invariants
      - model sweep test and the decoder-core ``noiseless`` set
    * - The sorter keeps exactly the eight smallest metrics
      - concurrent assertion in ``rsl_metric_sort``, sorter unit test, and a
-       proof at list size 4 and width 6 (``formal/sort``)
+       proof at list size 4 and width 6 with one request source
+       (``formal/sort``). The source select and the carried second-bit LLRs
+       of the chained sort are checked by the sorter unit test, which drives
+       all three sources with random and unknown values on the ones not
+       selected.
    * - Path buffers are never double-allocated or leaked
      - concurrent assertions in ``rsl_path_mem``, and a proof of the same
        assertions at list size 4 and 4-bit LLRs (``formal/path_mem``)
@@ -80,14 +84,15 @@ Three units are proved with SymbiYosys at reduced sizes. ``make formal``
 runs every task of ``formal/*/*.sby`` in parallel, prints a ``PASS`` or
 ``FAIL`` line per task with its mode and depth, and ends with ``N passed,
 N failed``. A task that ends undecided, runs out of time (``FORMAL_TIMEOUT``,
-600 s) or whose proof folder is missing counts as failed. Each proved
+1,200 s) or whose proof folder is missing counts as failed. Each proved
 property also stands as a concurrent assertion in the RTL, so it is checked
 in every simulation at full size.
 
-The times below are from one ``make formal JOBS=2`` on a shared, loaded
-8-core machine, where the whole run took 281 s. With a job per task the
-wall time should be close to that of the sorter's induction, the longest
-task.
+The times below are from one ``make formal JOBS=3`` on a shared 8-core
+machine with a load of 12 to 48, where the whole run took 583 s. With a job
+per task the wall time is close to that of the sorter's induction, the
+longest task. CI runs the proofs beside the simulations, which is why the
+time limit is twice the longest task seen here.
 
 .. list-table::
    :header-rows: 1
@@ -97,22 +102,22 @@ task.
      - Time
    * - ``sort prove``
      - smtbmc, Bitwuzla
-     - 200 s
+     - 544 s
    * - ``sort cover``
      - smtbmc, Bitwuzla
-     - 2 s
+     - 3 s
    * - ``path_mem prove``
      - smtbmc, Bitwuzla
-     - 27 s
+     - 56 s
    * - ``path_mem cover``
      - smtbmc, Bitwuzla
-     - 26 s
+     - 38 s
    * - ``seq bmc``
      - ABC ``bmc3``
-     - 82 s
+     - 144 s
    * - ``seq cover``
      - smtbmc, Yices
-     - 55 s
+     - 89 s
 
 .. list-table::
    :header-rows: 1
@@ -122,9 +127,10 @@ task.
      - Mode
      - What it shows
    * - ``formal/sort``
-     - list size 4, 6-bit metrics
+     - list size 4, 6-bit metrics, one request source
      - k-induction, depth 6
-     - the survivors are the four smallest candidates in rank order
+     - the survivors are the four smallest candidates in rank order, each
+       with its candidate's second-bit LLR
    * - ``formal/path_mem``
      - list size 4, 4-bit LLRs, all nine stages
      - k-induction, depth 4

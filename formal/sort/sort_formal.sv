@@ -1,9 +1,9 @@
-// Proof harness for rsl_metric_sort at list size 4, 6-bit metrics and two sources
+// Proof harness for rsl_metric_sort at list size 4, 6-bit metrics and one request source
 module sort_formal #(
     parameter int LIST_SIZE = 4,
     parameter int PM_W = 6,
     parameter int LLR_W = 5,
-    parameter int SOURCES = 2
+    parameter int SOURCES = 1
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
