@@ -720,9 +720,13 @@ Open points
 - A decode that the constructor answers with ``OUTCOME_ERROR`` is treated
   like ``nodci``. Admission checks make it unreachable.
 - Synthesis of ``rsl_slot_seq`` at 64 entries (``make synth
-  TOP=rsl_slot_seq``) gives 128,421 cells, of them 24,091 registers, and a
-  worst setup slack of +164 ps at the slow corner before layout, on the
-  range query sweep. ``rsl_result_writer`` gives 10,540 cells, of them 2,771
+  TOP=rsl_slot_seq``) gives 126,685 cells, of them 24,166 registers, and a
+  worst setup slack of -24.2 ps at the slow corner before layout, from the
+  outcome tag input (given 30 percent of the period as input delay) to the
+  held-outcome flag. The range query sweep has over 1 ns to spare. The
+  same path gave +123.5 ps before the last change to the query, which did
+  not touch it, so this figure moves by about 150 ps with the way synthesis
+  builds the unit. ``rsl_result_writer`` gives 10,540 cells, of them 2,771
   registers, and +171 ps, from the staging store's read through the cycles
   subtraction to the record register. The unchanged writer gave +256 ps on
   the same path, so this margin moves by about 85 ps with the way synthesis
