@@ -139,6 +139,13 @@ buffer and writes in place, and every other sharer takes the next free buffer
 in index order. A stage has as many buffers as paths, so there is always a
 free one. The rows after the first write through the new pointers.
 
+The allocation is worked out for every stage at once from the registered
+pointers, counts and active paths, and the written stage and the first-row
+flag only pick a finished result. Behind the written stage, the keeper,
+rank and free-list logic would not fit in front of the LLR buffers' write
+enables in one cycle. The write data is then selected by a one-hot writer
+per buffer.
+
 Partial sums are kept per path and stage as plain copies. At a sort the
 survivors copy their parent's sums. When a node of stage s with index j
 completes, its sums are combined with the stored left-sibling sums for every
