@@ -122,7 +122,8 @@ synth:
 # Layout of each unit from its own synthesis, outside CI. PNR_PARAMS_<unit>
 # gives a unit parameters for a reduced build.
 PNR_UNITS ?= rsl_host rsl_result_writer rsl_slot_seq rsl_llr_gather rsl_rate_recover \
-	rsl_code_construct rsl_metric_sort rsl_crc_et rsl_uci_enc rsl_path_mem rsl_sc_engine
+	rsl_code_construct rsl_metric_sort rsl_crc_et rsl_uci_enc rsl_path_mem rsl_sc_pe_group \
+	rsl_sc_leaf rsl_sc_frame rsl_sc_engine
 PNR_CORES ?= 4
 PNR_DIR = $(BUILD_DIR)/pnr
 PNR_ROUTED = $(PNR_DIR)/results/asap7/$(1)/base/6_final.v

@@ -274,6 +274,9 @@ Assertions
    * - ``rsl_path_mem``
      - a sort never lands in an allocating write, and survivors are the lowest
        path indices
+   * - ``rsl_path_mem``
+     - the buffers written and their writing lanes match the allocation of
+       the written stage
    * - ``rsl_sc_frame``
      - at most one node completes in a cycle
    * - ``rsl_sc_frame``
