@@ -245,17 +245,18 @@ The other figures come from the decoder core and the whole block.
      - 11,481 cycles
      - ``make test TEST_ONLY=top_slot48_et``
    * - worst setup slack of ``rsl_dec_core``, slow corner, 2,604 ps clock
-     - +4.6 ps
+     - +124.7 ps
      - ``make synth TOP=rsl_dec_core``
    * - cells of ``rsl_dec_core`` (of them registers)
-     - 663,737 (112,120)
+     - 674,726 (112,498)
      - ``make synth TOP=rsl_dec_core``
 
 The slack is taken with ideal clocks and wires estimated by fan-out. The
-worst paths now run from a PE group's frame register through the write-back
-merge and the path memory's buffer allocation to the LLR buffers. Before the
-sorter's input select was reworked, the worst path ran from a frame's state
-register through that select into the sorter's first stage, at -152 ps.
+worst path now runs from the sorter's parent outputs into the path memory's
+partial sums. Before the chained sort started from the sorter's own output
+flops, the worst path ran from the sorter's frame register through the frame's
+second-bit pick into the sorter's first stage, and the engine alone missed
+by 123.4 ps (``make synth TOP=rsl_sc_engine``).
 
 Assertions
 ----------
