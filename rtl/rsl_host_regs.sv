@@ -56,7 +56,6 @@ module rsl_host_regs
 
   localparam int BASE_LO_SHIFT = 5;
 
-
   // Bytes with a low strobe keep their old value
   function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_value,
                                                   input logic [APB_DATA_W-1:0] new_value,
@@ -113,6 +112,18 @@ module rsl_host_regs
   logic                                              shared_event_r;
   logic [            APB_DATA_W-1:0]                 ctrl_value;
   logic [            APB_DATA_W-1:0]                 status_value;
+
+  // Register words, for the read mux and each register's own write merge
+  logic [            APB_DATA_W-1:0]                 irq_enable_value;
+  logic [            APB_DATA_W-1:0]                 job_base_lo_value;
+  logic [            APB_DATA_W-1:0]                 job_base_hi_value;
+  logic [            APB_DATA_W-1:0]                 job_size_value;
+  logic [            APB_DATA_W-1:0]                 job_prod_value;
+  logic [            APB_DATA_W-1:0]                 res_base_lo_value;
+  logic [            APB_DATA_W-1:0]                 res_base_hi_value;
+  logic [            APB_DATA_W-1:0]                 res_size_value;
+  logic [            APB_DATA_W-1:0]                 res_cons_value;
+  logic [               REGIONS-1:0][APB_DATA_W-1:0] region_value;
 
   // Merged words, of which each register keeps its own bits
   /* verilator lint_off UNUSEDSIGNAL */
@@ -172,6 +183,22 @@ module rsl_host_regs
     i_busy
   };
 
+  assign irq_enable_value = 32'(irq_enable_r);
+  assign job_base_lo_value = {job_base_r[31:BASE_LO_SHIFT], 5'd0};
+  assign job_base_hi_value = 32'(job_base_r[AXI_ADDR_W-1:32]);
+  assign job_size_value = 32'(job_size_r);
+  assign job_prod_value = 32'(job_prod_r);
+  assign res_base_lo_value = {res_base_r[31:BASE_LO_SHIFT], 5'd0};
+  assign res_base_hi_value = 32'(res_base_r[AXI_ADDR_W-1:32]);
+  assign res_size_value = 32'(res_size_r);
+  assign res_cons_value = 32'(res_cons_r);
+
+  always_comb begin
+    for (int r = 0; r < REGIONS; r++) begin
+      region_value[r] = 32'(region_count_r[r]) << 16 | 32'(region_base_r[r]);
+    end
+  end
+
   // Read mux and address decode
   always_comb begin
     read_value = '0;
@@ -181,25 +208,25 @@ module rsl_host_regs
       REG_CTRL:        read_value = ctrl_value;
       REG_STATUS:      read_value = status_value;
       REG_IRQ_STATUS:  read_value = 32'(irq_status_r);
-      REG_IRQ_ENABLE:  read_value = 32'(irq_enable_r);
+      REG_IRQ_ENABLE:  read_value = irq_enable_value;
       REG_ERR_CAUSE:   read_value = 32'(err_cause_r);
-      REG_JOB_BASE_LO: read_value = {job_base_r[31:BASE_LO_SHIFT], 5'd0};
-      REG_JOB_BASE_HI: read_value = 32'(job_base_r[AXI_ADDR_W-1:32]);
-      REG_JOB_SIZE:    read_value = 32'(job_size_r);
-      REG_JOB_PROD:    read_value = 32'(job_prod_r);
+      REG_JOB_BASE_LO: read_value = job_base_lo_value;
+      REG_JOB_BASE_HI: read_value = job_base_hi_value;
+      REG_JOB_SIZE:    read_value = job_size_value;
+      REG_JOB_PROD:    read_value = job_prod_value;
       REG_JOB_CONS:    read_value = 32'(i_job_cons);
-      REG_RES_BASE_LO: read_value = {res_base_r[31:BASE_LO_SHIFT], 5'd0};
-      REG_RES_BASE_HI: read_value = 32'(res_base_r[AXI_ADDR_W-1:32]);
-      REG_RES_SIZE:    read_value = 32'(res_size_r);
+      REG_RES_BASE_LO: read_value = res_base_lo_value;
+      REG_RES_BASE_HI: read_value = res_base_hi_value;
+      REG_RES_SIZE:    read_value = res_size_value;
       REG_RES_PROD:    read_value = 32'(i_res_prod);
-      REG_RES_CONS:    read_value = 32'(res_cons_r);
+      REG_RES_CONS:    read_value = res_cons_value;
       REG_CNT_DECODES: read_value = cnt_decodes_r;
       REG_CNT_SHARED:  read_value = cnt_shared_r;
       REG_CNT_LATE:    read_value = cnt_late_r;
       REG_CNT_DROPPED: read_value = cnt_dropped_r;
       default: begin
         if (addr[APB_ADDR_W-1:5] == REG_REGION0[APB_ADDR_W-1:5]) begin
-          read_value = 32'(region_count_r[addr[4:2]]) << 16 | 32'(region_base_r[addr[4:2]]);
+          read_value = region_value[addr[4:2]];
         end else begin
           mapped = 1'b0;
         end
@@ -216,19 +243,15 @@ module rsl_host_regs
   // the read mux. The address then skips the read mux, the merge and the
   // range checks on its way to the write enables, which the input delay needs.
   assign ctrl_written = merge(ctrl_value, i_apb_pwdata, i_apb_pstrb);
-  assign irq_enable_written = merge(32'(irq_enable_r), i_apb_pwdata, i_apb_pstrb);
-  assign job_base_lo_written = merge(
-      {job_base_r[31:BASE_LO_SHIFT], 5'd0}, i_apb_pwdata, i_apb_pstrb
-  );
-  assign job_base_hi_written = merge(32'(job_base_r[AXI_ADDR_W-1:32]), i_apb_pwdata, i_apb_pstrb);
-  assign job_size_written = merge(32'(job_size_r), i_apb_pwdata, i_apb_pstrb);
-  assign job_prod_written = merge(32'(job_prod_r), i_apb_pwdata, i_apb_pstrb);
-  assign res_base_lo_written = merge(
-      {res_base_r[31:BASE_LO_SHIFT], 5'd0}, i_apb_pwdata, i_apb_pstrb
-  );
-  assign res_base_hi_written = merge(32'(res_base_r[AXI_ADDR_W-1:32]), i_apb_pwdata, i_apb_pstrb);
-  assign res_size_written = merge(32'(res_size_r), i_apb_pwdata, i_apb_pstrb);
-  assign res_cons_written = merge(32'(res_cons_r), i_apb_pwdata, i_apb_pstrb);
+  assign irq_enable_written = merge(irq_enable_value, i_apb_pwdata, i_apb_pstrb);
+  assign job_base_lo_written = merge(job_base_lo_value, i_apb_pwdata, i_apb_pstrb);
+  assign job_base_hi_written = merge(job_base_hi_value, i_apb_pwdata, i_apb_pstrb);
+  assign job_size_written = merge(job_size_value, i_apb_pwdata, i_apb_pstrb);
+  assign job_prod_written = merge(job_prod_value, i_apb_pwdata, i_apb_pstrb);
+  assign res_base_lo_written = merge(res_base_lo_value, i_apb_pwdata, i_apb_pstrb);
+  assign res_base_hi_written = merge(res_base_hi_value, i_apb_pwdata, i_apb_pstrb);
+  assign res_size_written = merge(res_size_value, i_apb_pwdata, i_apb_pstrb);
+  assign res_cons_written = merge(res_cons_value, i_apb_pwdata, i_apb_pstrb);
 
   assign job_prod_fits = job_prod_written[31:RING_INDEX_W] == '0 &&
       job_prod_written[RING_INDEX_W-1:0] < job_size_r;
@@ -238,8 +261,7 @@ module rsl_host_regs
   // Regions
   always_comb begin
     for (int r = 0; r < REGIONS; r++) begin
-      region_written[r] =
-          merge(32'(region_count_r[r]) << 16 | 32'(region_base_r[r]), i_apb_pwdata, i_apb_pstrb);
+      region_written[r] = merge(region_value[r], i_apb_pwdata, i_apb_pstrb);
       region_fits[r] = {1'b0, region_written[r][UNIT_W-1:0]} +
           {1'b0, region_written[r][16+:UNIT_W]} <= (UNIT_W + 1)'(LLR_UNITS);
     end
