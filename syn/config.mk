@@ -27,7 +27,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Hold is repaired with some margin, because routing after the last repair
 # took up to 14 ps of hold slack at the fast corner
 export HOLD_SLACK_MARGIN ?= 20
-export POST_CTS_TCL = $(PROJECT_ROOT)/syn/hold_repair.tcl
+
+# Setup and hold are repaired after the clock tree by our own hook, once the
+# port clock has the tree's latency
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(PROJECT_ROOT)/syn/post_cts.tcl
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
@@ -52,5 +56,6 @@ endif
 
 export NUM_CORES ?= $(shell nproc)
 
-# Routed nets and slack per corner, in reports/.../6_final_checks.rpt
+# Routed nets, slack per corner and the port clock latency, in
+# reports/.../6_final_checks.rpt
 export POST_FINAL_REPORT_TCL = $(PROJECT_ROOT)/syn/final_checks.tcl
