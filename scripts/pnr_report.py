@@ -42,7 +42,15 @@ def read_final_checks(path):
         if not match:
             raise Missing(f"{path} has no slack for corner {corner}")
         slack[corner] = (float(match.group(1)), float(match.group(2)))
-    return int(nets.group(1)), int(nets.group(2)), slack
+    latency = re.search(
+        r"^port_clk source latency min (\S+) max (\S+)$", text, re.MULTILINE
+    )
+    if not latency:
+        raise Missing(f"{path} has no port clock latency")
+    if "none" in latency.groups():
+        raise Missing(f"{path}: the port clock lost its latency")
+    port_latency = (float(latency.group(1)), float(latency.group(2)))
+    return int(nets.group(1)), int(nets.group(2)), slack, port_latency
 
 
 def unit_figures(work, name, variant):
@@ -58,12 +66,15 @@ def unit_figures(work, name, variant):
             "finish__design__instance__area",
         ],
     )
-    routed, unrouted, slack = read_final_checks(reports / "6_final_checks.rpt")
+    routed, unrouted, slack, port_latency = read_final_checks(
+        reports / "6_final_checks.rpt"
+    )
     return {
         "routed": routed,
         "unrouted": unrouted,
         "drc": int(route["detailedroute__route__drc_errors"]),
         "slack": slack,
+        "port_latency": port_latency,
         "cells": int(final["finish__design__instance__count__stdcell"]),
         "macros": int(final["finish__design__instance__count__macros"]),
         "area": float(final["finish__design__instance__area"]),
@@ -81,7 +92,7 @@ def main():
     header = (
         f"{'unit':22} {'routed':>7} {'unrouted':>8} {'drc':>4} "
         + " ".join(f"{c + ' setup':>9} {c + ' hold':>8}" for c in CORNERS)
-        + f" {'cells':>8} {'macros':>6} {'area um2':>10}"
+        + f" {'cells':>8} {'macros':>6} {'area um2':>10} {'port latency':>13}"
     )
     print(header)
     failures = []
@@ -99,7 +110,8 @@ def main():
         print(
             f"{unit:22} {figures['routed']:7d} {figures['unrouted']:8d} "
             f"{figures['drc']:4d} {slack_columns} {figures['cells']:8d} "
-            f"{figures['macros']:6d} {figures['area']:10.1f}"
+            f"{figures['macros']:6d} {figures['area']:10.1f} "
+            f"{figures['port_latency'][0]:6.1f}/{figures['port_latency'][1]:6.1f}"
         )
         if figures["unrouted"]:
             failures.append(f"{unit}: {figures['unrouted']} nets unrouted")
