@@ -416,15 +416,26 @@ module rsl_code_frozen
     for (int lane = 0; lane < LANES; lane++) begin
       row_weight_r[lane] <= WEIGHT_W'($countones(count_position_r[lane]));
     end
-    keep_room_r     <= keep_room_nxt;
-    info_room_r     <= info_room_nxt;
-    weight_room_r   <= weight_room_nxt;
-    frozen_r        <= frozen_nxt;
-    parity_r        <= parity_nxt;
-    best_weight_r   <= best_weight_nxt;
-    best_position_r <= best_position_nxt;
-    best_valid_r    <= best_valid_nxt;
-    error_r         <= error_nxt;
+    keep_room_r   <= keep_room_nxt;
+    info_room_r   <= info_room_nxt;
+    weight_room_r <= weight_room_nxt;
+    frozen_r      <= frozen_nxt;
+    parity_r      <= parity_nxt;
+    error_r       <= error_nxt;
+  end
+
+  // The lightest row is reset because a build without parity checks never
+  // loads it, and its compare and parity write still read it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      best_weight_r   <= '0;
+      best_position_r <= '0;
+      best_valid_r    <= 1'b0;
+    end else begin
+      best_weight_r   <= best_weight_nxt;
+      best_position_r <= best_position_nxt;
+      best_valid_r    <= best_valid_nxt;
+    end
   end
 
   assign o_busy   = (state_r != ST_IDLE);
