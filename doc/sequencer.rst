@@ -13,10 +13,13 @@ The sequencer has three parts. Admission looks at the head descriptor,
 checks it and takes it only in the cycle it is committed, so a descriptor
 that cannot be admitted stays in the ring and ``JOB_CONS`` does not move.
 The candidate table (``rsl_seq_table``) holds every admitted candidate with
-its decodes, dispatches and merges outcomes, with deduplication in
-``rsl_seq_dedup`` and the oldest-entry pick in ``rsl_seq_oldest``. The slot
-context logic keeps the two open slots with their regions, deadlines and
-aborts. Types and channel formats are in ``rsl_seq_pkg``.
+its decodes, dispatches and merges outcomes. Its parts are in modules of
+their own: deduplication in ``rsl_seq_dedup``, the oldest-entry pick in
+``rsl_seq_oldest``, the readiness queries in ``rsl_seq_ready``, the merges
+of an outcome in ``rsl_seq_merge`` and the complete commands in
+``rsl_seq_complete``. The slot context logic keeps the two open slots with
+their regions, deadlines and aborts. Types and channel formats are in
+``rsl_seq_pkg``.
 
 Admission
 ---------
@@ -591,8 +594,8 @@ region release at step 11, a full open to complete round trip at step 19
 and an entry opened again after its hand-off at step 26.
 The UCI queue is a one-entry stand-in in the proof, because the proof
 front end rejects the assertions of its RAM wrapper.
-The same checks are concurrent assertions in ``rsl_seq_table`` and
-``rsl_slot_seq`` and run in every simulation.
+The same checks are concurrent assertions in ``rsl_seq_table``,
+``rsl_seq_merge`` and ``rsl_slot_seq`` and run in every simulation.
 
 Tests
 -----

@@ -3,6 +3,9 @@ rtl/rsl_seq_pkg.sv
 rtl/rsl_ram_1r1w.sv
 rtl/rsl_seq_oldest.sv
 rtl/rsl_seq_dedup.sv
+rtl/rsl_seq_ready.sv
+rtl/rsl_seq_merge.sv
+rtl/rsl_seq_complete.sv
 rtl/rsl_seq_table.sv
 rtl/rsl_seq_uci_queue.sv
 rtl/rsl_slot_seq.sv

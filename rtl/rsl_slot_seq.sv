@@ -580,8 +580,6 @@ module rsl_slot_seq
       o_claim_valid = !i_clear;
     end
 
-
-
     // The context stays open, holding its regions, until its slot_done is written
     if (slot_done_grant) begin
       done_sent_nxt[slot_done_ctx] = 1'b1;

@@ -17,6 +17,9 @@ rtl/rsl_sc_leaf.sv
 rtl/rsl_sc_frame.sv
 rtl/rsl_sc_engine.sv
 rtl/rsl_dec_core.sv
+rtl/rsl_seq_ready.sv
+rtl/rsl_seq_merge.sv
+rtl/rsl_seq_complete.sv
 rtl/rsl_seq_table.sv
 rtl/rsl_seq_dedup.sv
 rtl/rsl_seq_oldest.sv

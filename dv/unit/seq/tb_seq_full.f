@@ -7,6 +7,9 @@ rtl/rsl_ram_1r1w.sv
 rtl/rsl_fifo.sv
 rtl/rsl_seq_oldest.sv
 rtl/rsl_seq_dedup.sv
+rtl/rsl_seq_ready.sv
+rtl/rsl_seq_merge.sv
+rtl/rsl_seq_complete.sv
 rtl/rsl_seq_table.sv
 rtl/rsl_slot_seq.sv
 rtl/rsl_result_writer.sv
