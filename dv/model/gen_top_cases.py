@@ -2004,6 +2004,168 @@ def review_slot_done_release():
 
 
 
+def pbch_mix():
+    # PBCH among DCI candidates: a mixed slot, a PBCH behind two decodes in
+    # flight, one that expires, and one waiting through a soft reset
+    deadline = 20000
+    case = Case("pbch_mix", 71, deadline_never=deadline)
+    case.setup([(0, 64), (64, 64), (128, 32), (160, 32)])
+
+    def dci(tag, allocator, al, A, noise=None):
+        rnti = case.rnti()
+        _, units = case.dci_units(A, rnti, al, noise=noise)
+        place = allocator.take(al)
+        return sm.dci_desc(tag, *place, al, [A], [rnti]), (*place, units)
+
+    def note():
+        # The model's status of each candidate, as comments at the top of the case
+        for candidate in case.model.candidates:
+            kind = "pbch" if candidate.kind == sm.DESC_PBCH else "dci"
+            status = sm.STATUS_NAMES[candidate.record[0]] if candidate.record else "waiting"
+            case.head.append(f"# slot {candidate.slot.number:04x} ring {candidate.ring_index} {kind}: {status}")
+
+    def tighten():
+        # The model leaves these open, and the interface fixes them: the tag
+        # and status of slot_done, and RNTI 0, A 32 and cycles 0 for a PBCH
+        # that ends late without a decode start
+        model = case.model
+        for index, expect in model.expects.items():
+            if expect.kind == sm.REC_SLOT_DONE:
+                tag = sm.get(model.ring[index], 8, 8)
+                expect.alternatives = [(value | tag << 8, mask | sm.field_mask(sm.F_TAG, sm.F_STATUS))
+                                       for value, mask in expect.alternatives]
+        for candidate in model.candidates:
+            started = any(item.started for item in candidate.decodes)
+            if candidate.kind == sm.DESC_PBCH and candidate.record and candidate.record[0] == sm.LATE \
+                    and not started:
+                expect = model.expects[candidate.ring_index]
+                expect.alternatives = [(value | sm.PBCH_A << 64, sm.ALL_BITS) for value, _ in expect.alternatives]
+
+    def send(tag, packets):
+        for region, unit, units in packets:
+            case.units(region, unit, tag, units)
+
+    # Clean, noisy and noise-swamped PBCH in region 2 among DCI in region 0.
+    # A second PBCH descriptor on the clean units shares its decode, and a
+    # DCI of the same units, AL 8 and A 32 must not.
+    number = 0x0B70
+    tag = number & 0xFF
+    allocator = Allocator({0: 64})
+    clean, noisy, swamped = case.pbch_units(), case.pbch_units(-6.0), case.pbch_units(-14.0)
+    items = [dci(0x11, allocator, 4, 39), sm.pbch_desc(0x12, 2, 0), dci(0x13, allocator, 8, 57, 0.0),
+             sm.pbch_desc(0x14, 2, 8), dci(0x15, allocator, 2, 39), sm.pbch_desc(0x16, 2, 0),
+             sm.dci_desc(0x17, 2, 0, 8, [32], [case.rnti()]), dci(0x18, allocator, 16, 140),
+             sm.pbch_desc(0x19, 2, 16), dci(0x1A, allocator, 1, 57)]
+    descriptors = [sm.slot_open_desc(number, NEVER, 0b0101)]
+    packets = [(2, 0, clean[1]), (2, 8, noisy[1]), (2, 16, swamped[1])]
+    for item in items:
+        if isinstance(item, tuple):
+            descriptors.append(item[0])
+            packets.append(item[1])
+        else:
+            descriptors.append(item)
+    descriptors.append(sm.slot_close_desc(number, tag=0x1F))
+    send(tag, packets)
+    mixed = case.ring(*descriptors)
+    case.publish(wait_admission=False)
+    case.wait_record(mixed[-1])
+    case.check_counters()
+
+    # Two level-16 decodes start, and the PBCH data goes in while neither
+    # has a record, so the PBCH decode starts with both in flight
+    number = 0x0B71
+    tag = number & 0xFF
+    allocator = Allocator({1: 64})
+    first, second = dci(0x21, allocator, 16, 140), dci(0x22, allocator, 16, 140)
+    _, behind = case.pbch_units()
+    send(tag, [first[1], second[1]])
+    written = len(case.model.expects)
+    started = case.model.counters["decodes"]
+    flight = case.ring(sm.slot_open_desc(number, NEVER, 0b1010), first[0], second[0],
+                       sm.pbch_desc(0x23, 3, 0), sm.slot_close_desc(number, tag=0x2F))
+    case.publish()
+    assert case.model.counters["decodes"] == started + 2
+    case.step("waitreg", hex_of(REG_CNT_DECODES, 12), hex_of(started + 2, 32), hex_of(0xFFFFFFFF, 32))
+    case.read(REG_STATUS, 3 << 8, 0x7F00)
+    case.step("reccount", written)
+    send(tag, [(3, 0, behind)])
+    case.step("waitpkt")
+    assert case.model.counters["decodes"] == started + 3
+    case.step("waitreg", hex_of(REG_CNT_DECODES, 12), hex_of(started + 3, 32), hex_of(0xFFFFFFFF, 32))
+    case.step("reccount", written)
+    case.wait_record(flight[-1])
+
+    # The PBCH at region 2 unit 8 gets 7 of its 8 units and must end late at
+    # the deadline, while the others of the slot finish long before it
+    number = 0x0B72
+    tag = number & 0xFF
+    allocator = Allocator({0: 64})
+    early, late = case.pbch_units(), case.pbch_units()
+    items = [dci(0x31, allocator, 4, 57), dci(0x33, allocator, 2, 39)]
+    send(tag, [items[0][1], (2, 0, early[1]), (2, 8, late[1][:7]), items[1][1]])
+    written = len(case.model.expects)
+    expiring = case.ring(sm.slot_open_desc(number, deadline, 0b0101), items[0][0], sm.pbch_desc(0x32, 2, 0),
+                         sm.pbch_desc(0x34, 2, 8), items[1][0], sm.slot_close_desc(number, tag=0x3F))
+    case.publish(wait_admission=False)
+    # The slot expires deadline + 1 cycles after the admission of its
+    # slot_open, which comes after the JOB_PROD write, so at deadline - 100
+    # cycles after that write only the three complete candidates have records
+    case.wait(deadline - 100)
+    assert len(case.model.expects) == written + 3
+    case.step("reccount", written + 3)
+    case.model.expire(case.model.slot_of(number))
+    assert case.model.status_of(expiring[3]) == sm.LATE
+    # The ring read and the record write add a few dozen cycles to the expiry
+    case.wait_record(expiring[3], limit=deadline + 200)
+    case.wait_record(expiring[-1])
+    case.step("cntlate")
+    case.check_counters()
+
+    # A PBCH without data waits in the table when the soft reset comes
+    number = 0x0B73
+    tag = number & 0xFF
+    allocator = Allocator({1: 64})
+    ahead = dci(0x41, allocator, 8, 57)
+    send(tag, [ahead[1]])
+    waiting = case.ring(sm.slot_open_desc(number, NEVER, 0b1010), ahead[0], sm.pbch_desc(0x42, 3, 8),
+                        sm.slot_close_desc(number, tag=0x4F))
+    case.publish()
+    case.wait_record(waiting[1])
+    assert case.model.status_of(waiting[2]) is None
+    case.read(REG_STATUS, (1 << 8) | (1 << 16), 0x0003_7F00)
+    case.read(REG_CNT_DECODES, case.model.counters["decodes"])
+    case.step("norecords", 1000)
+    note()
+    tighten()
+    case.soft_reset(mid_traffic=False)
+    case.read(REG_STATUS, 0, 0x0003_7F0F)
+    for address in (REG_JOB_CONS, REG_RES_PROD, REG_CNT_DECODES, REG_CNT_LATE, REG_ERR_CAUSE):
+        case.read(address, 0)
+
+    # Stale PBCH data lands in the free region and the next slot's open
+    # drops it, so only the new slot's own data is decoded
+    stale = case.pbch_units()
+    case.units(3, 8, tag, stale[1])
+    case.step("waitpkt")
+    case.wait(50)
+    number = 0x0B74
+    tag = number & 0xFF
+    allocator = Allocator({1: 64})
+    fresh, faint = case.pbch_units(), case.pbch_units(-6.0)
+    items = [dci(0x51, allocator, 4, 39), dci(0x53, allocator, 2, 57)]
+    after = case.ring(sm.slot_open_desc(number, NEVER, 0b1010), sm.pbch_desc(0x50, 3, 8), items[0][0],
+                      sm.pbch_desc(0x52, 3, 16), items[1][0], sm.slot_close_desc(number, tag=0x5F))
+    case.publish()
+    send(tag, [(3, 8, fresh[1]), items[0][1], (3, 16, faint[1]), items[1][1]])
+    case.step("waitpkt")
+    case.wait_record(after[-1])
+    case.check_counters()
+    tighten()
+    case.finish()
+    note()
+    return case
+
+
 CASES = {
     "dci_levels": dci_levels,
     "dci_levels_uci": lambda: dci_levels("dci_levels_uci", 24, uci=(
@@ -2035,6 +2197,7 @@ CASES = {
     "review_expiry_outcome": review_expiry_outcome,
     "review_table_entries": review_table_entries,
     "review_slot_done_release": review_slot_done_release,
+    "pbch_mix": pbch_mix,
 }
 
 
