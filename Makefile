@@ -153,7 +153,7 @@ equiv:
 # One top-level test on the synthesized netlist of rsl_top, from unknown
 # register values, with the reset check of dv/tb/tb_gls_reset.sv. The
 # testbench's own list names the macro models.
-GLS_TEST ?= top_dci_levels
+GLS_TEST ?= top_dci_levels_uci
 GLS_DIR = $(BUILD_DIR)/gls
 GLS_NETLIST ?= $(BUILD_DIR)/synth/rsl_top/rsl_top.v
 GLS_TIMEOUT ?= 36000
