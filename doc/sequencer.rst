@@ -446,11 +446,12 @@ model``) before the RTL was written.
      - 26 s on 8 threads, shared with other runs
      - no error
    * - ``dispatch_pipeline``
-     - 4 jobs in 2 slot contexts, 2 table entries, 2 mother buffers, 2
-       frames, top-stage G of 2 reads, at most one abort per run, the
-       writer with its token queue, record register and hand-off
-     - 107,573
-     - 92 s on 8 threads, shared with other runs
+     - 4 jobs in 2 slot contexts, 2 table entries, the job register, 2
+       mother buffers, 2 frames, top-stage G of 2 reads, at most one
+       expiry per run with its abort, the writer with its token queue,
+       record register and hand-off
+     - 132,003
+     - 79 to 83 s on 8 threads, shared with other runs
      - no error and no deadlock
 
 The slot model is a message model. Firmware writes one descriptor at a time
@@ -484,23 +485,24 @@ per slot no size can attach to another candidate's decode, so
 deduplication, merges and a record waiting beside a live candidate of its
 own slot are checked only without the host wait.
 
-The pipeline model steps the dispatcher, gather with rate recovery, the
-constructor's table valid bits, two mother buffers with owner tags and two
-frames one cycle at a time, with every stall the plan names as a free
-input: gather waiting for a free buffer, frames in the middle of a decode,
-the older frame taking group A, the outcome port not ready. A frame reads
-the buffer in its top-stage F (one cycle) and G (two cycles) and releases it
-after the last G read. It checks that every top-stage read sees a full
-buffer owned and written by the frame's own job, that rate recovery never
-writes a buffer bound to a frame, that decodes start in dispatch order, and
-that the in-flight count matches the jobs held.
+The pipeline model steps the dispatcher with its job register, gather with
+rate recovery, the constructor's table valid bits, two mother buffers with
+owner tags and two frames one cycle at a time, with every stall the plan
+names as a free input: gather waiting for a free buffer, frames in the
+middle of a decode, the older frame taking group A, the outcome port not
+ready. A frame reads the buffer in its top-stage F (one cycle) and G (two
+cycles) and releases it after the last G read. It checks that every
+top-stage read sees a full buffer owned and written by the frame's own job,
+that rate recovery never writes a buffer bound to a frame, that decodes
+start in dispatch order, and that the in-flight count matches the jobs
+held.
 
 The same model carries each job from admission to the host. A job is
 admitted into the lowest free table entry, which sends an open command, and
-only then dispatched. An accepted outcome, or an abort of the job's slot,
-lets the entry complete. The complete command moves the entry to waiting,
+only then dispatched. An accepted outcome, or the expiry of the job's
+slot, lets the entry complete. The complete command moves the entry to waiting,
 and the writer takes it in two cycles (the write-back cycle takes no
-command) and queues its token. A job admitted after the abort gets a
+command) and queues its token. A job admitted after the expiry gets a
 ``late`` record through the direct path, and each slot context sends its
 ``slot_done`` after both of its records. The writer pops the head token and
 reads the staging word in one cycle, formats into the record register in the
@@ -513,6 +515,18 @@ in command order and once per job, that ``slot_done`` follows its slot's
 records, that no decode starts after its slot's region was released, and
 that a waiting entry always has its record in the writer or its hand-off
 pending.
+
+Either slot context can expire in any cycle before its ``slot_done`` has
+been sent, once per run. As in the RTL, an outcome accepted in the expiry
+cycle still counts, every decode of the slot that has not finished is
+dropped, and its candidates complete as ``late``. A job of the slot in the
+job register is dropped in the same cycle unless gather takes it then. The
+abort follows in the next cycle and clears the slot's jobs from gather, the
+frames and the mother buffers, and the slot's ``slot_done`` is sent only
+after the abort. The model checks that neither the job register nor gather
+ever holds a job of a slot whose region was released. Between expiry and
+abort the in-flight count can still include dropped decodes, so there it
+is only checked to be at least the number of the slot's jobs still held.
 
 A cycle in which no free input can change anything is reported as a
 deadlock. Every cycle of a run either stays put or moves some counter or
@@ -534,8 +548,13 @@ What the models found:
 - Dispatch does not need to wait for an abort. With the context rule above,
   the model without the dispatch wait explores the same states and finds no
   error, because every pending decode of an expired context is dropped.
-  In the model the job register drains before the abort is sent. The RTL
-  drops that job at expiry instead, which the model does not include.
+- The job register must not hold back the abort. With
+  ``EXPIRY_DROPS_JOB`` and ``SLOT_DONE_AFTER_ABORT`` both false, the abort
+  waits until gather takes the slot's job from the job register, while the
+  slot's ``slot_done`` is sent and its region released, so gather ends up
+  holding a job of the released slot. This was the RTL's behaviour before
+  the release review. Either rule alone passes in the model, because its
+  one abort never waits behind another.
 - With the buffer released at the first top-stage read instead of the last,
   a younger frame's G read sees a buffer that rate recovery is refilling.
 - With an abort that frees the frame's buffer without checking the owner, a
@@ -562,17 +581,22 @@ completions. Its admission sees a freed entry in the next cycle, where the
 table's registered free pick takes one cycle more, and it sends one staging
 command a cycle with completes first. Contexts are not reused within a run,
 so the region released at a ``slot_done`` hand-off is only checked against
-later decodes of the same run. Both models leave timing to the testbenches.
+later decodes of the same run. It has one expiry per run, so an abort
+never waits for the other context's abort to finish and ``slot_done`` is
+never held by that wait. The slot model checks records that wait for the
+host only with one candidate per slot (``slot_protocol_host``). Both models
+leave timing to the testbenches.
 
 The rules are constants at the top of each model. Setting
 ``OPEN_WAITS_FOR_ABORT``, ``RELEASE_AFTER_LAST_READ`` or
-``ABORT_CHECKS_OWNER`` to false shows its counterexample again, and setting
-``DISPATCH_WAITS_FOR_ABORT`` to true (it is false, as in the RTL) leaves the
-explored states unchanged. Setting ``ENTRY_FREED_AT_HANDOFF`` to false
-frees an entry at its complete command and shows the staging word
-counterexample. ``RECORDS_WAIT_FOR_HOST`` is false only to keep ``make
-model`` short, the RTL behaves as if it were true, and the variant above
-checks it at the smaller size.
+``ABORT_CHECKS_OWNER`` to false shows its counterexample again, as does
+setting both ``EXPIRY_DROPS_JOB`` and ``SLOT_DONE_AFTER_ABORT`` to false,
+and setting ``DISPATCH_WAITS_FOR_ABORT`` to true (it is false, as in the
+RTL) leaves the explored states unchanged. Setting
+``ENTRY_FREED_AT_HANDOFF`` to false frees an entry at its complete command
+and shows the staging word counterexample. ``RECORDS_WAIT_FOR_HOST`` is
+false only to keep ``make model`` short, the RTL behaves as if it were
+true, and the variant above checks it at the smaller size.
 
 Proof
 -----

@@ -1,5 +1,6 @@
--- Dispatch pipeline cycle by cycle: admission into the table, dispatcher, gather and rate
--- recovery, two mother buffers, two frames, and the result writer up to the host's hand-off
+-- Dispatch pipeline cycle by cycle: admission into the table, dispatcher and job register,
+-- gather and rate recovery, two mother buffers, two frames, slot expiry and abort, and the
+-- result writer up to the host's hand-off
 
 const
   JOBS: 4;
@@ -14,6 +15,8 @@ const
   RELEASE_AFTER_LAST_READ: true;
   ABORT_CHECKS_OWNER: true;
   ENTRY_FREED_AT_HANDOFF: true;
+  EXPIRY_DROPS_JOB: true;
+  SLOT_DONE_AFTER_ABORT: true;
 
 type
   job_t: 0..JOBS-1;
@@ -86,8 +89,13 @@ type
     next_admit: 0..JOBS;
     aborted: array [job_t] of boolean;
     finished: array [job_t] of boolean;
-    abort_used: boolean;
+    expiry_used: boolean;
+    abort_request: array [context_t] of boolean;
     in_flight: array [context_t] of flight_count_t;
+
+    -- sequencer's job register in front of gather
+    job_valid: boolean;
+    job_register: job_t;
 
     gather_valid: boolean;
     gather_job: job_t;
@@ -145,6 +153,44 @@ begin
   return s.in_flight[0] + s.in_flight[1];
 end;
 
+-- Decodes of a context from the job register to the outcome port, optionally without the
+-- aborted ones
+function jobs_held(s: state_t; c: context_t; with_aborted: boolean): 0..6;
+var count: 0..6;
+begin
+  count := 0;
+  if s.job_valid then
+    if job_context(s.job_register) = c & (with_aborted | !s.aborted[s.job_register]) then
+      count := count + 1;
+    endif;
+  endif;
+  if s.gather_valid then
+    if job_context(s.gather_job) = c & (with_aborted | !s.aborted[s.gather_job]) then
+      count := count + 1;
+    endif;
+  endif;
+  for f: frame_t do
+    if s.frames[f].state != FRAME_IDLE then
+      if job_context(s.frames[f].job) = c & (with_aborted | !s.aborted[s.frames[f].job]) then
+        count := count + 1;
+      endif;
+    endif;
+  endfor;
+  if s.outcome_valid then
+    if job_context(s.outcome_job) = c & (with_aborted | !s.aborted[s.outcome_job]) then
+      count := count + 1;
+    endif;
+  endif;
+  for k: buffer_t do
+    if s.buffers[k].state = BUFFER_FULL & !s.buffers[k].bound then
+      if job_context(s.buffers[k].owner) = c & (with_aborted | !s.aborted[s.buffers[k].owner]) then
+        count := count + 1;
+      endif;
+    endif;
+  endfor;
+  return count;
+end;
+
 procedure reset_state(var s: state_t);
 begin
   undefine s;
@@ -154,10 +200,12 @@ begin
     s.aborted[j] := false;
     s.finished[j] := false;
   endfor;
-  s.abort_used := false;
+  s.expiry_used := false;
   for c: context_t do
+    s.abort_request[c] := false;
     s.in_flight[c] := 0;
   endfor;
+  s.job_valid := false;
   s.gather_valid := false;
   s.gather_started := false;
   for b: buffer_t do
@@ -277,15 +325,17 @@ begin
   reset_state(st);
 end;
 
--- One clock cycle. Inputs: abort request (0 none, 1 + context), outcome ready,
+-- One clock cycle. Inputs: expiry of a slot (0 none, 1 + context), outcome ready,
 -- the older frame's use of group A, each frame's progress, rate recovery and
 -- constructor finishing, the writer's intake and the host taking a record.
-ruleset abort: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
+ruleset expire: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
         advance0: boolean; advance1: boolean; recovery_done: boolean; tables_done: boolean;
         stage_ready: boolean; record_ready: boolean do
-  -- An input that cannot matter in this state is held false, which only removes repeats
+  -- An input that cannot matter in this state is held false, which only removes repeats.
+  -- A slot expires at most once a run, and never once its slot_done has been sent, because
+  -- its deadline counter stops then.
   rule "cycle"
-    (abort = 0 | !st.abort_used) &
+    (forall k: context_t do expire = k + 1 -> (!st.expiry_used & !st.done_sent[k]) endforall) &
     (!outcome_ready | st.outcome_valid) &
     (!older_uses_group_a | st.frames[st.older].state = FRAME_MIDDLE) &
     (!advance0 | st.frames[0].state = FRAME_MIDDLE | st.frames[0].state = FRAME_REST) &
@@ -309,20 +359,26 @@ ruleset abort: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
       e: 0..ENTRIES;
       token: token_rec_t;
       store_take: boolean;
+      fire: 0..2;
   begin
     now := st;
     nxt := st;
 
-    -- Abort of one slot context
-    if abort > 0 then
-      c := abort - 1;
-      nxt.abort_used := true;
-      for k: job_t do
-        if job_context(k) = c & !now.finished[k] then
-          nxt.aborted[k] := true;
+    -- Abort of an expired context, one at a time, which clears its in-flight count. Without
+    -- EXPIRY_DROPS_JOB it waits while a job of the context is in the job register.
+    fire := 2;
+    for k: context_t do
+      if fire = 2 & now.abort_request[k] then
+        if EXPIRY_DROPS_JOB | !now.job_valid then
+          fire := k;
+        elsif job_context(now.job_register) != k then
+          fire := k;
         endif;
-      endfor;
-      nxt.in_flight[c] := 0;
+      endif;
+    endfor;
+    if fire < 2 then
+      nxt.abort_request[fire] := false;
+      nxt.in_flight[fire] := 0;
     endif;
 
     -- Outcome to the sequencer
@@ -338,6 +394,19 @@ ruleset abort: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
       nxt.finished[j] := true;
       nxt.outcome_valid := false;
       undefine nxt.outcome_job;
+    endif;
+
+    -- Expiry, after the outcome, which still counts in this cycle. Every decode of the slot
+    -- not yet finished is dropped, and the abort is sent from the next cycle on.
+    if expire > 0 then
+      c := expire - 1;
+      nxt.expiry_used := true;
+      nxt.abort_request[c] := true;
+      for k: job_t do
+        if job_context(k) = c & !nxt.finished[k] then
+          nxt.aborted[k] := true;
+        endif;
+      endfor;
     endif;
 
     -- Frames, the older one wins group A
@@ -467,16 +536,35 @@ ruleset abort: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
       endif;
     endif;
 
-    -- Dispatcher: next job in order while fewer than three are in flight
-    if !now.gather_valid & now.next_job < now.next_admit then
+    -- Job register: gather takes it when idle. Otherwise a job of a slot that expires now is
+    -- dropped, with EXPIRY_DROPS_JOB.
+    if now.job_valid then
+      if !now.gather_valid then
+        assert now.slot_open[job_context(now.job_register)]
+          "gather takes a job of a slot whose region was released";
+        nxt.gather_valid := true;
+        nxt.gather_job := now.job_register;
+        nxt.gather_started := false;
+        nxt.job_valid := false;
+        undefine nxt.job_register;
+      elsif EXPIRY_DROPS_JOB & expire > 0 then
+        if job_context(now.job_register) = expire - 1 then
+          nxt.job_valid := false;
+          undefine nxt.job_register;
+        endif;
+      endif;
+    endif;
+
+    -- Dispatcher: the next job in order into an empty job register while fewer than three are
+    -- in flight. Jobs of an expired slot are skipped.
+    if !now.job_valid & now.next_job < now.next_admit then
       j := now.next_job;
       if nxt.aborted[j] then
         nxt.next_job := now.next_job + 1;
       elsif total_in_flight(now) < IN_FLIGHT then
         assert now.slot_open[job_context(j)] "decode of a slot whose region was released";
-        nxt.gather_valid := true;
-        nxt.gather_job := j;
-        nxt.gather_started := false;
+        nxt.job_valid := true;
+        nxt.job_register := j;
         nxt.in_flight[job_context(j)] := nxt.in_flight[job_context(j)] + 1;
         nxt.next_job := now.next_job + 1;
       endif;
@@ -616,8 +704,10 @@ ruleset abort: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
           nxt.entries[e].state := ENTRY_FREE;
         endif;
       else
+        -- With SLOT_DONE_AFTER_ABORT, an expired slot's slot_done waits until its abort was sent
         for k: context_t do
-          if !nxt.stage.valid & now.slot_completes[k] = 2 & !now.done_sent[k] then
+          if !nxt.stage.valid & now.slot_completes[k] = 2 & !now.done_sent[k] &
+             (!SLOT_DONE_AFTER_ABORT | (!now.abort_request[k] & expire != k + 1)) then
             nxt.stage.valid := true;
             nxt.stage.command := COMMAND_SLOT_DONE;
             nxt.stage.context := k;
@@ -653,8 +743,8 @@ ruleset abort: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
     endif;
 
     -- Abort clean-up in gather, frames and buffers, after the stages above
-    if abort > 0 then
-      c := abort - 1;
+    if fire < 2 then
+      c := fire;
       if nxt.gather_valid then
         if job_context(nxt.gather_job) = c then
           if nxt.gather_started then
@@ -694,7 +784,11 @@ ruleset abort: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
           endif;
         endif;
       endfor;
-      -- candidates of the slot whose decode had not finished complete as late
+    endif;
+
+    -- Candidates of an expiring slot whose decode had not finished complete as late
+    if expire > 0 then
+      c := expire - 1;
       for k: entry_t do
         if nxt.entries[k].state = ENTRY_BUSY then
           if job_context(nxt.entries[k].job) = c then
@@ -709,7 +803,8 @@ ruleset abort: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
 end;
 
 rule "run complete"
-  st.next_job = JOBS & !st.gather_valid & !st.outcome_valid &
+  st.next_job = JOBS & !st.job_valid & !st.gather_valid & !st.outcome_valid &
+  forall c: context_t do !st.abort_request[c] endforall &
   forall f: frame_t do st.frames[f].state = FRAME_IDLE endforall &
   forall j: job_t do (st.finished[j] | st.aborted[j]) & st.recorded[j] endforall &
   forall c: context_t do !st.slot_open[c] endforall &
@@ -719,14 +814,16 @@ begin
   reset_state(st);
 end;
 
+-- Between expiry and abort the count may still hold dropped decodes
 invariant "in-flight count matches the jobs held"
-  total_in_flight(st) =
-    (st.gather_valid & !st.aborted[st.gather_job] ? 1 : 0) +
-    (st.frames[0].state != FRAME_IDLE ? (st.aborted[st.frames[0].job] ? 0 : 1) : 0) +
-    (st.frames[1].state != FRAME_IDLE ? (st.aborted[st.frames[1].job] ? 0 : 1) : 0) +
-    (st.outcome_valid ? (st.aborted[st.outcome_job] ? 0 : 1) : 0) +
-    (st.buffers[0].state = BUFFER_FULL & !st.buffers[0].bound ? 1 : 0) +
-    (st.buffers[1].state = BUFFER_FULL & !st.buffers[1].bound ? 1 : 0);
+  forall c: context_t do
+    st.abort_request[c] ? st.in_flight[c] >= jobs_held(st, c, true)
+                        : st.in_flight[c] = jobs_held(st, c, false)
+  endforall;
+
+invariant "gather and the job register hold no job of a released slot"
+  (st.job_valid -> st.slot_open[job_context(st.job_register)]) &
+  (st.gather_valid -> st.slot_open[job_context(st.gather_job)]);
 
 invariant "at most two decodes in the engine"
   (st.frames[0].state != FRAME_IDLE ? 1 : 0) + (st.frames[1].state != FRAME_IDLE ? 1 : 0) <= 2;
