@@ -1,21 +1,36 @@
 [tasks]
 prove
 cover
+select_prove
+select_cover
 
 [options]
 prove: mode prove
 prove: depth 6
 cover: mode cover
 cover: depth 6
+# k-induction at depth 3. At depth 6 the base case took over a minute a step
+# from step 3 on, while the induction closed in about half a minute.
+select_prove: mode prove
+select_prove: depth 3
+select_cover: mode cover
+select_cover: depth 12
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top sort_formal rsl_pkg.sv rsl_metric_sort.sv sort_formal.sv
-prep -top sort_formal
+prove: read_slang -D SYNTHESIS --top sort_formal rsl_pkg.sv rsl_metric_sort.sv sort_formal.sv
+prove: prep -top sort_formal
+cover: read_slang -D SYNTHESIS --top sort_formal rsl_pkg.sv rsl_metric_sort.sv sort_formal.sv
+cover: prep -top sort_formal
+select_prove: read_slang -D SYNTHESIS -D FORMAL --top sort_select_formal rsl_pkg.sv rsl_metric_sort.sv sort_select_formal.sv
+select_prove: prep -top sort_select_formal
+select_cover: read_slang -D SYNTHESIS -D FORMAL --top sort_select_formal rsl_pkg.sv rsl_metric_sort.sv sort_select_formal.sv
+select_cover: prep -top sort_select_formal
 
 [files]
 ../../rtl/rsl_pkg.sv
 ../../rtl/rsl_metric_sort.sv
 sort_formal.sv
+sort_select_formal.sv

@@ -1,9 +1,10 @@
-// Proof harness for rsl_metric_sort at list size 4, 6-bit metrics and one request source
+// Proof harness for rsl_metric_sort at reduced sizes, optionally with the engine's chained sort
 module sort_formal #(
     parameter int LIST_SIZE = 4,
     parameter int PM_W = 6,
     parameter int LLR_W = 5,
-    parameter int SOURCES = 1
+    parameter int SOURCES = 1,
+    parameter bit CHAIN = 1'b0
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
@@ -22,13 +23,31 @@ module sort_formal #(
   localparam int VALUE_W = ((PM_W > LLR_W) ? PM_W : LLR_W) + 1;
   localparam logic [VALUE_W-1:0] METRIC_LIMIT = VALUE_W'((1 << PM_W) - 1);
 
-  logic                             out_valid;
-  logic                             out_frame;
-  logic [LIST_SIZE-1:0][PATH_W-1:0] out_parent;
-  logic [LIST_SIZE-1:0]             out_bit;
-  logic [LIST_SIZE-1:0][  PM_W-1:0] out_metric;
-  logic [LIST_SIZE-1:0]             out_active;
-  logic [LIST_SIZE-1:0][ LLR_W-1:0] out_next_llr;
+  logic                                           out_valid;
+  logic                                           out_frame;
+  logic [LIST_SIZE-1:0][   PATH_W-1:0]            out_parent;
+  logic [LIST_SIZE-1:0]                           out_bit;
+  logic [LIST_SIZE-1:0][     PM_W-1:0]            out_metric;
+  logic [LIST_SIZE-1:0]                           out_active;
+  logic [LIST_SIZE-1:0][    LLR_W-1:0]            out_next_llr;
+
+  // With CHAIN set, source 0 is wired to the sorter's own outputs as in the
+  // engine, so a chained request sorts the previous survivors with the
+  // second-bit LLRs they carried. Its in_* inputs are then unused.
+  logic [  SOURCES-1:0][LIST_SIZE-1:0][ PM_W-1:0] source_metric;
+  logic [  SOURCES-1:0][LIST_SIZE-1:0][LLR_W-1:0] source_llr;
+  logic [  SOURCES-1:0][LIST_SIZE-1:0]            source_active;
+
+  always_comb begin
+    source_metric = in_metric;
+    source_llr    = in_llr;
+    source_active = in_active;
+    if (CHAIN) begin
+      source_metric[0] = out_metric;
+      source_llr[0]    = out_next_llr;
+      source_active[0] = out_active;
+    end
+  end
 
   rsl_metric_sort #(
       .LIST_SIZE(LIST_SIZE),
@@ -42,9 +61,9 @@ module sort_formal #(
       .i_valid   (in_valid),
       .i_frame   (in_frame),
       .i_select  (in_select),
-      .i_metric  (in_metric),
-      .i_llr     (in_llr),
-      .i_active  (in_active),
+      .i_metric  (source_metric),
+      .i_llr     (source_llr),
+      .i_active  (source_active),
       .i_next_llr(in_next_llr),
       .o_valid   (out_valid),
       .o_frame   (out_frame),
@@ -80,9 +99,9 @@ module sort_formal #(
     request_active = '0;
     for (int s = 0; s < SOURCES; s++) begin
       if (in_select[s]) begin
-        request_metric = request_metric | in_metric[s];
-        request_llr    = request_llr | in_llr[s];
-        request_active = request_active | in_active[s];
+        request_metric = request_metric | source_metric[s];
+        request_llr    = request_llr | source_llr[s];
+        request_active = request_active | source_active[s];
       end
     end
   end
@@ -193,5 +212,14 @@ module sort_formal #(
   c_saturated :
   cover property (@(posedge clk) started && out_valid && (&out_active) &&
                   (out_metric[LIST_SIZE-1] == METRIC_LIMIT[PM_W-1:0]));
+
+`ifndef SYNTHESIS
+  // Simulation forms of the two proved properties
+  a_latency_sim :
+  assert property (@(posedge clk) disable iff (!rst_n) ##2 out_valid == $past(in_valid, 2));
+
+  a_smallest_sim :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> sort_ok);
+`endif
 
 endmodule
