@@ -451,7 +451,7 @@ model``) before the RTL was written.
        expiry per run with its abort, the writer with its token queue,
        record register and hand-off
      - 132,003
-     - 79 to 83 s on 8 threads, shared with other runs
+     - 79 to 102 s on 8 threads, shared with other runs
      - no error and no deadlock
 
 The slot model is a message model. Firmware writes one descriptor at a time
