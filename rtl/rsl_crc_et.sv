@@ -8,9 +8,14 @@
 // contradicts. At the end we pick one winner, the smallest metric among the
 // paths alive for any slot.
 module rsl_crc_et
-  import rsl_pkg::*;
+  import rsl_pkg::A_MAX, rsl_pkg::A_W, rsl_pkg::CRC_ROWS, rsl_pkg::CRC_W, rsl_pkg::FRAMES;
+  import rsl_pkg::FRAME_W, rsl_pkg::K_W, rsl_pkg::PM_W, rsl_pkg::RNTI_SLOTS, rsl_pkg::RNTI_W;
+  import rsl_pkg::dec_kind_e, rsl_pkg::DEC_PBCH;
   import rsl_polar_pkg::CRC24C_ROW;
-(
+#(
+    parameter int LIST_SIZE = rsl_pkg::LIST_SIZE,
+    localparam int PATH_W = $clog2(LIST_SIZE)
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_clear,
@@ -54,6 +59,7 @@ module rsl_crc_et
 
   localparam int ROW_W = K_W;
   localparam int BIT_POS_W = $clog2(CRC_W);
+  localparam int POS_SLOTS = 1 << BIT_POS_W;
   localparam logic [ROW_W-1:0] CRC_ROW_LAST = ROW_W'(CRC_W - 1);
 
   // Frame and path state
@@ -116,16 +122,21 @@ module rsl_crc_et
   assign row_value = (32'(row) < CRC_ROWS) ? CRC24C_ROW[row] : '0;
   assign crc_pos = row[BIT_POS_W-1:0];
 
-  // Expected CRC bit of every source path and slot
+  // Expected CRC bit of every source path and slot. The CRC words are
+  // zero-padded to every value of crc_pos, which passes 23 on payload bits,
+  // where the result is not used.
   logic [ LIST_SIZE-1:0] acc_at_pos;
   logic [RNTI_SLOTS-1:0] pattern_at_pos;
 
   always_comb begin
+    logic [POS_SLOTS-1:0] padded;
     for (int p = 0; p < LIST_SIZE; p++) begin
-      acc_at_pos[p] = acc_r[bit_frame_r][p][crc_pos];
+      padded = POS_SLOTS'(acc_r[bit_frame_r][p]);
+      acc_at_pos[p] = padded[crc_pos];
     end
     for (int s = 0; s < RNTI_SLOTS; s++) begin
-      pattern_at_pos[s] = pattern_r[bit_frame_r][s][crc_pos];
+      padded = POS_SLOTS'(pattern_r[bit_frame_r][s]);
+      pattern_at_pos[s] = padded[crc_pos];
     end
   end
 

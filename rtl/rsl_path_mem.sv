@@ -1,18 +1,21 @@
 // Path memory of one frame: stage LLR buffers, path pointers and partial sums.
 //
-// Every stage from 8 down to 1 has eight LLR buffers, and each path reaches
-// its node of a stage through a pointer, so survivors of a sort share their
-// parent's buffers until they write. When a stage is written, the
-// lowest-indexed path of each sharing group keeps the buffer and the others
-// take free ones. Partial sums are kept per path and stage in flops and are
-// copied to the survivors at every sort.
+// Every stage below the largest code's top has one LLR buffer per path, and
+// each path reaches its node of a stage through a pointer, so survivors of a
+// sort share their parent's buffers until they write. When a stage is
+// written, the lowest-indexed path of each sharing group keeps the buffer and
+// the others take free ones. Partial sums are kept per path and stage in
+// flops and are copied to the survivors at every sort.
 module rsl_path_mem
-  import rsl_pkg::N_MAX, rsl_pkg::LOG_N_MAX, rsl_pkg::N_LOG_W;
+  import rsl_pkg::N_LOG_W;
 #(
     parameter int ROW_LLRS = 32,
     parameter int LIST_SIZE = rsl_pkg::LIST_SIZE,
     parameter int LLR_W = rsl_pkg::LLR_W,
-    localparam int PATH_W = $clog2(LIST_SIZE)
+    parameter int LOG_N_MAX = rsl_pkg::LOG_N_MAX,
+    localparam int PATH_W = $clog2(LIST_SIZE),
+    localparam int OP_ROWS = (1 << LOG_N_MAX) / (2 * ROW_LLRS),
+    localparam int ROW_W = (OP_ROWS > 1) ? $clog2(OP_ROWS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -20,7 +23,7 @@ module rsl_path_mem
 
     // Fetch: parent node of a stage, one row
     input  logic [  N_LOG_W-1:0]                          i_rd_stage,
-    input  logic [          2:0]                          i_rd_row,
+    input  logic [    ROW_W-1:0]                          i_rd_row,
     input  logic                                          i_remap_valid,
     input  logic [LIST_SIZE-1:0][  PATH_W-1:0]            i_remap_parent,
     input  logic [LIST_SIZE-1:0]                          i_remap_active,
@@ -31,12 +34,12 @@ module rsl_path_mem
     input logic                                          i_wr_valid,
     input logic                                          i_wr_first,
     input logic [  N_LOG_W-1:0]                          i_wr_stage,
-    input logic [          2:0]                          i_wr_row,
+    input logic [    ROW_W-1:0]                          i_wr_row,
     input logic [LIST_SIZE-1:0][ROW_LLRS-1:0][LLR_W-1:0] i_wr_data,
 
     // Left-child partial sums for a G row
     input  logic [  N_LOG_W-1:0]               i_ps_stage,
-    input  logic [          2:0]               i_ps_row,
+    input  logic [    ROW_W-1:0]               i_ps_row,
     output logic [LIST_SIZE-1:0][ROW_LLRS-1:0] o_ps_bits,
 
     // Node completion: partial sums from stage i_done_stage up to i_done_target
@@ -51,7 +54,7 @@ module rsl_path_mem
   localparam int STAGES = LOG_N_MAX;
   // Arrays indexed by a stage signal span every value of it
   localparam int STAGE_SLOTS = 1 << N_LOG_W;
-  localparam int WIDE = N_MAX / 2;
+  localparam int WIDE = 1 << (LOG_N_MAX - 1);
   localparam int COUNT_W = PATH_W + 1;
 
   logic [LIST_SIZE-1:0] active_r;
@@ -76,7 +79,7 @@ module rsl_path_mem
   logic [STAGE_SLOTS-1:0][LIST_SIZE-1:0][ROW_LLRS-1:0][LLR_W-1:0] stage_high;
 
   always_comb begin
-    logic [2:0] row;
+    logic [ROW_W-1:0] row;
     row = '0;
     for (int s = 0; s < STAGE_SLOTS; s++) begin
       for (int b = 0; b < LIST_SIZE; b++) begin
@@ -88,7 +91,7 @@ module rsl_path_mem
       for (int b = 0; b < LIST_SIZE; b++) begin
         for (int k = 0; k < ROW_LLRS; k++) begin
           if ((1 << (s - 1)) >= ROW_LLRS) begin
-            row = i_rd_row & 3'((1 << (s - 1)) / ROW_LLRS - 1);
+            row = i_rd_row & ROW_W'((1 << (s - 1)) / ROW_LLRS - 1);
             stage_low[s][b][k] = llr_r[s][b][ROW_LLRS*int'(row)+k];
             stage_high[s][b][k] = llr_r[s][b][(1<<(s-1))+ROW_LLRS*int'(row)+k];
           end else if (k < (1 << (s - 1))) begin
@@ -228,7 +231,7 @@ module rsl_path_mem
           for (int b = 0; b < LIST_SIZE; b++) begin
             if (i_wr_first ? first_hit[s][b] : place_hit[s][b]) begin
               for (int i = 0; i < (1 << s); i++) begin
-                if (s < 5 || i_wr_row == 3'(i / ROW_LLRS)) begin
+                if ((1 << s) < ROW_LLRS || i_wr_row == ROW_W'(i / ROW_LLRS)) begin
                   llr_r[s][b][i] <= write_row[b][i%ROW_LLRS];
                 end
               end
@@ -339,7 +342,7 @@ module rsl_path_mem
 
   // Left-child sums for G
   always_comb begin
-    logic [2:0] row;
+    logic [ROW_W-1:0] row;
     row = '0;
     o_ps_bits = '0;
     for (int p = 0; p < LIST_SIZE; p++) begin
@@ -347,7 +350,7 @@ module rsl_path_mem
         if (i_ps_stage == N_LOG_W'(s)) begin
           for (int k = 0; k < ROW_LLRS; k++) begin
             if ((1 << s) >= ROW_LLRS) begin
-              row = i_ps_row & 3'((1 << s) / ROW_LLRS - 1);
+              row = i_ps_row & ROW_W'((1 << s) / ROW_LLRS - 1);
               o_ps_bits[p][k] = psum_r[p][s][ROW_LLRS*int'(row)+k];
             end else if (k < (1 << s)) begin
               o_ps_bits[p][k] = psum_r[p][s][k];

@@ -7,8 +7,15 @@
 // top stage), and the sorter's results go back to their frame and to the CRC
 // unit, which names the winner at the end.
 module rsl_sc_engine
-  import rsl_pkg::*;
-(
+  import rsl_pkg::A_MAX, rsl_pkg::FRAMES, rsl_pkg::FRAME_W, rsl_pkg::K_W, rsl_pkg::LLR_W;
+  import rsl_pkg::LOG_N_MIN, rsl_pkg::MOTHER_BUFFERS, rsl_pkg::N_LOG_W, rsl_pkg::PM_W;
+  import rsl_pkg::RNTI_SLOTS;
+  import rsl_pkg::code_tables_t, rsl_pkg::dec_job_t, rsl_pkg::dec_outcome_t, rsl_pkg::dec_tag_t;
+#(
+    parameter int LIST_SIZE = rsl_pkg::LIST_SIZE,
+    parameter int LOG_N_MAX = rsl_pkg::LOG_N_MAX,
+    localparam int N_MAX = 1 << LOG_N_MAX
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_clear,
@@ -35,15 +42,19 @@ module rsl_sc_engine
     output logic [FRAMES-1:0] o_frames_busy
 );
 
-  localparam int ROW_LLRS = 32;
+  localparam int PATH_W = $clog2(LIST_SIZE);
+  localparam int ROW_LLRS = (N_MAX / 2 < 32) ? N_MAX / 2 : 32;
+  localparam int OP_ROWS = N_MAX / (2 * ROW_LLRS);
+  localparam int ROW_W = (OP_ROWS > 1) ? $clog2(OP_ROWS) : 1;
   localparam int PENALTY_W = 15;
-  localparam int GROUPS = 5;
+  localparam int GROUPS = $clog2(ROW_LLRS);
+  localparam int UNIT_W = $clog2(GROUPS + 3);
   localparam int BUFFER_W = $clog2(MOTHER_BUFFERS);
   localparam int CANDIDATES = 2 * LIST_SIZE;
   localparam int SORT_SOURCES = FRAMES + 1;
-  localparam logic [2:0] UNIT_LEAF = 3'd5;
-  localparam logic [2:0] UNIT_SORT = 3'd6;
-  localparam logic [2:0] UNIT_FINAL = 3'd7;
+  localparam logic [UNIT_W-1:0] UNIT_LEAF = UNIT_W'(GROUPS);
+  localparam logic [UNIT_W-1:0] UNIT_SORT = UNIT_W'(GROUPS + 1);
+  localparam logic [UNIT_W-1:0] UNIT_FINAL = UNIT_W'(GROUPS + 2);
 
   typedef logic [LIST_SIZE-1:0][ROW_LLRS-1:0][LLR_W-1:0] row_t;
   typedef logic [CANDIDATES-1:0][LLR_W-1:0] next_llr_t;
@@ -58,10 +69,10 @@ module rsl_sc_engine
   logic         [        FRAMES-1:0]                               frame_release;
   logic         [        FRAMES-1:0]                               req_valid;
   logic         [        FRAMES-1:0]                               req_sort;
-  logic         [        FRAMES-1:0][          2:0]                req_unit;
+  logic         [        FRAMES-1:0][   UNIT_W-1:0]                req_unit;
   logic         [        FRAMES-1:0]                               grant;
   logic         [        FRAMES-1:0][  N_LOG_W-1:0]                fetch_stage;
-  logic         [        FRAMES-1:0][          2:0]                fetch_row;
+  logic         [        FRAMES-1:0][    ROW_W-1:0]                fetch_row;
   logic         [        FRAMES-1:0]                               fetch_kind_g;
   logic         [        FRAMES-1:0]                               fetch_first;
   logic         [        FRAMES-1:0]                               fetch_last;
@@ -97,7 +108,7 @@ module rsl_sc_engine
   logic         [        FRAMES-1:0]                               wr_valid;
   logic         [        FRAMES-1:0]                               wr_first;
   logic         [        FRAMES-1:0][  N_LOG_W-1:0]                wr_stage;
-  logic         [        FRAMES-1:0][          2:0]                wr_row;
+  logic         [        FRAMES-1:0][    ROW_W-1:0]                wr_row;
   row_t         [        FRAMES-1:0]                               wr_data;
   logic         [        FRAMES-1:0][LIST_SIZE-1:0][ ROW_LLRS-1:0] ps_bits;
   logic         [        FRAMES-1:0][LIST_SIZE-1:0]                pm_active;
@@ -213,7 +224,10 @@ module rsl_sc_engine
   // Frame contexts
   for (genvar f = 0; f < FRAMES; f++) begin : g_frame
     rsl_sc_frame #(
-        .PENALTY_W(PENALTY_W)
+        .PENALTY_W(PENALTY_W),
+        .LIST_SIZE(LIST_SIZE),
+        .LOG_N_MAX(LOG_N_MAX),
+        .ROW_LLRS (ROW_LLRS)
     ) u_frame (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
@@ -279,7 +293,9 @@ module rsl_sc_engine
     );
 
     rsl_path_mem #(
-        .ROW_LLRS(ROW_LLRS)
+        .ROW_LLRS (ROW_LLRS),
+        .LIST_SIZE(LIST_SIZE),
+        .LOG_N_MAX(LOG_N_MAX)
     ) u_path_mem (
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
@@ -321,7 +337,7 @@ module rsl_sc_engine
 
   // Top-stage rows straight from the mother-code buffer
   function automatic row_t mother_row(input logic [N_MAX-1:0][LLR_W-1:0] llr,
-                                      input logic [N_LOG_W-1:0] n, input logic [2:0] row,
+                                      input logic [N_LOG_W-1:0] n, input logic [ROW_W-1:0] row,
                                       input logic high);
     row_t result;
     int   half;
@@ -359,7 +375,7 @@ module rsl_sc_engine
   logic [GROUPS-1:0]                               group_valid;
   logic [GROUPS-1:0][  FRAME_W-1:0]                group_out_frame;
   logic [GROUPS-1:0][  N_LOG_W-1:0]                group_child_stage;
-  logic [GROUPS-1:0][          2:0]                group_row;
+  logic [GROUPS-1:0][    ROW_W-1:0]                group_row;
   logic [GROUPS-1:0]                               group_first;
   logic [GROUPS-1:0]                               group_write;
   logic [GROUPS-1:0][LIST_SIZE-1:0][ ROW_LLRS-1:0] group_ps_bits;
@@ -375,7 +391,7 @@ module rsl_sc_engine
       group_issue[g] = 1'b0;
       group_frame[g] = '0;
       for (int f = 0; f < FRAMES; f++) begin
-        if (grant[f] && req_unit[f] == 3'(g)) begin
+        if (grant[f] && req_unit[f] == UNIT_W'(g)) begin
           group_issue[g] = 1'b1;
           group_frame[g] = FRAME_W'(f);
         end
@@ -387,7 +403,9 @@ module rsl_sc_engine
     rsl_sc_pe_group #(
         .WIDTH    (ROW_LLRS >> g),
         .ROW_LLRS (ROW_LLRS),
-        .PENALTY_W(PENALTY_W)
+        .PENALTY_W(PENALTY_W),
+        .LIST_SIZE(LIST_SIZE),
+        .LOG_N_MAX(LOG_N_MAX)
     ) u_group (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -433,7 +451,7 @@ module rsl_sc_engine
         logic               valid;
         logic               first;
         logic [N_LOG_W-1:0] stage;
-        logic [        2:0] row;
+        logic [  ROW_W-1:0] row;
         valid = 1'b0;
         first = 1'b0;
         stage = '0;
@@ -478,8 +496,6 @@ module rsl_sc_engine
   end
 
   // Leaf unit
-
-
   always_comb begin
     leaf_issue = 1'b0;
     leaf_frame = '0;
@@ -495,7 +511,9 @@ module rsl_sc_engine
     end
   end
 
-  rsl_sc_leaf u_leaf (
+  rsl_sc_leaf #(
+      .LIST_SIZE(LIST_SIZE)
+  ) u_leaf (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_issue    (leaf_issue),
@@ -510,8 +528,6 @@ module rsl_sc_engine
   );
 
   // Sorter
-
-
   // The sorter takes every possible request (the chained sort as source 0,
   // then each frame) and a one-hot select built from the sort requests alone,
   // which it applies after its comparators. A chained sort starts from the
@@ -546,7 +562,8 @@ module rsl_sc_engine
   assign sort_in_next_llr = sort_next_llr[sort_frame];
 
   rsl_metric_sort #(
-      .SOURCES(SORT_SOURCES)
+      .LIST_SIZE(LIST_SIZE),
+      .SOURCES  (SORT_SOURCES)
   ) u_sort (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -567,8 +584,6 @@ module rsl_sc_engine
   );
 
   // CRC, alive bits and the winner
-
-
   always_comb begin
     final_issue = 1'b0;
     final_frame = '0;
@@ -602,7 +617,9 @@ module rsl_sc_engine
   assign crc_abort       = |flush;
   assign crc_abort_frame = flush[0] ? FRAME_W'(0) : FRAME_W'(1);
 
-  rsl_crc_et u_crc (
+  rsl_crc_et #(
+      .LIST_SIZE(LIST_SIZE)
+  ) u_crc (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_clear             (i_clear),
@@ -680,6 +697,14 @@ module rsl_sc_engine
   end
 
 `ifndef SYNTHESIS
+  // The code tables are package-sized, so the largest code can only shrink,
+  // and the list splits into pairs of paths
+  initial begin
+    a_sizes :
+    assert (LOG_N_MAX >= LOG_N_MIN && LOG_N_MAX <= rsl_pkg::LOG_N_MAX && LIST_SIZE >= 2 &&
+            (LIST_SIZE & (LIST_SIZE - 1)) == 0);
+  end
+
   // One fetch per group and per frame, and one write-back and one penalty
   // per frame
   logic [FRAMES-1:0] writers_ok;
@@ -767,7 +792,7 @@ module rsl_sc_engine
   logic [FRAMES-1:0]              group_wr_valid;
   logic [FRAMES-1:0]              group_wr_first;
   logic [FRAMES-1:0][N_LOG_W-1:0] group_wr_stage;
-  logic [FRAMES-1:0][        2:0] group_wr_row;
+  logic [FRAMES-1:0][  ROW_W-1:0] group_wr_row;
 
   always_comb begin
     group_wr_valid = '0;

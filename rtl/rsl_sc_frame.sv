@@ -7,10 +7,21 @@
 // frozen update or the sorter, and its completion starts the next operation
 // in the same cycle.
 module rsl_sc_frame
-  import rsl_pkg::*;
+  import rsl_pkg::A_MAX, rsl_pkg::A_W, rsl_pkg::K_MAX, rsl_pkg::K_W, rsl_pkg::LLR_MAX;
+  import rsl_pkg::LLR_W, rsl_pkg::N_LOG_W, rsl_pkg::PM_MAX, rsl_pkg::PM_W, rsl_pkg::RNTI_SLOTS;
+  import rsl_pkg::FROZEN_NODE_STAGE_LO, rsl_pkg::frozen_node_offset;
+  import rsl_pkg::code_tables_t, rsl_pkg::dec_job_t, rsl_pkg::dec_outcome_t, rsl_pkg::dec_tag_t;
+  import rsl_pkg::OUTCOME_ERROR, rsl_pkg::OUTCOME_NODCI, rsl_pkg::OUTCOME_OK;
 #(
     parameter int PENALTY_W = 15,
-    parameter int ET_DELAY  = 1
+    parameter int ET_DELAY = 1,
+    parameter int LIST_SIZE = rsl_pkg::LIST_SIZE,
+    parameter int LOG_N_MAX = rsl_pkg::LOG_N_MAX,
+    parameter int ROW_LLRS = 32,
+    localparam int PATH_W = $clog2(LIST_SIZE),
+    localparam int OP_ROWS = (1 << LOG_N_MAX) / (2 * ROW_LLRS),
+    localparam int ROW_W = (OP_ROWS > 1) ? $clog2(OP_ROWS) : 1,
+    localparam int UNIT_W = $clog2($clog2(ROW_LLRS) + 3)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -32,10 +43,10 @@ module rsl_sc_frame
     // Requests
     output logic                            o_req_valid,
     output logic                            o_req_sort,
-    output logic [          2:0]            o_req_unit,
+    output logic [   UNIT_W-1:0]            o_req_unit,
     input  logic                            i_grant,
     output logic [  N_LOG_W-1:0]            o_fetch_stage,
-    output logic [          2:0]            o_fetch_row,
+    output logic [    ROW_W-1:0]            o_fetch_row,
     output logic                            o_fetch_kind_g,
     output logic                            o_fetch_first,
     output logic                            o_fetch_last,
@@ -96,16 +107,21 @@ module rsl_sc_frame
     input  logic         i_taken
 );
 
-  localparam logic [2:0] UNIT_LEAF = 3'd5;
-  localparam logic [2:0] UNIT_SORT = 3'd6;
-  localparam logic [2:0] UNIT_FINAL = 3'd7;
+  localparam int N_MAX = 1 << LOG_N_MAX;
+  localparam int GROUPS = $clog2(ROW_LLRS);
+  localparam int ROW_STAGE = GROUPS + 1;
+  localparam logic [UNIT_W-1:0] UNIT_LEAF = UNIT_W'(GROUPS);
+  localparam logic [UNIT_W-1:0] UNIT_SORT = UNIT_W'(GROUPS + 1);
+  localparam logic [UNIT_W-1:0] UNIT_FINAL = UNIT_W'(GROUPS + 2);
   localparam int INDEX_W = LOG_N_MAX - 1;
   localparam int FLUSH_CYCLES = 4;
   localparam int FINAL_DELAY = 2;
   localparam int MAG_W = LLR_W - 1;
   localparam int FROZEN_TOTAL_W = PM_W + 1;
-  localparam int NODE_SLOTS = 256;
-  localparam int INFO_SLOTS = 1 << K_W;
+  localparam int NODE_SLOTS = 1 << INDEX_W;
+  localparam int INFO_SLOTS = (N_MAX < K_MAX) ? N_MAX : 1 << K_W;
+  localparam int INFO_INDEX_W = $clog2(INFO_SLOTS);
+  localparam int INFO_ROWS = (K_MAX < INFO_SLOTS) ? K_MAX : INFO_SLOTS;
 
   typedef enum logic [3:0] {
     FS_IDLE,
@@ -145,7 +161,7 @@ module rsl_sc_frame
   logic         [    N_LOG_W-1:0]              op_stage_r;
   logic         [    INDEX_W-1:0]              op_index_r;
   logic                                        op_kind_g_r;
-  logic         [            2:0]              op_row_r;
+  logic         [      ROW_W-1:0]              op_row_r;
   logic                                        hold_r;
   logic                                        bit_r;
   logic         [        K_W-1:0]              info_count_r;
@@ -178,12 +194,20 @@ module rsl_sc_frame
 
   assign metric_busy = rate0_pending_r || rate0_pairs_r || rate0_low_r || rate0_settle_r;
 
-  // Offset of a stage in the all-frozen node flags
-  function automatic logic [7:0] node_offset(input logic [N_LOG_W-1:0] stage);
-    logic [7:0] offset;
+  // Offset of a stage in our own all-frozen node flags, which hold stages up
+  // to LOG_N_MAX - 1 only
+  function automatic int node_base(input int stage);
+    int base;
+    base = 0;
+    for (int s = FROZEN_NODE_STAGE_LO; s < stage; s++) base += N_MAX >> s;
+    return base;
+  endfunction
+
+  function automatic logic [INDEX_W-1:0] node_offset(input logic [N_LOG_W-1:0] stage);
+    logic [INDEX_W-1:0] offset;
     offset = '0;
-    for (int s = FROZEN_NODE_STAGE_LO; s <= FROZEN_NODE_STAGE_HI; s++) begin
-      if (stage == N_LOG_W'(s)) offset = 8'(frozen_node_offset(s));
+    for (int s = FROZEN_NODE_STAGE_LO; s < LOG_N_MAX; s++) begin
+      if (stage == N_LOG_W'(s)) offset = INDEX_W'(node_base(s));
     end
     return offset;
   endfunction
@@ -200,9 +224,9 @@ module rsl_sc_frame
     return count;
   endfunction
 
-  function automatic logic [2:0] group_of(input logic [N_LOG_W-1:0] stage);
-    if (stage >= N_LOG_W'(6)) return 3'd0;
-    return 3'(N_LOG_W'(5) - stage + 1'b1);
+  function automatic logic [UNIT_W-1:0] group_of(input logic [N_LOG_W-1:0] stage);
+    if (stage >= N_LOG_W'(ROW_STAGE)) return '0;
+    return UNIT_W'(N_LOG_W'(ROW_STAGE) - stage);
   endfunction
 
   // Best active total of a rate-0 update, over two cycles: the lesser of
@@ -349,10 +373,10 @@ module rsl_sc_frame
   logic [  N_LOG_W-1:0]      view_stage;
   logic [  INDEX_W-1:0]      view_index;
   logic                      view_kind_g;
-  logic [          2:0]      view_row;
+  logic [    ROW_W-1:0]      view_row;
   logic                      view_op;
   logic [  N_LOG_W-1:0]      view_child;
-  logic [          2:0]      view_rows_last;
+  logic [    ROW_W-1:0]      view_rows_last;
   logic                      view_last;
   logic                      view_rate0;
   logic                      op_grant;
@@ -363,10 +387,11 @@ module rsl_sc_frame
 
   always_comb begin
     view_child = view_stage - 1'b1;
-    view_rows_last = (view_stage >= N_LOG_W'(6)) ? 3'((1 << (view_stage - N_LOG_W'(6))) - 1) : 3'd0;
+    view_rows_last = (view_stage >= N_LOG_W'(ROW_STAGE)) ?
+        ROW_W'((1 << (view_stage - N_LOG_W'(ROW_STAGE))) - 1) : '0;
     view_last = view_row == view_rows_last;
     view_rate0 = (view_child >= N_LOG_W'(FROZEN_NODE_STAGE_LO)) &&
-        frozen_node_r[node_offset(view_child)+8'(view_index)];
+        frozen_node_r[node_offset(view_child)+view_index];
   end
 
   always_comb begin
@@ -452,7 +477,7 @@ module rsl_sc_frame
   assign op_grant          = i_grant && op_request;
 
   assign o_fetch_stage     = leaf_request ? N_LOG_W'(1) : view_stage;
-  assign o_fetch_row       = leaf_request ? 3'd0 : view_row;
+  assign o_fetch_row       = leaf_request ? '0 : view_row;
   assign o_fetch_kind_g    = view_kind_g;
   assign o_fetch_first     = view_row == '0;
   assign o_fetch_last      = view_last;
@@ -465,7 +490,7 @@ module rsl_sc_frame
   assign o_sort_llr        = bit_llr_r;
   assign o_sort_chain      = sort_chain;
 
-  assign o_info_index      = info_index_r[info_count_r];
+  assign o_info_index      = info_index_r[INFO_INDEX_W'(info_count_r)];
 
   // Path memory
   assign o_pm_init         = i_start;
@@ -578,10 +603,15 @@ module rsl_sc_frame
       a_r           <= i_tables.a;
       tag_r         <= i_job.tag;
       early_term_r  <= i_job.early_term;
-      frozen_r      <= i_tables.frozen;
-      frozen_node_r <= NODE_SLOTS'(i_tables.frozen_node);
-      info_index_r  <= '0;
-      for (int k = 0; k < K_MAX; k++) info_index_r[k] <= i_tables.info_index[k];
+      frozen_r      <= i_tables.frozen[N_MAX-1:0];
+      frozen_node_r <= '0;
+      for (int s = FROZEN_NODE_STAGE_LO; s < LOG_N_MAX; s++) begin
+        for (int j = 0; j < (N_MAX >> s); j++) begin
+          frozen_node_r[node_base(s)+j] <= i_tables.frozen_node[frozen_node_offset(s)+j];
+        end
+      end
+      info_index_r <= '0;
+      for (int k = 0; k < INFO_ROWS; k++) info_index_r[k] <= i_tables.info_index[k];
     end
   end
 

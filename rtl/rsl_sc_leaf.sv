@@ -1,7 +1,9 @@
 // Leaf unit: both bit LLRs of a stage-1 node in one operation
 module rsl_sc_leaf
-  import rsl_pkg::*;
-(
+  import rsl_pkg::FRAME_W, rsl_pkg::LLR_MAX, rsl_pkg::LLR_W;
+#(
+    parameter int LIST_SIZE = rsl_pkg::LIST_SIZE
+) (
     input logic i_clk,
     input logic i_rst_n,
 

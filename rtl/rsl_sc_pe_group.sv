@@ -6,11 +6,15 @@
 // magnitudes of its negative LLRs are summed per lane over two more cycles and
 // handed to the frame as a penalty.
 module rsl_sc_pe_group
-  import rsl_pkg::*;
+  import rsl_pkg::FRAME_W, rsl_pkg::LLR_MAX, rsl_pkg::LLR_W, rsl_pkg::N_LOG_W;
 #(
     parameter int WIDTH = 32,
     parameter int ROW_LLRS = 32,
-    parameter int PENALTY_W = 15
+    parameter int PENALTY_W = 15,
+    parameter int LIST_SIZE = rsl_pkg::LIST_SIZE,
+    parameter int LOG_N_MAX = rsl_pkg::LOG_N_MAX,
+    localparam int OP_ROWS = (1 << LOG_N_MAX) / (2 * ROW_LLRS),
+    localparam int ROW_W = (OP_ROWS > 1) ? $clog2(OP_ROWS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -20,7 +24,7 @@ module rsl_sc_pe_group
     input logic [  FRAME_W-1:0]                          i_frame,
     input logic                                          i_kind_g,
     input logic [  N_LOG_W-1:0]                          i_child_stage,
-    input logic [          2:0]                          i_row,
+    input logic [    ROW_W-1:0]                          i_row,
     input logic                                          i_first,
     input logic                                          i_last,
     input logic                                          i_rate0,
@@ -31,7 +35,7 @@ module rsl_sc_pe_group
     output logic                                          o_valid,
     output logic [  FRAME_W-1:0]                          o_frame,
     output logic [  N_LOG_W-1:0]                          o_child_stage,
-    output logic [          2:0]                          o_row,
+    output logic [    ROW_W-1:0]                          o_row,
     output logic                                          o_first,
     output logic                                          o_write,
     input  logic [LIST_SIZE-1:0][ROW_LLRS-1:0]            i_ps_bits,
@@ -52,7 +56,7 @@ module rsl_sc_pe_group
   logic [  FRAME_W-1:0]                       frame_r;
   logic                                       kind_g_r;
   logic [  N_LOG_W-1:0]                       child_stage_r;
-  logic [          2:0]                       row_r;
+  logic [    ROW_W-1:0]                       row_r;
   logic                                       first_r;
   logic                                       last_r;
   logic                                       rate0_r;
