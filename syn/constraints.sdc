@@ -8,10 +8,11 @@ set output_delay_min 20
 
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
 
-# The ports are timed against a virtual copy of i_clk, because on the chip
-# they connect to registers of a neighbouring unit on the same balanced tree.
-# It has no latency until the clock tree exists, and syn/post_cts.tcl then
-# gives it the latency of the unit's own tree.
+# The ports are timed against a virtual copy of i_clk with no latency while
+# the clock is ideal. On the chip they connect to registers of neighbouring
+# units on the same balanced tree, so once the tree exists syn/post_cts.tcl
+# moves every port delay onto i_clk as seen at the unit's own earliest or
+# latest clock sink.
 create_clock -name port_clk -period $clock_period
 set_clock_uncertainty 50 [get_clocks {i_clk port_clk}]
 

@@ -1,5 +1,5 @@
-# Routed nets, slack per corner and the port clock latency, run at the end
-# of the flow's final report
+# Routed nets, slack per corner and the port delays' clock references, run
+# at the end of the flow's final report
 
 set report [open $::env(REPORTS_DIR)/6_final_checks.rpt w]
 
@@ -28,20 +28,45 @@ foreach corner $::env(CORNERS) {
   puts $report [format "corner %s setup %.1f hold %.1f" $corner $setup $hold]
 }
 
-# Port clock latency as the final timing holds it, read back from the SDC
+# Port delays as the final timing holds them, read back from the SDC. Each
+# must refer to a clock sink of the unit's own tree.
 set sdc_file [file join $::env(OBJECTS_DIR) final_checks.sdc]
 write_sdc $sdc_file
 set handle [open $sdc_file]
 set sdc [read $handle]
 close $handle
-foreach bound {min max} {
-  if { [regexp -line "^set_clock_latency -source -$bound (\\S+) \\\[get_clocks \\{port_clk\\}\\\]" $sdc -> value] } {
-    set latency($bound) $value
+set unreferenced 0
+set reference_pins {}
+foreach line [split $sdc "\n"] {
+  if { ![regexp {^set_(input|output)_delay .* -(min|max) .*\[get_ports (\S+)\]$} $line -> \
+      direction bound port] } {
+    continue
+  }
+  if { [regexp {\-reference_pin \[get_pins \{([^\}]+)\}\]} $line -> pin] } {
+    set referenced($port,$bound) 1
+    if { $pin ni $reference_pins } {
+      lappend reference_pins $pin
+    }
   } else {
-    set latency($bound) none
+    incr unreferenced
   }
 }
-puts $report "port_clk source latency min $latency(min) max $latency(max)"
+set ports [expr {[llength [all_inputs]] - 1 + [llength [all_outputs]]}]
+puts $report "port delays expected [expr {2 * $ports}] referenced [array size referenced]\
+  unreferenced $unreferenced"
+foreach pin $reference_pins {
+  puts $report "port reference pin $pin"
+}
+
+# Clock arrival at the unit's sinks per corner
+foreach corner $::env(CORNERS) {
+  redirect_string_begin
+  report_clock_latency -clocks i_clk -scenes $corner
+  set text [redirect_string_end]
+  if { [regexp -line {^\s*([-0-9.]+)\s+([-0-9.]+)\s+latency$} $text -> early late] } {
+    puts $report "corner $corner i_clk arrival min $early max $late"
+  }
+}
 
 # One input-to-register hold path at the fast corner
 redirect_string_begin
