@@ -42,15 +42,15 @@ def read_final_checks(path):
         if not match:
             raise Missing(f"{path} has no slack for corner {corner}")
         slack[corner] = (float(match.group(1)), float(match.group(2)))
-    latency = re.search(
-        r"^port_clk source latency min (\S+) max (\S+)$", text, re.MULTILINE
+    delays = re.search(
+        r"^port delays expected (\d+) referenced (\d+) unreferenced (\d+)$",
+        text,
+        re.MULTILINE,
     )
-    if not latency:
-        raise Missing(f"{path} has no port clock latency")
-    if "none" in latency.groups():
-        raise Missing(f"{path}: the port clock lost its latency")
-    port_latency = (float(latency.group(1)), float(latency.group(2)))
-    return int(nets.group(1)), int(nets.group(2)), slack, port_latency
+    if not delays:
+        raise Missing(f"{path} has no port delay count")
+    port_delays = tuple(int(count) for count in delays.groups())
+    return int(nets.group(1)), int(nets.group(2)), slack, port_delays
 
 
 def unit_figures(work, name, variant):
@@ -66,7 +66,7 @@ def unit_figures(work, name, variant):
             "finish__design__instance__area",
         ],
     )
-    routed, unrouted, slack, port_latency = read_final_checks(
+    routed, unrouted, slack, port_delays = read_final_checks(
         reports / "6_final_checks.rpt"
     )
     return {
@@ -74,7 +74,7 @@ def unit_figures(work, name, variant):
         "unrouted": unrouted,
         "drc": int(route["detailedroute__route__drc_errors"]),
         "slack": slack,
-        "port_latency": port_latency,
+        "port_delays": port_delays,
         "cells": int(final["finish__design__instance__count__stdcell"]),
         "macros": int(final["finish__design__instance__count__macros"]),
         "area": float(final["finish__design__instance__area"]),
@@ -92,7 +92,7 @@ def main():
     header = (
         f"{'unit':22} {'routed':>7} {'unrouted':>8} {'drc':>4} "
         + " ".join(f"{c + ' setup':>9} {c + ' hold':>8}" for c in CORNERS)
-        + f" {'cells':>8} {'macros':>6} {'area um2':>10} {'port latency':>13}"
+        + f" {'cells':>8} {'macros':>6} {'area um2':>10} {'port delays':>11}"
     )
     print(header)
     failures = []
@@ -111,8 +111,14 @@ def main():
             f"{unit:22} {figures['routed']:7d} {figures['unrouted']:8d} "
             f"{figures['drc']:4d} {slack_columns} {figures['cells']:8d} "
             f"{figures['macros']:6d} {figures['area']:10.1f} "
-            f"{figures['port_latency'][0]:6.1f}/{figures['port_latency'][1]:6.1f}"
+            f"{figures['port_delays'][1]:11d}"
         )
+        expected, referenced, unreferenced = figures["port_delays"]
+        if referenced != expected or unreferenced:
+            failures.append(
+                f"{unit}: {referenced} of {expected} port delays refer to a clock "
+                f"sink, {unreferenced} to none"
+            )
         if figures["unrouted"]:
             failures.append(f"{unit}: {figures['unrouted']} nets unrouted")
         if figures["drc"]:
