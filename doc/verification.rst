@@ -66,10 +66,10 @@ Invariants
    * - The sorter keeps exactly the eight smallest metrics
      - concurrent assertion in ``rsl_metric_sort``, sorter unit test, and a
        proof at list size 4 and width 6 with one request source
-       (``formal/sort``). The source select and the carried second-bit LLRs
-       of the chained sort are checked by the sorter unit test, which drives
-       all three sources with random and unknown values on the ones not
-       selected.
+       (``formal/sort``). The select among the chained sort and the two
+       frames is proved against a one-source sorter at list size 4 and at
+       full size, and ``sort_chain_unit`` checks the chained sort with its
+       carried second-bit LLRs at full size.
    * - Path buffers are never double-allocated or leaked
      - concurrent assertions in ``rsl_path_mem``, and a proof of the same
        assertions at list size 4 and 4-bit LLRs (``formal/path_mem``)
@@ -80,19 +80,22 @@ Invariants
 Proofs
 ------
 
-Three units are proved with SymbiYosys at reduced sizes. ``make formal``
-runs every task of ``formal/*/*.sby`` in parallel, prints a ``PASS`` or
-``FAIL`` line per task with its mode and depth, and ends with ``N passed,
-N failed``. A task that ends undecided, runs out of time (``FORMAL_TIMEOUT``,
-1,200 s) or whose proof folder is missing counts as failed. Each proved
-property also stands as a concurrent assertion in the RTL, so it is checked
-in every simulation at full size.
+Three units are proved with SymbiYosys, at reduced sizes except for one task
+of the sorter. ``make formal`` runs every task of ``formal/*/*.sby`` in
+parallel, prints a ``PASS`` or ``FAIL`` line per task with its mode and
+depth, and ends with ``N passed, N failed``. A task that ends undecided,
+runs out of time (``FORMAL_TIMEOUT``, 1,200 s) or whose proof folder is
+missing counts as failed. Each proved property also stands as a concurrent
+assertion in the RTL, so it is checked in every simulation at full size.
 
 The times below are from one ``make formal JOBS=3`` on a shared 8-core
 machine with a load of 12 to 48, where the whole run took 583 s. With a job
 per task the wall time is close to that of the sorter's induction, the
 longest task. CI runs the proofs beside the simulations, which is why the
 time limit is twice the longest task seen here.
+The three select rows come from a later run of the same command at a load
+of 46 to 76, in which the whole run took 848 s and ``sort prove`` took
+808 s.
 
 .. list-table::
    :header-rows: 1
@@ -106,6 +109,15 @@ time limit is twice the longest task seen here.
    * - ``sort cover``
      - smtbmc, Bitwuzla
      - 3 s
+   * - ``sort select_prove``
+     - smtbmc, Bitwuzla
+     - 12 s
+   * - ``sort select_cover``
+     - smtbmc, Bitwuzla
+     - 7 s
+   * - ``sort select_full``
+     - smtbmc, Bitwuzla
+     - 154 s
    * - ``path_mem prove``
      - smtbmc, Bitwuzla
      - 56 s
@@ -131,6 +143,13 @@ time limit is twice the longest task seen here.
      - k-induction, depth 6
      - the survivors are the four smallest candidates in rank order, each
        with its candidate's second-bit LLR
+   * - ``formal/sort``, select tasks
+     - list size 4 and 6-bit metrics, and full size (``select_full``),
+       three request sources
+     - k-induction, depth 3
+     - the sorter's stage-1 flops and results equal those of a one-source
+       sorter given the selected request, with the chained sort fed from
+       the sorter's own outputs
    * - ``formal/path_mem``
      - list size 4, 4-bit LLRs, all nine stages
      - k-induction, depth 4
@@ -142,6 +161,25 @@ time limit is twice the longest task seen here.
      - bounded, depth 30
      - no open over an entry whose record is due or waits for the host, no
        complete or merge of a closed entry, no early or second ``slot_done``
+
+The select tasks run the sorter with three sources, wired as in the
+engine (the chained sort is source 0 and takes the survivors, their metrics
+and their second-bit LLRs from the sorter's own output flops), beside a
+one-source sorter that is handed the selected request. They assert that
+after every request both hold the same stage-1 values, candidate flags,
+comparisons, second-bit LLRs and frame, and that their results are equal.
+The one-source proof then says that the result is the sort of the selected
+request, chained ones included, at list size 4. At full size only the
+select itself is proved. The stage-1 assertion reads the sorter's
+flops by name, which is what lets the induction close at depth 3. Note that
+these properties are concurrent assertions of the two harnesses, not of the
+RTL, so they are simulated only in ``sort_chain_unit``, which runs both
+harnesses at full size with the chain taken after a random half of the
+results. A direct proof of the three-source sorter against the sort itself
+(the one-source harness with ``CHAIN`` set, list size 4, 6-bit metrics)
+also closed by induction at depth 3, but it took 1,218 s (325 s of
+processor time) on the loaded machine, over the time limit, so it is not a
+task.
 
 The path memory proof reads the assertions at the end of ``rsl_path_mem``
 themselves. Its harness drives every input freely under four rules of the

@@ -3,6 +3,7 @@ prove
 cover
 select_prove
 select_cover
+select_full
 
 [options]
 prove: mode prove
@@ -15,6 +16,9 @@ select_prove: mode prove
 select_prove: depth 3
 select_cover: mode cover
 select_cover: depth 12
+# The select alone at the engine's size
+select_full: mode prove
+select_full: depth 3
 
 [engines]
 smtbmc bitwuzla
@@ -28,6 +32,8 @@ select_prove: read_slang -D SYNTHESIS -D FORMAL --top sort_select_formal rsl_pkg
 select_prove: prep -top sort_select_formal
 select_cover: read_slang -D SYNTHESIS -D FORMAL --top sort_select_formal rsl_pkg.sv rsl_metric_sort.sv sort_select_formal.sv
 select_cover: prep -top sort_select_formal
+select_full: read_slang -D SYNTHESIS -D FORMAL -G LIST_SIZE=8 -G PM_W=10 -G LLR_W=8 --top sort_select_formal rsl_pkg.sv rsl_metric_sort.sv sort_select_formal.sv
+select_full: prep -top sort_select_formal
 
 [files]
 ../../rtl/rsl_pkg.sv

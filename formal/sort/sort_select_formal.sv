@@ -1,11 +1,4 @@
-// Proof harness for the sorter's request select against a one-source sorter
-//
-// The sorter of the engine takes three sources: the chained sort, wired to
-// its own output flops, and the two frames. We run it beside a one-source
-// sorter that is handed the selected request, and prove that both hold the
-// same stage-1 contents and give the same results. The one-source sorter is
-// proved to sort by sort_formal, so the three-source one sorts the selected
-// request, chained ones included, and carries their second-bit LLRs along.
+// Proof harness for the sorter's request select against a one-source sorter given the same request
 module sort_select_formal #(
     parameter int LIST_SIZE = 4,
     parameter int PM_W = 6,
@@ -159,8 +152,8 @@ module sort_select_formal #(
         (select_bit == single_bit) && (select_metric == single_metric) &&
         (select_active == single_active) && (select_next_llr == single_next_llr)));
 
-  // Immediate assertions, so a result is checked in the step after the
-  // stage-1 lemma that it rests on and the base case can take that as given
+  // These are immediate assertions because the clocked form is checked a step
+  // late, which puts the stage-1 lemma in the same step as the result it backs
 `ifdef FORMAL
   always_comb begin
     if (started) begin
