@@ -1,7 +1,8 @@
 // Merges of an accepted decode outcome into the candidates it answers
 //
-// The table tells us which candidate sizes an accepted outcome answers, and
-// each of them whose own RNTIs include one that passed gets a merge flag. We
+// The table tells us which candidate sizes the outcome's decode answers and
+// whether it takes the outcome. When it does, each of those sizes whose own
+// RNTIs include one that passed gets a merge flag. We
 // hold the outcome, with the decode's RNTI set and A, until every flag has
 // gone out as a merge command, and take no other outcome meanwhile. A merge
 // command names the candidate's lowest RNTI slot that passed.
@@ -18,10 +19,11 @@ module rsl_seq_merge
     input logic [ENTRIES-1:0] i_ctx,
     input logic [ENTRIES-1:0][2:0] i_rnti_count,
     input rnti_map_t [ENTRIES-1:0][DEC_SIZES-1:0] i_map,
-    // Accepted outcome and the candidate sizes it answers
+    // Outcome, whether it is taken, and the candidate sizes it answers
     input rsl_pkg::dec_outcome_t i_outcome,
     input rnti_set_t i_outcome_rnti,
     input logic [rsl_pkg::A_W-1:0] i_outcome_a,
+    input logic i_take,
     input logic [ENTRIES-1:0][DEC_SIZES-1:0] i_answered,
     output logic o_held,
     // Entries with a merge still to send, and entries that merged an ok
@@ -48,7 +50,7 @@ module rsl_seq_merge
 
   logic         [ENTRIES-1:0][DEC_SIZES-1:0] merge_r;
   logic         [ENTRIES-1:0][DEC_SIZES-1:0] merge_nxt;
-  logic         [ENTRIES-1:0][DEC_SIZES-1:0] merge_set;
+  logic         [ENTRIES-1:0][DEC_SIZES-1:0] merge_hit;
   logic         [ENTRIES-1:0]                merge_request;
   logic         [ENTRIES-1:0]                ok_seen_r;
   logic         [ENTRIES-1:0]                ok_seen_nxt;
@@ -78,7 +80,7 @@ module rsl_seq_merge
             candidate_ok = 1'b1;
           end
         end
-        merge_set[i][s] = i_answered[i][s] && (i_outcome.status == OUTCOME_OK) && candidate_ok;
+        merge_hit[i][s] = i_answered[i][s] && (i_outcome.status == OUTCOME_OK) && candidate_ok;
       end
       merge_request[i] = |merge_r[i];
       o_merge_due[i]   = (|merge_r[i]) || (merge_valid_r && (merge_entry_r == INDEX_W'(i)));
@@ -87,7 +89,7 @@ module rsl_seq_merge
 
   // Next state
   always_comb begin
-    merge_nxt       = merge_r | merge_set;
+    merge_nxt       = i_take ? (merge_r | merge_hit) : merge_r;
     ok_seen_nxt     = ok_seen_r;
     held_valid_nxt  = held_valid_r;
     held_nxt        = held_r;
@@ -97,7 +99,7 @@ module rsl_seq_merge
     merge_entry_nxt = merge_entry_r;
     merge_size_nxt  = merge_size_r;
 
-    if (|merge_set) begin
+    if (i_take && (|merge_hit)) begin
       held_valid_nxt = 1'b1;
       held_nxt = i_outcome;
       held_rnti_nxt = i_outcome_rnti;
@@ -186,8 +188,7 @@ module rsl_seq_merge
   else $error("rsl_seq_merge: merge into a free entry");
 
   a_set_while_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (|merge_set) |-> !held_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_take |-> !held_valid_r)
   else $error("rsl_seq_merge: outcome accepted while another is held");
 
   a_offer_flagged :

@@ -164,6 +164,7 @@ module rsl_seq_table
   logic        [      INDEX_W-1:0]                                    complete_entry;
   logic        [TABLE_ENTRIES-1:0][              1:0]                 entry_ready;
   logic        [TABLE_ENTRIES-1:0][    DEC_SIZES-1:0]                 answered;
+  logic                                                               outcome_take;
   logic                                                               merge_held;
   logic        [TABLE_ENTRIES-1:0]                                    merge_due;
   logic        [TABLE_ENTRIES-1:0]                                    ok_seen;
@@ -327,11 +328,15 @@ module rsl_seq_table
       .i_range_ok    (i_range_ok)
   );
 
-  // Candidate sizes answered by an accepted outcome
+  // Candidate sizes answered by the decode of the outcome. The acceptance is
+  // applied after the OR across the table, not inside it, because the tag
+  // check arrives last and is on the critical path.
+  assign outcome_take = outcome_accept && outcome_live;
+
   always_comb begin
     for (int i = 0; i < TABLE_ENTRIES; i++) begin
       for (int s = 0; s < DEC_SIZES; s++) begin
-        answered[i][s] = outcome_accept && outcome_live && busy_r[i] && pending_r[i][s] &&
+        answered[i][s] = busy_r[i] && pending_r[i][s] &&
             (link_entry_r[i][s] == INDEX_W'(i_outcome.tag.entry)) &&
             (link_size_r[i][s] == i_outcome.tag.size_index);
       end
@@ -352,6 +357,7 @@ module rsl_seq_table
       .i_outcome     (i_outcome),
       .i_outcome_rnti(dec_rnti_r[INDEX_W'(i_outcome.tag.entry)][i_outcome.tag.size_index]),
       .i_outcome_a   (a_r[INDEX_W'(i_outcome.tag.entry)][i_outcome.tag.size_index]),
+      .i_take        (outcome_take),
       .i_answered    (answered),
       .o_held        (merge_held),
       .o_merge_due   (merge_due),
@@ -465,7 +471,7 @@ module rsl_seq_table
     end
 
     // Outcome acceptance: every candidate answered by the decode stops waiting
-    if (outcome_accept && outcome_live) begin
+    if (outcome_take) begin
       state_nxt[outcome_entry][outcome_tag.size_index] = DEC_DONE;
       in_flight_nxt[outcome_tag.slot_ctx] = in_flight_nxt[outcome_tag.slot_ctx] - 1'b1;
       pending_nxt = pending_nxt & ~answered;
