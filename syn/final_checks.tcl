@@ -21,15 +21,8 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "nets routed $routed unrouted $unrouted"
 
-# Worst slack of each corner
-foreach corner $::env(CORNERS) {
-  set setup [worst_slack -corner $corner -max]
-  set hold [worst_slack -corner $corner -min]
-  puts $report [format "corner %s setup %.1f hold %.1f" $corner $setup $hold]
-}
-
-# Port delays as the final timing holds them, read back from the SDC. Each
-# must refer to a clock sink of the unit's own tree.
+# Port delays as the flow left them, read back from the SDC. Each must refer
+# to a clock sink of the unit's own tree.
 set sdc_file [file join $::env(OBJECTS_DIR) final_checks.sdc]
 write_sdc $sdc_file
 set handle [open $sdc_file]
@@ -37,19 +30,21 @@ set sdc [read $handle]
 close $handle
 set unreferenced 0
 set reference_pins {}
+set port_delays {}
 foreach line [split $sdc "\n"] {
-  if { ![regexp {^set_(input|output)_delay .* -(min|max) .*\[get_ports (\S+)\]$} $line -> \
-      direction bound port] } {
+  if { ![regexp {^set_(input|output)_delay (\S+) .* -(min|max) .*(\[get_ports \S+\])$} $line -> \
+      direction delay bound ports] } {
     continue
   }
   if { [regexp {\-reference_pin \[get_pins \{([^\}]+)\}\]} $line -> pin] } {
-    set referenced($port,$bound) 1
+    set referenced($ports,$bound) 1
     if { $pin ni $reference_pins } {
       lappend reference_pins $pin
     }
   } else {
     incr unreferenced
   }
+  dict set port_delays [list $direction $bound $delay $ports] 1
 }
 set ports [expr {[llength [all_inputs]] - 1 + [llength [all_outputs]]}]
 puts $report "port delays expected [expr {2 * $ports}] referenced [array size referenced]\
@@ -58,14 +53,34 @@ foreach pin $reference_pins {
   puts $report "port reference pin $pin"
 }
 
-# Clock arrival at the unit's sinks per corner
+# The tree has changed since the reference pins were chosen, so the final
+# tree's earliest and latest sink of each corner are added as reference pins,
+# and the slack below is the worse of the two
 foreach corner $::env(CORNERS) {
   redirect_string_begin
   report_clock_latency -clocks i_clk -scenes $corner
   set text [redirect_string_end]
-  if { [regexp -line {^\s*([-0-9.]+)\s+([-0-9.]+)\s+latency$} $text -> early late] } {
-    puts $report "corner $corner i_clk arrival min $early max $late"
+  if { ![regexp -line \
+      {^\s*([-0-9.]+)\s+network latency (\S+)\n\s+([-0-9.]+) network latency (\S+)$} \
+      $text -> early early_sink late late_sink] } {
+    error "no clock latency of i_clk at corner $corner:\n$text"
   }
+  puts $report "corner $corner i_clk arrival min $early at $early_sink max $late at $late_sink"
+  set sink(early) [get_pins [string map {[ \\[ ] \\]} $early_sink]]
+  set sink(late) [get_pins [string map {[ \\[ ] \\]} $late_sink]]
+  array set role {input,min early input,max late output,min late output,max early}
+  foreach entry [dict keys $port_delays] {
+    lassign $entry direction bound delay ports
+    set_${direction}_delay -clock i_clk -reference_pin $sink($role($direction,$bound)) \
+      -$bound -add_delay $delay [subst $ports]
+  }
+}
+
+# Worst slack of each corner
+foreach corner $::env(CORNERS) {
+  set setup [worst_slack -corner $corner -max]
+  set hold [worst_slack -corner $corner -min]
+  puts $report [format "corner %s setup %.1f hold %.1f" $corner $setup $hold]
 }
 
 # One input-to-register hold path at the fast corner
