@@ -179,7 +179,15 @@ module rsl_uci_stream
       tdata_r            <= queue_r[0][int'(ld_beat_r[BYTE_LOG2-1:0])*UPLINK_DATA_W+:UPLINK_DATA_W];
       tuser_r.valid_bits <= ld_beat_last ? ld_last_bits : 4'(UPLINK_DATA_W);
       tuser_r.tag        <= i_half_tag[ld_half_r];
-      tlast_r            <= ld_beat_last;
+    end
+  end
+
+  // TLAST is a control output, so it leaves reset known
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tlast_r <= 1'b0;
+    end else if (load) begin
+      tlast_r <= ld_beat_last;
     end
   end
 
