@@ -69,6 +69,7 @@ module rsl_sc_engine
   logic         [        FRAMES-1:0]                               frame_release;
   logic         [        FRAMES-1:0]                               req_valid;
   logic         [        FRAMES-1:0]                               req_sort;
+  logic         [        FRAMES-1:0]                               req_leaf;
   logic         [        FRAMES-1:0][   UNIT_W-1:0]                req_unit;
   logic         [        FRAMES-1:0]                               grant;
   logic         [        FRAMES-1:0][  N_LOG_W-1:0]                fetch_stage;
@@ -242,6 +243,7 @@ module rsl_sc_engine
         .o_release        (frame_release[f]),
         .o_req_valid      (req_valid[f]),
         .o_req_sort       (req_sort[f]),
+        .o_req_leaf       (req_leaf[f]),
         .o_req_unit       (req_unit[f]),
         .i_grant          (grant[f]),
         .o_fetch_stage    (fetch_stage[f]),
@@ -496,14 +498,18 @@ module rsl_sc_engine
   end
 
   // Leaf unit
+  // The leaf rows are picked by the frames' leaf requests, which start at
+  // flops, rather than by the grant, which settles late. The older frame
+  // wins as it does in the grant.
+  logic [FRAMES-1:0] leaf_wins;
+
   always_comb begin
     leaf_issue = 1'b0;
     leaf_frame = '0;
     for (int f = 0; f < FRAMES; f++) begin
-      if (grant[f] && req_unit[f] == UNIT_LEAF) begin
-        leaf_issue = 1'b1;
-        leaf_frame = FRAME_W'(f);
-      end
+      if (grant[f] && req_unit[f] == UNIT_LEAF) leaf_issue = 1'b1;
+      leaf_wins[f] = req_leaf[f] && (!req_leaf[FRAMES-1-f] || first_frame_r == FRAME_W'(f));
+      if (leaf_wins[f]) leaf_frame = FRAME_W'(f);
     end
     for (int p = 0; p < LIST_SIZE; p++) begin
       leaf_first[p]  = rd_low[leaf_frame][p][0];
@@ -729,6 +735,10 @@ module rsl_sc_engine
   a_sort_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    sort_issue |-> (grant[sort_frame] && req_unit[sort_frame] == UNIT_SORT));
+
+  a_leaf_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   leaf_issue |-> (grant[leaf_frame] && req_unit[leaf_frame] == UNIT_LEAF));
 
   a_chain_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

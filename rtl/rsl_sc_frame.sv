@@ -43,6 +43,7 @@ module rsl_sc_frame
     // Requests
     output logic                            o_req_valid,
     output logic                            o_req_sort,
+    output logic                            o_req_leaf,
     output logic [   UNIT_W-1:0]            o_req_unit,
     input  logic                            i_grant,
     output logic [  N_LOG_W-1:0]            o_fetch_stage,
@@ -376,7 +377,6 @@ module rsl_sc_frame
   logic [    ROW_W-1:0]      view_row;
   logic                      view_op;
   logic [  N_LOG_W-1:0]      view_child;
-  logic [    ROW_W-1:0]      view_rows_last;
   logic                      view_last;
   logic                      view_rate0;
   logic                      op_grant;
@@ -385,13 +385,36 @@ module rsl_sc_frame
   // Where a pair climbs to, worked out when its stage-1 node is written
   assign leaf_climb = trailing_ones(view_index);
 
+  // The last-row and rate-0 flags of the operation a leaf completion starts
+  // and of the current one are both looked up from registers. The
+  // completion settles late and only picks one.
+  logic leaf_view;
+  logic leaf_view_last;
+  logic leaf_view_rate0;
+  logic op_view_last;
+  logic op_view_rate0;
+
+  function automatic logic [ROW_W-1:0] rows_last(input logic [N_LOG_W-1:0] stage);
+    if (stage < N_LOG_W'(ROW_STAGE)) return '0;
+    return ROW_W'((1 << (stage - N_LOG_W'(ROW_STAGE))) - 1);
+  endfunction
+
+  function automatic logic node_rate0(input logic [NODE_SLOTS-1:0] flags,
+                                      input logic [N_LOG_W-1:0] child,
+                                      input logic [INDEX_W-1:0] index);
+    return child >= N_LOG_W'(FROZEN_NODE_STAGE_LO) && flags[node_offset(child)+index];
+  endfunction
+
   always_comb begin
-    view_child = view_stage - 1'b1;
-    view_rows_last = (view_stage >= N_LOG_W'(ROW_STAGE)) ?
-        ROW_W'((1 << (view_stage - N_LOG_W'(ROW_STAGE))) - 1) : '0;
-    view_last = view_row == view_rows_last;
-    view_rate0 = (view_child >= N_LOG_W'(FROZEN_NODE_STAGE_LO)) &&
-        frozen_node_r[node_offset(view_child)+view_index];
+    leaf_view       = complete_leaf && !leaf_root_done;
+    leaf_view_last  = rows_last(leaf_next_stage) == '0;
+    leaf_view_rate0 = node_rate0(frozen_node_r, leaf_top_r, leaf_next_index_r);
+    op_view_last    = op_row_r == rows_last(op_stage_r);
+    op_view_rate0   = node_rate0(frozen_node_r, op_stage_r - 1'b1, op_index_r);
+
+    view_child      = view_stage - 1'b1;
+    view_last       = leaf_view ? leaf_view_last : op_view_last;
+    view_rate0      = leaf_view ? leaf_view_rate0 : op_view_rate0;
   end
 
   always_comb begin
@@ -414,12 +437,14 @@ module rsl_sc_frame
   end
 
   always_comb begin
+    // A rate-0 node never completes with a leaf, so its climb starts from
+    // the operation registers
     rate0_complete = op_grant && view_last && view_rate0;
-    rate0_climb = trailing_ones(view_index);
-    rate0_top = view_child + rate0_climb;
+    rate0_climb = trailing_ones(op_index_r);
+    rate0_top = op_stage_r - 1'b1 + rate0_climb;
     rate0_root_done = rate0_top >= n_log2_r;
     rate0_next_stage = rate0_top + 1'b1;
-    rate0_next_index = (view_index >> rate0_climb) | INDEX_W'(1);
+    rate0_next_index = (op_index_r >> rate0_climb) | INDEX_W'(1);
 
     complete = complete_leaf || rate0_complete;
     root_done = complete_leaf ? leaf_root_done : rate0_root_done;
@@ -429,7 +454,7 @@ module rsl_sc_frame
   end
 
   always_comb begin
-    if (complete_leaf && !leaf_root_done) begin
+    if (leaf_view) begin
       view_op     = 1'b1;
       view_stage  = leaf_next_stage;
       view_index  = leaf_next_index;
@@ -470,12 +495,13 @@ module rsl_sc_frame
     end else if (final_request) begin
       o_req_unit = UNIT_FINAL;
     end else begin
-      o_req_unit = group_of(view_stage);
+      o_req_unit = leaf_view ? group_of(leaf_next_stage) : group_of(op_stage_r);
     end
   end
 
   assign op_grant          = i_grant && op_request;
 
+  assign o_req_leaf        = leaf_request;
   assign o_fetch_stage     = leaf_request ? N_LOG_W'(1) : view_stage;
   assign o_fetch_row       = leaf_request ? '0 : view_row;
   assign o_fetch_kind_g    = view_kind_g;
@@ -852,6 +878,10 @@ module rsl_sc_frame
 
   a_best_metric_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) frozen_update |-> zero_metric);
+
+  a_leaf_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_req_leaf == (o_req_valid && o_req_unit == UNIT_LEAF));
 
   a_sort_after_penalty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

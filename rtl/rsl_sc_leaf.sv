@@ -35,12 +35,12 @@ module rsl_sc_leaf
     end
   end
 
+  // The operands load in every cycle because the issue comes late from the
+  // grant, and only a result flagged by o_valid is used
   always_ff @(posedge i_clk) begin
-    if (i_issue) begin
-      frame_r  <= i_frame;
-      first_r  <= i_first;
-      second_r <= i_second;
-    end
+    frame_r  <= i_frame;
+    first_r  <= i_first;
+    second_r <= i_second;
   end
 
   assign o_valid = valid_r;
