@@ -16,14 +16,14 @@ ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv"))
 
 from model.channel import qpsk_soft, quantise  # noqa: E402
-from model.decoder import ListDecoder, initial_term, recover_fixed  # noqa: E402
+from model.decoder import LIST_SIZE, ListDecoder, initial_term, recover_fixed  # noqa: E402
 from model.polar import (DCI, PBCH, attach_crc_dci, downlink_code, encode_dci, encode_pbch,  # noqa: E402
                          place_bits, polar_transform)
 
 OUT_DIR = ROOT / "dv" / "tests" / "cases" / "engine"
 
 
-def make_case(rng, A, E, kind, esn0_db, et, signal=True, rnti_count=1):
+def make_case(rng, A, E, kind, esn0_db, et, signal=True, rnti_count=1, list_size=LIST_SIZE):
     rnti = int(rng.integers(0, 0x10000))
     payload = rng.integers(0, 2, A)
     bits = encode_pbch(payload, E) if kind == PBCH else encode_dci(payload, rnti, E)
@@ -38,7 +38,7 @@ def make_case(rng, A, E, kind, esn0_db, et, signal=True, rnti_count=1):
         rntis = [0]
     code = downlink_code(A, E)
     d = recover_fixed(llrs[None, :], code)
-    decoder = ListDecoder(code, A, kind, rntis)
+    decoder = ListDecoder(code, A, kind, rntis, list_size=list_size)
     result = decoder.run(d)
     any_alive = bool(result["winner"][0] >= 0)
     return {
@@ -260,7 +260,67 @@ def share_set(rng, tries=50):
     return report("share", cases, stats)
 
 
-SETS = {"basic": basic_set, "chain": chain_set, "saturate": saturate_set, "share": share_set}
+# The engine build that is laid out, with a list of four and mother codes up to N = 128
+
+REDUCED_LIST_SIZE = 4
+REDUCED_LOG_N_MAX = 7
+
+
+def outcome_differs(case, list_size):
+    code = downlink_code(case["A"], case["E"])
+    decoder = ListDecoder(code, case["A"], case["kind"], case["rntis"], list_size=list_size)
+    result = decoder.run(np.asarray(case["d"])[None, :])
+    return (int(result["ok_mask"][0]) != case["ok_mask"] or int(result["metric"][0]) != case["metric"]
+            or not np.array_equal(result["payload"][0], case["payload"]))
+
+
+def reduced_set(rng):
+    """The basic mix on codes of N = 128 or less, decoded with a list of four.
+
+    No real PBCH fits, so one case runs the PBCH CRC rules on A = 32 and E = 108.
+    """
+    cases = []
+    for A, E in ((8, 32), (1, 25), (40, 64), (12, 108), (39, 108), (20, 70), (24, 96), (16, 128),
+                 (64, 128), (104, 128), (32, 108)):
+        kind = PBCH if (A, E) == (32, 108) else DCI
+        cases.append(make_case(rng, A, E, kind, None, 0, list_size=REDUCED_LIST_SIZE))
+        cases.append(make_case(rng, A, E, kind, 10.0 * np.log10(2.0 * (A + 24) / E) + 1.0, 0,
+                               rnti_count=int(rng.integers(1, 5)), list_size=REDUCED_LIST_SIZE))
+    for A, E in ((39, 108), (64, 128)):
+        cases.append(make_case(rng, A, E, DCI, 0.0, 1, signal=False, rnti_count=2,
+                               list_size=REDUCED_LIST_SIZE))
+        cases.append(make_case(rng, A, E, DCI, 0.0, 0, signal=False, rnti_count=2,
+                               list_size=REDUCED_LIST_SIZE))
+
+    # Decodes near the waterfall whose winner has a nonzero metric
+    for A, E in ((39, 108), (64, 128), (20, 70)):
+        for _ in range(100):
+            esn0 = 10.0 * np.log10(2.0 * (A + 24) / E) + rng.uniform(0.0, 1.0)
+            case = make_case(rng, A, E, DCI, esn0, 0, list_size=REDUCED_LIST_SIZE)
+            if case["ok_mask"] and case["metric"] > 0:
+                cases.append(case)
+                break
+        else:
+            raise RuntimeError(f"reduced set: no decode with a nonzero metric for A={A} E={E}")
+
+    # Decodes whose outcome at list size 4 differs from that at 8 or at 2
+    for A, E, other in ((39, 108, 8), (24, 96, 8), (12, 108, 2), (20, 70, 2)):
+        for _ in range(200):
+            esn0 = 10.0 * np.log10(2.0 * (A + 24) / E) + rng.uniform(-1.0, 1.0)
+            case = make_case(rng, A, E, DCI, esn0, 0, list_size=REDUCED_LIST_SIZE)
+            if outcome_differs(case, other):
+                cases.append(case)
+                break
+        else:
+            raise RuntimeError(f"reduced set: no decode for A={A} E={E} that list size {other} changes")
+
+    if max(case["n"] for case in cases) > REDUCED_LOG_N_MAX:
+        raise RuntimeError("reduced set: a code is larger than the reduced engine takes")
+    return cases
+
+
+SETS = {"basic": basic_set, "chain": chain_set, "saturate": saturate_set, "share": share_set,
+        "reduced": reduced_set}
 
 
 def main():

@@ -1,7 +1,12 @@
 // SC engine testbench: model cases fed through the buffer and table ports, one and two frames at a time
-module tb_engine;
+module tb_engine #(
+    parameter int LIST_SIZE = rsl_pkg::LIST_SIZE,
+    parameter int LOG_N_MAX = rsl_pkg::LOG_N_MAX
+);
   import rsl_pkg::*;
 
+  // The engine can be built smaller than the package, which still sizes the cases and tables
+  localparam int ENGINE_N_MAX = 1 << LOG_N_MAX;
   localparam int MAX_CASES = 64;
   localparam int TIMEOUT = 20000;
 
@@ -11,22 +16,25 @@ module tb_engine;
   always #1 i_clk = ~i_clk;
 
   // Engine ports
-  logic         [MOTHER_BUFFERS-1:0][N_MAX-1:0][LLR_W-1:0] mother_llr;
-  logic         [MOTHER_BUFFERS-1:0]                       mother_full;
-  dec_job_t     [MOTHER_BUFFERS-1:0]                       mother_job;
-  logic         [MOTHER_BUFFERS-1:0]                       mother_release;
-  code_tables_t                                            tables         [MOTHER_BUFFERS];
-  logic         [MOTHER_BUFFERS-1:0]                       tables_valid;
-  logic         [MOTHER_BUFFERS-1:0]                       tables_release;
-  logic                                                    abort_valid;
-  logic                                                    abort_slot_ctx;
-  logic                                                    abort_busy;
-  logic                                                    outcome_valid;
-  logic                                                    outcome_ready;
-  dec_outcome_t                                            outcome;
-  logic         [        FRAMES-1:0]                       frames_busy;
+  logic         [MOTHER_BUFFERS-1:0][ENGINE_N_MAX-1:0][LLR_W-1:0] mother_llr;
+  logic         [MOTHER_BUFFERS-1:0]                              mother_full;
+  dec_job_t     [MOTHER_BUFFERS-1:0]                              mother_job;
+  logic         [MOTHER_BUFFERS-1:0]                              mother_release;
+  code_tables_t                                                   tables         [MOTHER_BUFFERS];
+  logic         [MOTHER_BUFFERS-1:0]                              tables_valid;
+  logic         [MOTHER_BUFFERS-1:0]                              tables_release;
+  logic                                                           abort_valid;
+  logic                                                           abort_slot_ctx;
+  logic                                                           abort_busy;
+  logic                                                           outcome_valid;
+  logic                                                           outcome_ready;
+  dec_outcome_t                                                   outcome;
+  logic         [        FRAMES-1:0]                              frames_busy;
 
-  rsl_sc_engine u_dut (
+  rsl_sc_engine #(
+      .LIST_SIZE(LIST_SIZE),
+      .LOG_N_MAX(LOG_N_MAX)
+  ) u_dut (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_clear         (1'b0),
@@ -99,6 +107,10 @@ module tb_engine;
         $display("FAIL unparsed case %0d", c);
         $finish;
       end
+      if (case_n[c] > LOG_N_MAX) begin
+        $display("FAIL case %0d has N = %0d, more than the engine takes", c, 1 << case_n[c]);
+        $finish;
+      end
       for (int r = 0; r < RNTI_SLOTS; r++) void'($fscanf(fd, "%d", case_rnti[c][r]));
       void'($fscanf(fd, "%d %d", case_et[c], case_crc_init[c]));
       for (int i = 0; i < (1 << case_n[c]); i++) void'($fscanf(fd, "%d", case_llr[c][i]));
@@ -157,7 +169,7 @@ module tb_engine;
     job.rnti_valid = RNTI_SLOTS'(case_rnti_valid[c]);
     for (int r = 0; r < RNTI_SLOTS; r++) job.rnti[r] = RNTI_W'(case_rnti[c][r]);
     job.early_term = case_et[c][0];
-    for (int i = 0; i < N_MAX; i++)
+    for (int i = 0; i < ENGINE_N_MAX; i++)
       mother_llr[b][i] = (i < (1 << case_n[c])) ? LLR_W'(case_llr[c][i]) : '0;
     mother_job[b] = job;
     tables[b] = t;
@@ -307,7 +319,10 @@ module tb_engine;
 
   initial begin
     string path;
+    int    abort_delay;
     if (!$value$plusargs("cases=%s", path)) path = "dv/tests/cases/engine/basic.txt";
+    // Latest abort after the start of a round, which short codes need lower
+    if (!$value$plusargs("abort_delay=%d", abort_delay)) abort_delay = 700;
     read_cases(path);
     mother_full  = '0;
     tables_valid = '0;
@@ -327,7 +342,7 @@ module tb_engine;
       first  = $urandom_range(case_count - 1);
       second = $urandom_range(case_count - 1);
       if (second == first) second = (first + 1) % case_count;
-      abort_round(first, second, $urandom_range(1, 700), 1'($urandom));
+      abort_round(first, second, $urandom_range(1, abort_delay), 1'($urandom));
     end
     $display("%0d of 24 aborts hit a running decode", aborts_hit);
     if (aborts_hit < 12) begin
