@@ -99,8 +99,6 @@ module rsl_slot_seq
   logic             [ RING_INDEX_W-1:0]                   desc_index_r;
   action_e                                                action_r;
   action_e                                                action_nxt;
-  status_e                                                record_status_r;
-  status_e                                                record_status_nxt;
   logic                                                   record_counted_r;
   logic                                                   record_counted_nxt;
   candidate_t                                             candidate_r;
@@ -280,7 +278,6 @@ module rsl_slot_seq
     logic bad;
     logic [UCI_E_W:0] uci_needed;
     action_nxt = action_r;
-    record_status_nxt = record_status_r;
     record_counted_nxt = record_counted_r;
     candidate_nxt = candidate_r;
     level_e = '0;
@@ -290,7 +287,6 @@ module rsl_slot_seq
 
     if (admit_state_r == ADMIT_CHECK) begin
       record_counted_nxt = current_valid_r;
-      record_status_nxt = STATUS_ERROR;
       candidate_nxt = '0;
       candidate_nxt.slot_ctx = current_r;
       candidate_nxt.rnti_count = 3'd1;
@@ -719,7 +715,6 @@ module rsl_slot_seq
     close_index_r    <= close_index_nxt;
     close_tag_r      <= close_tag_nxt;
     action_r         <= action_nxt;
-    record_status_r  <= record_status_nxt;
     record_counted_r <= record_counted_nxt;
     candidate_r      <= candidate_nxt;
     if (admit_state_r == ADMIT_IDLE) begin
