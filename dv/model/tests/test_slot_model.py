@@ -326,7 +326,7 @@ def test_soft_reset_keeps_regions():
 
 
 @pytest.mark.parametrize("name", ["dedup_rnti", "region_reuse", "bad_descriptors", "axi_errors",
-                                  "result_full", "level16"])
+                                  "result_full", "level16", "pbch_mix", "dci_levels_uci"])
 def test_committed_top_cases_are_current(name):
     from dv.model import gen_top_cases
     committed = (gen_top_cases.OUT_DIR / f"{name}.txt").read_text()
