@@ -125,6 +125,9 @@ PNR_UNITS ?= rsl_host rsl_result_writer rsl_slot_seq rsl_llr_gather rsl_rate_rec
 	rsl_code_construct rsl_metric_sort rsl_crc_et rsl_uci_enc rsl_path_mem rsl_sc_pe_group \
 	rsl_sc_leaf rsl_sc_frame rsl_sc_engine
 PNR_CORES ?= 4
+# The engine is laid out with a list of four and codes up to N = 128, the
+# smallest size at which every PE group also reads the path memory
+PNR_PARAMS_rsl_sc_engine = LIST_SIZE=4 LOG_N_MAX=7
 PNR_DIR = $(BUILD_DIR)/pnr
 PNR_ROUTED = $(PNR_DIR)/results/asap7/$(1)/base/6_final.v
 PNR_UNIT = echo "synthesis and layout of $(1)"; \

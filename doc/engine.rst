@@ -167,7 +167,12 @@ select formed from the sort requests alone picks one just before the stage-1
 flops. We do it this way because every request starts at flops while the
 select settles late. The frame also keeps its two state decodes that start a
 sort request (``FS_BIT`` and ``FS_SORT_WAIT``) as flops of their own, which
-takes a few gates off that select. A frame waiting for its sorter result or
+takes a few gates off that select. The leaf unit's rows are picked in the
+same spirit, from the frames' leaf requests (flops, older frame first) rather
+than from the grant, and its operand registers load in every cycle. When a
+leaf completes, the frame looks up the last-row and rate-0 flags of the next
+operation from its registers beside those of the current one, and the late
+completion only picks one. A frame waiting for its sorter result or
 its write-back leaves every group free, and the other frame fills those
 cycles. Interleaving is on.
 
@@ -258,6 +263,44 @@ flops, the worst path ran from the sorter's frame register through the frame's
 second-bit pick into the sorter's first stage, and the engine alone missed
 by 123.4 ps (``make synth TOP=rsl_sc_engine``).
 
+Reduced build
+-------------
+
+The engine has two parameters, ``LIST_SIZE`` (8) and ``LOG_N_MAX`` (9, for
+N = 512), and passes them to every unit beneath it. The row width, the
+number of PE groups, the unit codes, the widths of path indices and row
+numbers, the path memory's stages and the frame's node and information
+tables all follow from them. The code tables, jobs and outcomes keep the
+package's sizes at the ports, so a build can be smaller than the package but
+not larger.
+
+The full engine is too big for one layout run, so ``make pnr`` lays it out
+with a list of four and mother codes up to N = 128
+(``PNR_PARAMS_rsl_sc_engine`` in the Makefile). This is the same RTL with
+every unit present: both frames with their path memories, all five PE
+groups, the leaf unit, the sorter with its chained source and the CRC unit.
+The pipeline depths do not change. N = 128 is the smallest size at which
+group A reads the path memory (parent stage 6) as well as the mother-code
+buffer, from which it fetches two rows per operation. At both sizes the worst
+path runs from one frame's next operation through the unit arbitration into
+the other frame's partial sums. The test ``engine_reduced`` runs the engine
+testbench at this size on ``dv/tests/cases/engine/reduced.txt``, which the
+model decodes with a list of four. A few of those cases decode differently
+with a list of two or eight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build (``make synth TOP=rsl_sc_engine``)
+     - Cells (of them registers)
+     - Worst setup slack, slow corner, 2,604 ps clock
+   * - full size
+     - 562,840 (95,895)
+     - +9.7 ps
+   * - ``SYNTH_PARAMS="LIST_SIZE=4 LOG_N_MAX=7"``
+     - 151,310 (20,845)
+     - +269.3 ps
+
 Assertions
 ----------
 
@@ -291,7 +334,11 @@ Assertions
        them, and the information count stays below K_MAX
    * - ``rsl_sc_engine``
      - one write-back per frame and cycle, no unit granted to both frames, and
-       the sorter's input taken from the frame that holds its grant
+       the sorter's and the leaf unit's inputs taken from the frame that holds
+       the grant
+   * - ``rsl_sc_engine``
+     - the build is no larger than the package, and its list size is a power
+       of two from 2 up
    * - ``rsl_sc_engine``
      - a mother-code buffer is released only while full, and the top stage is
        read only from a buffer the frame owns
