@@ -86,8 +86,8 @@ puts "port delays [llength $delays] moved to i_clk, early at $early_sinks, late 
 # same repair runs here. Units with many short register-to-register paths (the
 # result writer's queues, for example) need more hold buffers than its limit
 # allows, so a second hold repair follows with room for more. A repair that
-# reaches its buffer limit stops with an error, and the layout goes on so that
-# the final report shows the slack left.
+# reaches its buffer limit can stop with an error, and the layout then goes on
+# so that the final report shows the slack left.
 estimate_parasitics -placement
 foreach repair [list \
     [list -hold_margin $::env(HOLD_SLACK_MARGIN)] \
