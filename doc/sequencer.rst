@@ -12,6 +12,7 @@ when each record has been taken by the host.
 The sequencer has three parts. Admission looks at the head descriptor,
 checks it and takes it only in the cycle it is committed, so a descriptor
 that cannot be admitted stays in the ring and ``JOB_CONS`` does not move.
+The checks of the descriptor are in ``rsl_seq_check``.
 The candidate table (``rsl_seq_table``) holds every admitted candidate with
 its decodes, dispatches and merges outcomes. Its parts are in modules of
 their own: deduplication in ``rsl_seq_dedup``, the oldest-entry pick in

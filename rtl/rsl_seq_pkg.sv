@@ -38,6 +38,16 @@ package rsl_seq_pkg;
     logic [RNTI_SLOTS-1:0][RNTI_W-1:0] rnti;
   } candidate_t;
 
+  // What admission turns the head descriptor into
+  typedef enum logic [2:0] {
+    ACTION_OPEN,
+    ACTION_CLOSE,
+    ACTION_DECODE,
+    ACTION_RECORD,
+    ACTION_UCI,
+    ACTION_UCI_ERROR
+  } action_e;
+
   // Staging commands from the sequencer to the result writer
   typedef enum logic [2:0] {
     STAGE_OPEN      = 3'd0,

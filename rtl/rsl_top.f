@@ -24,6 +24,7 @@ rtl/rsl_seq_table.sv
 rtl/rsl_seq_dedup.sv
 rtl/rsl_seq_oldest.sv
 rtl/rsl_seq_uci_queue.sv
+rtl/rsl_seq_check.sv
 rtl/rsl_slot_seq.sv
 rtl/rsl_result_writer.sv
 rtl/rsl_gather_stream.sv

@@ -10,6 +10,7 @@ rtl/rsl_seq_dedup.sv
 rtl/rsl_seq_ready.sv
 rtl/rsl_seq_merge.sv
 rtl/rsl_seq_complete.sv
+rtl/rsl_seq_check.sv
 rtl/rsl_seq_table.sv
 rtl/rsl_slot_seq.sv
 rtl/rsl_result_writer.sv
