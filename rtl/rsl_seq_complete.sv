@@ -90,7 +90,7 @@ module rsl_seq_complete
   always_ff @(posedge i_clk) begin
     if (complete_valid_r && !complete_fetch_r && !complete_offer_r) begin
       complete_started_r <= i_started[complete_entry_r];
-      complete_start_r   <= i_start_time[complete_entry_r] - 1'b1;
+      complete_start_r   <= i_start_time[complete_entry_r];
     end
   end
 

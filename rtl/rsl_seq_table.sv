@@ -125,6 +125,7 @@ module rsl_seq_table
   logic        [TABLE_ENTRIES-1:0]                                    started_nxt;
   logic        [TABLE_ENTRIES-1:0][       TIME_W-1:0]                 start_time_r;
   logic        [TABLE_ENTRIES-1:0][       TIME_W-1:0]                 start_time_nxt;
+  logic        [       TIME_W-1:0]                                    start_stamp;
   logic        [TABLE_ENTRIES-1:0][TABLE_ENTRIES-1:0]                 older_r;
   logic        [TABLE_ENTRIES-1:0][TABLE_ENTRIES-1:0]                 older_nxt;
 
@@ -175,7 +176,11 @@ module rsl_seq_table
   logic                                                               job_taken_r;
 
   assign in_flight_total = (IN_FLIGHT_W + 1)'(in_flight_r[0]) + (IN_FLIGHT_W + 1)'(in_flight_r[1]);
-  assign outcome_accept  = i_outcome_valid && !merge_held && !i_clear;
+  assign outcome_accept = i_outcome_valid && !merge_held && !i_clear;
+
+  // Start times are stored one cycle early, to keep the subtract out of the
+  // 64-entry read that fetches them for a record
+  assign start_stamp = i_time - 1'b1;
 
   // Free entry and occupancy. The free pick is registered, which is safe
   // because a commit is at least five cycles behind the one before it.
@@ -454,7 +459,7 @@ module rsl_seq_table
           if (busy_r[i] && pending_r[i][s] && (link_entry_r[i][s] == load_entry) &&
               (link_size_r[i][s] == load_size) && !started_r[i]) begin
             started_nxt[i] = 1'b1;
-            start_time_nxt[i] = i_time;
+            start_time_nxt[i] = start_stamp;
           end
         end
       end
