@@ -166,12 +166,19 @@ module rsl_seq_check
     end
   end
 
-
   // Registers
   always_ff @(posedge i_clk) begin
-    action_r         <= action_nxt;
-    record_counted_r <= record_counted_nxt;
-    candidate_r      <= candidate_nxt;
+    if (!i_rst_n) begin
+      action_r         <= ACTION_RECORD;
+      record_counted_r <= 1'b0;
+    end else begin
+      action_r         <= action_nxt;
+      record_counted_r <= record_counted_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    candidate_r <= candidate_nxt;
   end
 
   assign o_action = action_r;
