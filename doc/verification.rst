@@ -302,6 +302,14 @@ reads, which gives three error points.
      - ``rsl_sc_engine``
      - both frame contexts busy
      - ``top_axi_errors``, ``core_clear``
+   * - ``chain_meets_frame_sort``
+     - ``rsl_sc_engine``
+     - a chained sort and the other frame's sort request in the same cycle
+     - ``engine_unit``, ``engine_chain``, ``engine_reduced``
+   * - ``flush_hits_chain_in_sorter``
+     - ``rsl_sc_engine``
+     - an abort or clear of a frame whose chained sort is in the sorter's first stage or output flops
+     - ``engine_chain``, ``engine_share``, ``engine_reduced``
    * - ``abort_in_rate_recovery``, ``abort_in_constructor``, ``abort_in_engine``
      - ``rsl_rate_recover``, ``rsl_code_construct``, ``rsl_sc_engine``
      - an abort drops a partly filled buffer, a build or queued start, and a running frame
