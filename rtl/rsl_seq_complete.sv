@@ -125,7 +125,7 @@ module rsl_seq_complete
 
   a_entry_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (complete_valid_r && !i_complete_grant) |=> $stable(
+      (i_rst_n && complete_valid_r && !i_complete_grant) |=> $stable(
       complete_entry_r
   ))
   else $error("rsl_seq_complete: entry changed while offered");
