@@ -512,3 +512,178 @@ valid), and no field of the interface that is cut short.
        regions are freed when the ``slot_done`` record is taken for writing
        to the result ring, before the write response, and also when that
        write fails.
+
+Code review of the release candidate
+------------------------------------
+
+The landed RTL and tests were then read as a reviewer at a chip company
+would read them before tape-out. The rows give each finding, the change made
+and the test or run that covers it. C5 closes P6 and C7 follows up P2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - ``rsl_seq_table`` held 797 lines of logic, past the house guide of
+       about 600.
+     - low
+     - Split into ``rsl_seq_ready`` (range query and ready bits),
+       ``rsl_seq_merge`` (held outcome and merge flags) and
+       ``rsl_seq_complete`` (complete pick and offer), leaving 594 lines.
+       Registers keep their names and count (24,166). A first cut put the
+       outcome acceptance inside each of the 128 merge terms and missed by
+       80.8 ps in synthesis, so the acceptance is applied after the OR as
+       before.
+     - ``seq_*``, ``top_dedup_rnti``, ``top_slot48``, ``top_review_*``,
+       ``top_deadline``, ``top_soak``, the sequencer proof, mutants m012 and
+       m018, ``make synth TOP=rsl_slot_seq``
+   * - C2
+     - ``rsl_slot_seq`` held 692 lines of logic.
+     - low
+     - The checks of the head descriptor move to ``rsl_seq_check``, and the
+       action type to ``rsl_seq_pkg``, leaving 580 lines. Synthesis gives
+       the same cells, registers and worst path as before.
+     - as C1, with ``top_bad_descriptors``, ``top_region_reuse``,
+       ``top_soft_reset`` and ``top_pbch_mix``
+   * - C3
+     - ``rsl_sc_frame`` holds 756 lines of logic.
+     - low
+     - Not split in this release. The clean cut is the path-metric
+       datapath (metrics, active flags, the rate-0 penalty pipeline and its
+       settle functions), driven by the frozen update, the sorter result and
+       the penalties. The frame was changed for the reduced engine and its
+       timing in the same landing, and every engine layout below is taken
+       from that RTL, so the split is left for a change of its own.
+     - listed in the README's known issues
+   * - C4
+     - ``rsl_host_regs`` built each register's word twice, for the read mux
+       and for its own write merge.
+     - low
+     - One word per register feeds both, and the write merge still uses
+       only the register's own word, so the APB address stays off the write
+       path.
+     - ``host_unit`` and its seeds, ``top_soft_reset``, ``top_hard_reset``
+       and their random starts, ``top_soak``, ``make synth TOP=rsl_host``
+   * - C5
+     - P6: ``rsl_crc_et`` read ``acc_r`` and ``pattern_r`` past bit 23, and
+       ``rsl_code_frozen`` read ``best_weight_r`` and ``best_position_r``
+       without reset. The decoder's constructor has no parity-check bits,
+       never loads them and still reads them.
+     - low
+     - The CRC words are padded to every value of the bit position. The
+       two registers and ``best_valid_r`` get a synchronous reset.
+     - ``make synth TOP=rsl_top`` reports no read past the end of an array
+       and no read of an unreset register, ``crc_unit``, ``construct_unit``,
+       ``code_frozen_unit``, ``uci_unit``
+   * - C6
+     - Runs of blank lines inside ``rsl_sc_engine``, ``rsl_seq_table``,
+       ``rsl_slot_seq`` and ``rsl_host_regs``.
+     - cosmetic
+     - Removed.
+     - none needed
+   * - C7
+     - The dispatch model of ``make model`` drained the sequencer's job
+       register before an abort, while the RTL drops a job of an expired
+       slot from it (P2).
+     - low
+     - The model now holds the job register, drops an expired slot's job
+       from it unless gather takes it in that cycle, aborts one cycle later
+       and sends ``slot_done`` after the abort. With both rules switched off
+       it finds the P2 case (a released slot's job held by gather) in 8,821
+       states, and with either rule on it finds none.
+     - ``make model`` (``dispatch_pipeline``, 132,003 states)
+   * - C8
+     - The gate-level test ran DCI decodes only, and its reset check did not
+       look at ``PSLVERR``, ``WLAST`` or the uplink ``TLAST``. Once it did,
+       ``TLAST`` read unknown from reset until the first packet, because its
+       register had no reset.
+     - low
+     - ``top_dci_levels_uci`` adds seven UCI jobs with the uplink stalled
+       and then ready 60 percent of cycles, and is the gate-level test. The
+       reset check covers every control output and the data of every valid
+       transfer. ``TLAST`` is reset.
+     - ``top_dci_levels_uci`` and its random start, ``make gls``
+   * - C9
+     - PBCH reached the top level only inside the soak's random slots.
+     - low
+     - New directed test: clean, noisy and failing PBCH among DCI
+       candidates of one slot, a PBCH starting behind two level-16 decodes
+       in flight, one ending late at the deadline and one waiting through a
+       soft reset.
+     - ``top_pbch_mix``
+   * - C10
+     - The engine tests could not show that a chained sort met the other
+       frame's sort request, or that an abort hit a chained sort inside the
+       sorter.
+     - low
+     - Cover points ``chain_meets_frame_sort`` and
+       ``flush_hits_chain_in_sorter`` in ``dv/cover/cover_engine.sv``.
+     - ``make coverage`` (hit by the ``engine_*`` tests)
+   * - C11
+     - The sorter was proved with one request source only.
+     - medium
+     - The three-source sorter, wired as in the engine with the chain fed
+       from its own outputs, is proved equal to a one-source sorter given
+       the selected request, by k-induction at list 4 and at full size.
+     - ``make formal`` (``sort`` tasks ``select_prove``, ``select_full``,
+       ``select_cover``), ``sort_chain_unit``
+   * - C12
+     - ``rsl_slot_seq`` wrote a record status register that nothing read.
+     - cosmetic
+     - Removed.
+     - the tests of C2
+   * - C13
+     - Layout timed every port against the ideal clock. After the clock
+       tree a unit's registers and macros see the clock 50 to 500 ps later,
+       so hold repair padded every input, the frame controller missed hold
+       and the whole engine's repair ran out of buffers. A single source
+       latency on the port clock, taken over both corners, still left the
+       rate recovery and the result writer short of hold at their buffer
+       limits, because the slow corner's tree is about 1.7 times the fast
+       one's.
+     - high (sign-off)
+     - Ports are timed against a virtual clock before the tree. After it,
+       every port delay refers to the unit's own earliest or latest clock
+       pin of each corner (input minimum and output maximum to the earliest,
+       input maximum and output minimum to the latest), and the hook after
+       the clock tree runs the setup and hold repair.
+     - ``make pnr``
+   * - C14
+     - The SC engine had never been laid out whole, and at full size it
+       missed setup in synthesis through a frame's completion, the
+       arbitration and the leaf select (-33.7 ps, then -88.9 ps).
+     - high (sign-off)
+     - The engine and its units take list-size and code-size parameters,
+       and the engine is laid out at a list of four and N up to 128. The
+       frame looks up the next operation's flags from registers, and the
+       leaf rows are picked from the frames' registered requests.
+     - ``engine_reduced``, ``make pnr``, ``make equiv``, ``make synth
+       TOP=rsl_sc_engine``
+   * - C15
+     - After C1, synthesis of ``rsl_top`` missed by 37.1 ps from the
+       complete pick through the 64-entry read of the start times and a
+       32-bit subtract.
+     - medium
+     - Start times are stored one cycle early, so the read takes no
+       subtract. The record's cycles field is unchanged.
+     - ``make synth TOP=rsl_top``, ``seq_*``, ``top_level16``,
+       ``top_deadline``, ``top_dci_levels``, ``top_pbch_mix``
+   * - C16
+     - The ready-bit check that C1 added tripped on the one-edge hard reset
+       of ``top_soak_seed13``, which the disable sees released already.
+     - low
+     - The check, and the complete-entry check, start only in a cycle
+       sampled out of reset, as the host's lock check does.
+     - ``top_soak_seed13``
+   * - C17
+     - The descriptor check's action and record flag (C2) had no reset,
+       although they are control state.
+     - low
+     - Both are reset.
+     - the tests of C2
