@@ -408,8 +408,9 @@ for the coverage files, one per threshold and one per cover point.
 Results
 ~~~~~~~
 
-A full run of ``make coverage`` over the 85 tests of the list passed all
-63 checks. The figures count the points left after the exclusions.
+A full run of ``make coverage`` over the 108 tests of the list passed all
+65 checks, with the 61 cover points. The figures count the points left
+after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -418,17 +419,17 @@ A full run of ``make coverage`` over the 85 tests of the list passed all
      - Lines
      - Branches
    * - Host interface
-     - 100.0 % (27 of 27)
+     - 100.0 % (31 of 31)
      - 100.0 % (178 of 178)
    * - Slot sequencer
-     - 100.0 % (93 of 93)
-     - 97.4 % (221 of 227)
+     - 100.0 % (116 of 116)
+     - 97.6 % (241 of 247)
    * - LLR gather
-     - 100.0 % (49 of 49)
-     - 98.7 % (150 of 152)
+     - 100.0 % (53 of 53)
+     - 98.7 % (156 of 158)
    * - Decoder core
-     - 100.0 % (286 of 286)
-     - 98.8 % (578 of 585)
+     - 100.0 % (303 of 303)
+     - 98.7 % (589 of 597)
    * - Result writer
      - 100.0 % (10 of 10)
      - 100.0 % (70 of 70)
@@ -439,10 +440,10 @@ A full run of ``make coverage`` over the 85 tests of the list passed all
      - 100.0 % (14 of 14)
      - 100.0 % (34 of 34)
    * - ``rsl_top`` as a whole
-     - 100.0 % (555 of 555)
-     - 98.9 % (1,410 of 1,425)
+     - 100.0 % (603 of 603)
+     - 98.9 % (1,447 of 1,463)
 
-The 15 branches not taken are the function arms that end in ``return``,
+The 16 branches not taken are the function arms that end in ``return``,
 described below. An earlier run, before the directed tests below were added,
 left 21 branches untaken.
 
@@ -479,11 +480,13 @@ admission answers a candidate with A + 24 > E with ``error``, and every
 admitted (A, E) leaves at least K usable positions. The decoder core takes
 such a job without checks, so the core tests reach it.
 
-The other 15 branches are arms of functions that end in ``return``: the
+The other 16 branches are arms of functions that end in ``return``: the
 saturation at +127 and -127 in ``saturate_add`` of rate recovery and in
 ``saturate`` of the leaf and the PE group, the odd-beat arm of
 ``beat_addr`` in both gather files, the ``stage >= 6`` arm of ``group_of``
-in the frame, and the six arms of ``level_bits`` in the sequencer.
+and the short-stage arm of ``rows_last`` in the frame, and the six arms of
+``level_bits`` in the sequencer's descriptor check. ``rows_last`` came with
+the engine's parameters and was not part of the check below.
 Verilator 5.052 never counts such an arm, however often it runs. A small
 module shows it: in a function that starts with ``if (v > 5) return 9;``,
 the arm reads 0 although calls with v of 6 and 7 return through it, while
