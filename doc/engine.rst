@@ -301,6 +301,12 @@ with a list of two or eight.
      - 151,310 (20,845)
      - +269.3 ps
 
+Laid out by ``make pnr`` at that size, the engine takes 200,871 cells with
+its hold buffers, routes every net with no DRC violation, and has +577.9 ps
+of setup and +56.2 ps of hold slack at the slow corner and +774.9 ps and
++17.1 ps at the fast one. ``make equiv`` proves the routed netlist equal to
+the RTL at that size.
+
 Assertions
 ----------
 
