@@ -1,6 +1,8 @@
 # Routed nets, slack per corner and the port delays' clock references, run
 # at the end of the flow's final report
 
+source [file join [file dirname [info script]] clock_sinks.tcl]
+
 set report [open $::env(REPORTS_DIR)/6_final_checks.rpt w]
 
 # Routed and unrouted signal nets
@@ -23,11 +25,7 @@ puts $report "nets routed $routed unrouted $unrouted"
 
 # Port delays as the flow left them, read back from the SDC. Each must refer
 # to a clock sink of the unit's own tree.
-set sdc_file [file join $::env(OBJECTS_DIR) final_checks.sdc]
-write_sdc $sdc_file
-set handle [open $sdc_file]
-set sdc [read $handle]
-close $handle
+set sdc [current_sdc [file join $::env(OBJECTS_DIR) final_checks.sdc]]
 set unreferenced 0
 set reference_pins {}
 set port_delays {}
@@ -57,17 +55,10 @@ foreach pin $reference_pins {
 # tree's earliest and latest sink of each corner are added as reference pins,
 # and the slack below is the worse of the two
 foreach corner $::env(CORNERS) {
-  redirect_string_begin
-  report_clock_latency -clocks i_clk -scenes $corner
-  set text [redirect_string_end]
-  if { ![regexp -line \
-      {^\s*([-0-9.]+)\s+network latency (\S+)\n\s+([-0-9.]+) network latency (\S+)$} \
-      $text -> early early_sink late late_sink] } {
-    error "no clock latency of i_clk at corner $corner:\n$text"
-  }
+  lassign [clock_extremes $corner] early early_sink late late_sink
   puts $report "corner $corner i_clk arrival min $early at $early_sink max $late at $late_sink"
-  set sink(early) [get_pins [string map {[ \\[ ] \\]} $early_sink]]
-  set sink(late) [get_pins [string map {[ \\[ ] \\]} $late_sink]]
+  set sink(early) [sink_pin $early_sink]
+  set sink(late) [sink_pin $late_sink]
   array set role {input,min early input,max late output,min late output,max early}
   foreach entry [dict keys $port_delays] {
     lassign $entry direction bound delay ports

@@ -1,19 +1,13 @@
 # Port timing from the unit's own clock tree, then setup and hold repair
 
+source [file join [file dirname [info script]] clock_sinks.tcl]
+
 # The earliest and latest clock sink of each corner, from the register and
 # macro clock pins
 set early_sinks {}
 set late_sinks {}
 foreach corner $::env(CORNERS) {
-  redirect_string_begin
-  report_clock_latency -clocks i_clk -scenes $corner
-  set text [redirect_string_end]
-  set found [regexp -line \
-    {^\s*([-0-9.]+)\s+network latency (\S+)\n\s+([-0-9.]+) network latency (\S+)$} \
-    $text -> early early_sink late late_sink]
-  if { !$found } {
-    error "no clock latency of i_clk at corner $corner:\n$text"
-  }
+  lassign [clock_extremes $corner] early early_sink late late_sink
   puts [format "i_clk arrival at corner %s min %.1f at %s max %.1f at %s" \
     $corner $early $early_sink $late $late_sink]
   if { $early_sink ni $early_sinks } {
@@ -24,17 +18,8 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Names from the report are plain, and get_pins takes brackets as a pattern
 proc sink_pins {names} {
-  set pins {}
-  foreach name $names {
-    set pin [get_pins [string map {[ \\[ ] \\]} $name]]
-    if { [llength $pin] != 1 } {
-      error "clock sink $name not found"
-    }
-    lappend pins $pin
-  }
-  return $pins
+  return [lmap name $names {sink_pin $name}]
 }
 set early_pins [sink_pins $early_sinks]
 set late_pins [sink_pins $late_sinks]
@@ -48,11 +33,7 @@ set late_pins [sink_pins $late_sinks]
 # worse of the two is timed.
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
 set outputs [all_outputs]
-set sdc_file [file join $::env(OBJECTS_DIR) port_delays.sdc]
-write_sdc $sdc_file
-set handle [open $sdc_file]
-set sdc [read $handle]
-close $handle
+set sdc [current_sdc [file join $::env(OBJECTS_DIR) port_delays.sdc]]
 set delays {}
 foreach line [split $sdc "\n"] {
   if { [string first port_clk $line] < 0 || ![string match set_*_delay* $line] } {
