@@ -400,6 +400,7 @@ module rsl_code_construct
       tables_nxt[entry_r].n_log2 = frozen_n_log2;
       tables_nxt[entry_r].frozen = frozen_mask;
       tables_nxt[entry_r].frozen_node = frozen_nodes(frozen_mask);
+      tables_nxt[entry_r].node_type = '{default: NODE_MIXED};
       tables_nxt[entry_r].error = frozen_error;
       tables_nxt[entry_r].crc_init = crc_init_r;
       valid_nxt[entry_r] = !abort_build;

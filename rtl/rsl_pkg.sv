@@ -47,6 +47,31 @@ package rsl_pkg;
     return offset;
   endfunction
 
+  // Fast nodes: node types of stages 2 to 8, in the same order as the
+  // all-frozen node vector
+  localparam int NODE_TYPE_W = 3;
+
+  typedef enum logic [NODE_TYPE_W-1:0] {
+    NODE_MIXED = 3'd0,
+    NODE_RATE0 = 3'd1,
+    NODE_REP   = 3'd2,
+    NODE_RATE1 = 3'd3,
+    NODE_SPC   = 3'd4
+  } node_type_e;
+
+  // Rate-1 and SPC nodes are decoded whole at stages 2 to 4, repetition
+  // nodes at every stage from 2 up
+  localparam int FAST_STAGE_LO = 2;
+  localparam int FAST_STAGE_HI = 4;
+  localparam int NODE_LLRS = 16;
+  localparam int NODE_POS_W = 4;
+  localparam int NODE_MAG_W = 7;
+  localparam int NODE_SUM_W = 16;
+
+  // Sort cost of one path, and the penalty each candidate carries
+  localparam int COST_W = 10;
+  localparam int COST_MAX = 1023;
+
   // Gather to rate recovery
   localparam int GATHER_LLRS = 16;
 
@@ -214,7 +239,8 @@ package rsl_pkg;
   typedef struct packed {
     logic [PAYLOAD_FIELD_W-1:0] payload;
     logic [CYCLES_W-1:0]        cycles;
-    logic [5:0]                 reserved1;
+    logic [4:0]                 reserved1;
+    logic                       fast_nodes;
     logic [PM_W-1:0]            metric;
     logic [A_W-1:0]             a;
     logic [RNTI_W-1:0]          rnti;
@@ -231,7 +257,8 @@ package rsl_pkg;
     logic [7:0]              late_count;
     logic [7:0]              nodci_count;
     logic [7:0]              ok_count;
-    logic [15:0]             reserved1;
+    logic [14:0]             reserved1;
+    logic                    fast_nodes;
     logic [RING_INDEX_W-1:0] ring_index;
     logic [SLOT_W-1:0]       slot;
     logic [TAG_W-1:0]        tag;
@@ -279,6 +306,7 @@ package rsl_pkg;
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_EARLY_TERM = 1;
   localparam int CTRL_SOFT_RESET = 2;
+  localparam int CTRL_FAST_NODES = 3;
 
   // Status bits
   localparam int STATUS_BUSY = 0;
@@ -328,6 +356,7 @@ package rsl_pkg;
     logic [RNTI_SLOTS-1:0]             rnti_valid;
     logic [RNTI_SLOTS-1:0][RNTI_W-1:0] rnti;
     logic                              early_term;
+    logic                              fast_nodes;
   } dec_job_t;
 
   typedef enum logic [1:0] {
@@ -356,6 +385,7 @@ package rsl_pkg;
     logic [CRC_W-1:0]              crc_init;
     logic [N_MAX-1:0]              frozen;
     logic [FROZEN_NODES-1:0]       frozen_node;
+    node_type_e [FROZEN_NODES-1:0] node_type;
     logic [K_MAX-1:0][K_W-1:0]     info_index;
   } code_tables_t;
 

@@ -451,6 +451,7 @@ module rsl_seq_table
       job_nxt.rnti_valid = dec_valid_r[load_entry][load_size];
       job_nxt.rnti = dec_rnti_r[load_entry][load_size];
       job_nxt.early_term = i_early_term;
+      job_nxt.fast_nodes = 1'b0;
       in_flight_nxt[ctx_r[load_entry]] = in_flight_r[ctx_r[load_entry]] + 1'b1;
 
       // first decode start of every candidate answered by this decode
