@@ -359,3 +359,154 @@ Assertions
        (unless an abort or a clear comes in that cycle)
    * - ``rsl_dec_core``
      - ``o_abort_busy`` is never high for more than 8 cycles in a row
+   * - ``rsl_sc_node_seq``
+     - a node starts only when idle, at a stage its type allows, and node
+       data and sorter results arrive only when the node waits for them
+   * - ``rsl_sc_node_seq``
+     - two sorter results of a node are at least two cycles apart, which the
+       precomputed chained costs rely on
+   * - ``rsl_sc_node_seq``
+     - the node unit's magnitudes ascend on active lanes, an SPC node ends
+       with even parity on every active path, and the CRC hand-off holds
+       until taken
+
+Fast nodes
+----------
+
+Each frame gets a node sequencer (``rsl_sc_node_seq``) that runs a
+repetition, rate-1 or SPC node once the frame has reached it. The frame
+starts it with the node's type, stage, active paths and first information
+index, and it then collects what the node needs: the node unit's hard
+decisions, parity and least reliable positions of every lane, or the row sums
+s0 and s1 of a repetition node. From these it hands the frame the metric
+penalty (min(s0, s1) for a repetition node, |λ at i_1| on SPC lanes with odd
+parity) and the cost of every split. The frame owns the sorter requests, the
+metrics and the path memory, and the sequencer keeps only what the node adds:
+per node-entry lane the position and magnitude list and the sums, and per
+current path its hard decisions β, its entry lane and, for an SPC node,
+whether i_1 is flipped.
+
+A rate-1 node makes min(L − 1, Nv) splits, an SPC node min(L, Nv) − 1 splits
+(t = 2 and up) and a repetition node one sort, all by the rules of the
+Decoding rules page. Every request gives each path its cost and the charged
+bit, and each candidate 2p + b the cost of its own next split. The sorter
+carries the latter to the survivors, so split t + 1 is requested from the
+sorter's output flops in the cycle split t comes back, with the sequencer's
+next costs picked by the survivors' parents and bits. Those next costs are
+precomputed from our own registers for every path and both values of
+bit xor b, so only a select by parent and a select by bit lie between the
+sorter's flops and its next request. For example, an SPC path p whose i_1 is
+not flipped offers |λ at i_3| + |λ at i_1| to candidate 2p and
+|λ at i_3| − |λ at i_1| to candidate 2p + 1, because the flip at split 2
+toggles i_1.
+
+Each result updates β, the entry lane and the flip flag of every path one
+cycle after the map arrives, from the same parent and bit outputs. The entry
+lane of a path is also the survivor map composed over the node's splits, so
+the CRC hand-off needs no separate composition. At the end, β of each path is
+its partial sums (every bit is b for a repetition node, and above stage 4
+bit 0 stands for every bit), and u = β·G_Nv gives the information bits: all
+Nv for rate-1, bits 1 to Nv − 1 for SPC and the last bit for repetition.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning and timing
+   * - ``i_flush``
+     - 1
+     - Drops the node, the penalty and a pending CRC hand-off. The sequencer
+       is idle in the next cycle, and node-unit, sum and sorter results of
+       the 4 cycles after the flush are ignored.
+   * - ``i_start``, ``i_type``, ``i_stage``, ``i_active``, ``i_info_index``
+     - 1, 3, 4, L, 8
+     - Node start, one cycle, only while ``o_busy`` is low. Rate-1 and SPC
+       nodes are at stages 2 to 4, repetition nodes at 2 to 8.
+   * - ``o_busy``
+     - 1
+     - High from the cycle after the start until the node ends or is
+       flushed.
+   * - ``i_unit_valid``, ``i_unit_beta``, ``i_unit_parity``,
+       ``i_unit_pos``, ``i_unit_mag``
+     - 1, L × 16, L, L × L × 4, L × L × 7
+     - Node unit result, one cycle, after the start of a rate-1 or SPC node:
+       per lane β, its parity over Nv, and L positions of ascending |λ|
+       (lower position first on ties) with their magnitudes.
+   * - ``i_sum_valid``, ``i_sum_first``, ``i_sum_last``, ``i_sum_neg``,
+       ``i_sum_pos``
+     - 1, 1, 1, L × 16, L × 16
+     - Row sums of a repetition node, one row a cycle with gaps allowed,
+       summed here in 16 bits.
+   * - ``o_penalty_valid``, ``o_penalty``
+     - 1, L × 16
+     - One cycle, two cycles after the node unit result or the last row
+       sum, for repetition and SPC nodes only. The frame applies it with
+       the rate-0 update before the first sort.
+   * - ``o_sort_ready``
+     - 1
+     - High from two cycles after the node's data until its last result.
+       The costs below are valid for a request from the frame's registers.
+   * - ``o_cost``, ``o_cost_bit``
+     - L × 10, L
+     - Per path, the cost of the next split and the bit that is charged.
+   * - ``o_next_cost``, ``o_next_cost_bit``
+     - 2L × 10, 2L
+     - Per candidate of the request in this cycle, the cost of its next
+       split. In a cycle with ``i_sort_valid`` it is the chained form,
+       indexed by the survivors of that result.
+   * - ``o_sort_more``
+     - 1
+     - In the cycle of a result, high when another split follows, so the
+       frame requests it.
+   * - ``i_sort_valid``, ``i_sort_parent``, ``i_sort_bit``,
+       ``i_sort_active``
+     - 1, L × 3, L, L
+     - This frame's sorter result during the node. Two results are at least
+       two cycles apart. A chained request that loses the sorter can be
+       repeated from ``o_cost`` and ``o_next_cost`` from the next cycle on.
+   * - ``o_done``, ``o_beta``, ``o_active``
+     - 1, L × 16, L
+     - One cycle after the last result, or later while the previous CRC
+       hand-off is still waiting: per path the node's partial sums and the
+       active paths.
+   * - ``o_crc_valid``, ``i_crc_ready``
+     - 1, 1
+     - The hand-off is valid from the cycle after ``o_done`` and held until
+       taken with ``i_crc_ready``. Leaf bits of the frame must wait while it
+       is high, to keep the decoding order.
+   * - ``o_crc_index``, ``o_crc_count``, ``o_crc_u``, ``o_crc_map``,
+       ``o_crc_active``
+     - 8, 5, L × 16, L × 3, L
+     - First information index, the count (Nv, Nv − 1 or 1), per final
+       path the information bits from bit 0 up, its node-entry path, and
+       the active paths.
+
+Widths are given for the package's sizes. With L = 4 the path indices are 2
+bits, and the node unit still gives L positions per lane.
+
+The unit test ``node_seq_unit`` (and ``node_seq_unit_seed2``) runs 4,000
+random nodes at a list of eight and 3,000 at a list of four through the
+sequencer. Its frame, node unit and sorter are behavioural models in the
+testbench, which also works out the expected penalties, costs, partial sums
+and information bits from the node's LLRs by the rules, without the
+sequencer's registers. The nodes cover every stage from 2 to 8, lists that
+are not yet full, LLRs pinned at ±127, zero and small LLRs with many ties,
+both SPC parities, chained requests and requests repeated from the frame's
+registers, a slow CRC unit, and flushes after the start, after the node's data and
+with each split's sort in flight. The test
+passes in the simulator and in Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build (``make synth TOP=rsl_sc_node_seq``)
+     - Cells (of them registers)
+     - Worst setup slack, slow corner, 2,604 ps clock
+   * - L = 8
+     - 16,899 (1,954)
+     - +116.3 ps
+
+The worst path is the chained next-cost select from ``i_sort_parent`` to
+``o_next_cost``, timed from port to port. The sequencer is not yet wired
+into the frame, so the engine's figures above do not include it.
