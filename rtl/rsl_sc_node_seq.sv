@@ -100,7 +100,7 @@ module rsl_sc_node_seq
     logic [COST_W-1:0] own;
     logic [COST_W-1:0] first;
     if (split == '0 || split > last) return '0;
-    own   = COST_W'(mags[split-1'b1]);
+    own   = COST_W'(mags[PATH_W'(split-1'b1)]);
     first = COST_W'(mags[0]);
     if (!spc) return own;
     return flipped ? own - first : own + first;
@@ -361,7 +361,8 @@ module rsl_sc_node_seq
 
       own_toggle[p] = '0;
       if (split_r != '0 && split_r <= last_r && !is_rep) begin
-        own_toggle[p] = one_hot(positions[split_r-1'b1]) | (is_spc ? one_hot(positions[0]) : '0);
+        own_toggle[p] = one_hot(positions[PATH_W'(split_r-1'b1)]) |
+            (is_spc ? one_hot(positions[0]) : '0);
       end
     end
   end
