@@ -360,6 +360,56 @@ module node_seq_bench
     endcase
   endtask
 
+  // The two worked examples of the decoding rules, an SPC node with odd
+  // parity (1) and a rate-1 node (2), both of 4 LLRs with two paths
+  task automatic make_example(input int example);
+    int values[2][4];
+    kind = example == 1 ? NODE_SPC : NODE_RATE1;
+    node_size = 4;
+    splits = example == 1 ? 3 : 4;
+    values = example == 1 ? '{'{5, -2, 7, 1}, '{-4, -6, 3, 2}} : '{'{6, -3, 1, 4}, '{-5, 2, 2, -7}};
+    for (int p = 0; p < L; p++) begin
+      ref_active[p] = p < 2;
+      ref_metric[p] = p == 1 ? (example == 1 ? 3 : 2) : 0;
+      ref_entry[p]  = p;
+      ref_flip[p]   = 1'b0;
+      for (int i = 0; i < node_size; i++) alpha[p][i] = p < 2 ? values[p][i] : 0;
+      sort_positions(p);
+      ref_beta[p] = '0;
+      for (int i = 0; i < node_size; i++) ref_beta[p][i] = alpha[p][i] < 0;
+    end
+  endtask
+
+  // Figures that the rules page gives for its examples
+  task automatic check_example(input int example);
+    int        metrics   [8];
+    bit [15:0] path_beta;
+    bit [15:0] path_u;
+    int        path;
+    metrics = example == 1 ? '{0, 1, 2, 4, 6, 7, 7, 8} : '{0, 1, 2, 3, 4, 4, 4, 4};
+    for (int p = 0; p < L; p++) begin
+      if (ref_metric[p] != metrics[p])
+        fail($sformatf(
+             "example %0d path %0d metric %0d, expected %0d", example, p, ref_metric[p], metrics[p]
+             ));
+    end
+    // SPC: path 4 is path 0 with positions 2 and 3 flipped; path 0 keeps
+    // 0 1 0 1 and gives u(1) to u(3) = 0, 1, 1. Rate-1: path 0 keeps 0 1 0 0
+    // and gives u = 1, 1, 0, 0.
+    if (example == 1) begin
+      if (beta[4] !== 16'b0110) fail($sformatf("example 1 path 4 beta %b", beta[4]));
+      path_beta = 16'b1010;
+      path_u = 16'b110;
+    end else begin
+      path_beta = 16'b0010;
+      path_u = 16'b0011;
+    end
+    if (beta[0] !== path_beta) fail($sformatf("example %0d path 0 beta %b", example, beta[0]));
+    if (expected_crc[$].u[0] !== path_u) begin
+      fail($sformatf("example %0d path 0 u %b", example, expected_crc[$].u[0]));
+    end
+  endtask
+
   // Reference frame update: t = m + c, then normalised and saturated
   task automatic apply_penalty(input int costs[L]);
     int best = 1 << 30;
@@ -609,7 +659,7 @@ module node_seq_bench
   endtask
 
   // One node from start to hand-off
-  task automatic run_node(input int number);
+  task automatic run_node(input int number, input int example = 0);
     int mode;
     int flush_at;
     int index;
@@ -623,10 +673,11 @@ module node_seq_bench
     bit request_valid[L];
     bit chained;
 
-    make_node(mode);
+    if (example == 0) make_node(mode);
+    else make_example(example);
     index = $urandom_range(K_MAX - 1);
     // 0 none, 1 after start, 2 after the node data, then 3 + k after k results
-    flush_at = ($urandom_range(9) == 0) ? $urandom_range(3 + splits - 1, 1) : 0;
+    flush_at = ($urandom_range(9) == 0 && example == 0) ? $urandom_range(3 + splits - 1, 1) : 0;
 
     repeat ($urandom_range(2)) step();
     start      = 1'b1;
@@ -771,7 +822,7 @@ module node_seq_bench
       results++;
       split_index++;
       if (results == splits) break;
-      if ($urandom_range(3) == 0) begin
+      if ($urandom_range(3) == 0 && example == 0) begin
         // The chained request lost its turn and is asked again from the frame's registers
         step();
         repeat ($urandom_range(2)) step();
@@ -800,6 +851,7 @@ module node_seq_bench
       end
     end
     expect_crc(index);
+    if (example != 0) check_example(example);
     step();
   endtask
 
@@ -810,6 +862,10 @@ module node_seq_bench
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) step();
+    if (L == 8) begin
+      run_node(0, 1);
+      run_node(0, 2);
+    end
     for (int n = 0; n < NODES; n++) run_node(n);
     wait_for_crc();
     $display(
