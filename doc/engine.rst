@@ -485,9 +485,11 @@ Nv for rate-1, bits 1 to Nv − 1 for SPC and the last bit for repetition.
 Widths are given for the package's sizes. With L = 4 the path indices are 2
 bits, and the node unit still gives L positions per lane.
 
-The unit test ``node_seq_unit`` (and ``node_seq_unit_seed2``) runs 4,000
-random nodes at a list of eight and 3,000 at a list of four through the
-sequencer. Its frame, node unit and sorter are behavioural models in the
+The unit test ``node_seq_unit`` (with ``node_seq_unit_seed2``, and
+``node_seq_unit_random`` from random register values) runs 4,000 random
+nodes at a list of eight and 3,000 at a list of four through the sequencer,
+after the SPC and rate-1 examples of the Decoding rules page, whose metrics,
+partial sums and u bits it checks against the figures given there. Its frame, node unit and sorter are behavioural models in the
 testbench, which also works out the expected penalties, costs, partial sums
 and information bits from the node's LLRs by the rules, without the
 sequencer's registers. The nodes cover every stage from 2 to 8, lists that
