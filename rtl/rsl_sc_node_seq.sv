@@ -130,6 +130,10 @@ module rsl_sc_node_seq
   node_type_e                                               type_r;
   logic        [       K_W-1:0]                             info_index_r;
   logic        [   SPLIT_W-1:0]                             split_r;
+  // Copies of two state decodes, kept as flops because the frame's sort
+  // request depends on them late in the cycle
+  logic                                                     in_sort_r;
+  logic                                                     more_r;
   logic        [   SPLIT_W-1:0]                             last_r;
   logic        [ NODE_LLRS-1:0]                             node_mask_r;
   logic        [   COUNT_W-1:0]                             count_r;
@@ -148,6 +152,7 @@ module rsl_sc_node_seq
 
   // Precomputed split costs and flips
   logic        [ LIST_SIZE-1:0][    COST_W-1:0]             cost_r;
+  logic        [ LIST_SIZE-1:0]                             cost_bit_r;
   logic        [CANDIDATES-1:0][    COST_W-1:0]             next_cost_r;
   logic        [ LIST_SIZE-1:0][           1:0][COST_W-1:0] chain_cost_r;
   logic        [ LIST_SIZE-1:0][ NODE_LLRS-1:0]             toggle_r;
@@ -221,11 +226,15 @@ module rsl_sc_node_seq
       state_r         <= NS_IDLE;
       flush_count_r   <= '0;
       split_r         <= '0;
+      in_sort_r       <= 1'b0;
+      more_r          <= 1'b0;
       penalty_valid_r <= 1'b0;
       crc_valid_r     <= 1'b0;
     end else begin
       state_r         <= state_nxt;
       penalty_valid_r <= !i_flush && state_r == NS_LOAD && type_r != NODE_RATE1;
+      in_sort_r       <= state_nxt == NS_SORT;
+      more_r          <= state_nxt == NS_SORT && (split_done ? split_r + 1'b1 : split_r) != last_r;
 
       if (i_flush) begin
         flush_count_r <= FLUSH_W'(FLUSH_CYCLES);
@@ -370,6 +379,7 @@ module rsl_sc_node_seq
   always_ff @(posedge i_clk) begin
     chain_cost_r <= own_chain_cost;
     toggle_r     <= own_toggle;
+    cost_bit_r   <= is_rep ? rep_bit : '1;
     if (split_done) begin
       for (int p = 0; p < LIST_SIZE; p++) begin
         cost_r[p] <= next_cost_r[2*i_sort_parent[p]+i_sort_bit[p]];
@@ -416,10 +426,10 @@ module rsl_sc_node_seq
   assign o_busy          = state_r != NS_IDLE;
   assign o_penalty_valid = penalty_valid_r;
   assign o_penalty       = penalty_r;
-  assign o_sort_ready    = state_r == NS_SORT;
-  assign o_sort_more     = state_r == NS_SORT && split_r != last_r;
+  assign o_sort_ready    = in_sort_r;
+  assign o_sort_more     = more_r;
   assign o_cost          = cost_r;
-  assign o_cost_bit      = is_rep ? rep_bit : '1;
+  assign o_cost_bit      = cost_bit_r;
   assign o_next_cost_bit = '1;
   assign o_done          = hand_off;
   assign o_beta          = beta_r;
@@ -434,6 +444,11 @@ module rsl_sc_node_seq
 `ifndef SYNTHESIS
   logic settled;
   assign settled = flush_count_r == '0 && !i_flush;
+
+  a_state_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   in_sort_r == (state_r == NS_SORT) &&
+                   more_r == (state_r == NS_SORT && split_r != last_r));
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == NS_IDLE);
