@@ -360,6 +360,9 @@ Assertions
    * - ``rsl_dec_core``
      - ``o_abort_busy`` is never high for more than 8 cycles in a row
    * - ``rsl_sc_node_seq``
+     - the flops behind ``o_sort_ready`` and ``o_sort_more`` equal the state
+       decodes they copy
+   * - ``rsl_sc_node_seq``
      - a node starts only when idle, at a stage its type allows, and node
        data and sorter results arrive only when the node waits for them
    * - ``rsl_sc_node_seq``
@@ -506,9 +509,13 @@ passes in the simulator and in Verilator.
      - Cells (of them registers)
      - Worst setup slack, slow corner, 2,604 ps clock
    * - L = 8
-     - 16,899 (1,954)
-     - +116.3 ps
+     - 16,742 (1,964)
+     - +75.8 ps
 
 The worst path is the chained next-cost select from ``i_sort_parent`` to
-``o_next_cost``, timed from port to port. The sequencer is not yet wired
+``o_next_cost``, timed from port to port, where the input and the output
+delay take 781 ps of the cycle each. In the engine the select sits between the
+sorter's output flops and its stage-1 flops with nothing else on the way.
+``o_sort_ready``, ``o_sort_more``, ``o_cost`` and ``o_cost_bit`` come
+straight from flops. The sequencer is not yet wired
 into the frame, so the engine's figures above do not include it.
