@@ -511,6 +511,9 @@ passes in the simulator and in Verilator.
    * - L = 8
      - 16,742 (1,964)
      - +75.8 ps
+   * - L = 4 (``SYNTH_PARAMS="LIST_SIZE=4"``)
+     - 5,551 (826)
+     - +336.4 ps
 
 The worst path is the chained next-cost select from ``i_sort_parent`` to
 ``o_next_cost``, timed from port to port, where the input and the output
