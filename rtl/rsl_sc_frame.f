@@ -1,3 +1,4 @@
 rtl/rsl_pkg.sv
 rtl/rsl_polar_pkg.sv
+rtl/rsl_sc_frame_metric.sv
 rtl/rsl_sc_frame.sv

@@ -5,10 +5,10 @@
 // Rate-0 nodes are computed but not descended, and only the next user of the
 // metrics waits for their penalty. A leaf pair runs its two bits through the
 // frozen update or the sorter, and its completion starts the next operation
-// in the same cycle.
+// in the same cycle. The path metrics are kept in rsl_sc_frame_metric.
 module rsl_sc_frame
-  import rsl_pkg::A_MAX, rsl_pkg::A_W, rsl_pkg::K_MAX, rsl_pkg::K_W, rsl_pkg::LLR_MAX;
-  import rsl_pkg::LLR_W, rsl_pkg::N_LOG_W, rsl_pkg::PM_MAX, rsl_pkg::PM_W, rsl_pkg::RNTI_SLOTS;
+  import rsl_pkg::A_MAX, rsl_pkg::A_W, rsl_pkg::K_MAX, rsl_pkg::K_W;
+  import rsl_pkg::LLR_W, rsl_pkg::N_LOG_W, rsl_pkg::PM_W, rsl_pkg::RNTI_SLOTS;
   import rsl_pkg::FROZEN_NODE_STAGE_LO, rsl_pkg::frozen_node_offset;
   import rsl_pkg::code_tables_t, rsl_pkg::dec_job_t, rsl_pkg::dec_outcome_t, rsl_pkg::dec_tag_t;
   import rsl_pkg::OUTCOME_ERROR, rsl_pkg::OUTCOME_NODCI, rsl_pkg::OUTCOME_OK;
@@ -118,7 +118,6 @@ module rsl_sc_frame
   localparam int FLUSH_CYCLES = 4;
   localparam int FINAL_DELAY = 2;
   localparam int MAG_W = LLR_W - 1;
-  localparam int FROZEN_TOTAL_W = PM_W + 1;
   localparam int NODE_SLOTS = 1 << INDEX_W;
   localparam int INFO_SLOTS = (N_MAX < K_MAX) ? N_MAX : 1 << K_W;
   localparam int INFO_INDEX_W = $clog2(INFO_SLOTS);
@@ -138,62 +137,54 @@ module rsl_sc_frame
     FS_FLUSH
   } frame_state_e;
 
-  frame_state_e                                state_r;
-  frame_state_e                                state_nxt;
+  frame_state_e                             state_r;
+  frame_state_e                             state_nxt;
   // Copies of two state decodes, kept as flops because the sort request
   // feeds the sorter's input select late in the cycle
-  logic                                        in_bit_r;
-  logic                                        in_sort_wait_r;
+  logic                                     in_bit_r;
+  logic                                     in_sort_wait_r;
   // Waiting for a first bit whose second bit is an information bit, so its
   // result starts a chained sort
-  logic                                        chain_wait_r;
+  logic                                     chain_wait_r;
 
   // Decode context
-  logic         [    N_LOG_W-1:0]              n_log2_r;
-  logic         [        A_W-1:0]              a_r;
-  dec_tag_t                                    tag_r;
-  logic                                        early_term_r;
-  logic         [      N_MAX-1:0]              frozen_r;
+  logic         [   N_LOG_W-1:0]            n_log2_r;
+  logic         [       A_W-1:0]            a_r;
+  dec_tag_t                                 tag_r;
+  logic                                     early_term_r;
+  logic         [     N_MAX-1:0]            frozen_r;
   // Both tables span every value of their index, the tops read as zero
-  logic         [ NODE_SLOTS-1:0]              frozen_node_r;
-  logic         [ INFO_SLOTS-1:0][    K_W-1:0] info_index_r;
+  logic         [NODE_SLOTS-1:0]            frozen_node_r;
+  logic         [INFO_SLOTS-1:0][  K_W-1:0] info_index_r;
 
   // Traversal
-  logic         [    N_LOG_W-1:0]              op_stage_r;
-  logic         [    INDEX_W-1:0]              op_index_r;
-  logic                                        op_kind_g_r;
-  logic         [      ROW_W-1:0]              op_row_r;
-  logic                                        hold_r;
-  logic                                        bit_r;
-  logic         [        K_W-1:0]              info_count_r;
+  logic         [   N_LOG_W-1:0]            op_stage_r;
+  logic         [   INDEX_W-1:0]            op_index_r;
+  logic                                     op_kind_g_r;
+  logic         [     ROW_W-1:0]            op_row_r;
+  logic                                     hold_r;
+  logic                                     bit_r;
+  logic         [       K_W-1:0]            info_count_r;
 
   // Paths
-  logic         [  LIST_SIZE-1:0][   PM_W-1:0] metric_r;
-  logic         [  LIST_SIZE-1:0]              active_r;
-  logic         [  LIST_SIZE-1:0][  LLR_W-1:0] llr1_zero_r;
-  logic         [  LIST_SIZE-1:0][  LLR_W-1:0] llr1_one_r;
-  logic         [  LIST_SIZE-1:0][  LLR_W-1:0] bit_llr_r;
-  logic         [  LIST_SIZE-1:0][  MAG_W-1:0] bit_cost_r;
-  logic         [  LIST_SIZE-1:0]              first_bit_r;
+  logic         [ LIST_SIZE-1:0][ PM_W-1:0] metric;
+  logic         [ LIST_SIZE-1:0]            active;
+  logic         [ LIST_SIZE-1:0][LLR_W-1:0] llr1_zero_r;
+  logic         [ LIST_SIZE-1:0][LLR_W-1:0] llr1_one_r;
+  logic         [ LIST_SIZE-1:0][LLR_W-1:0] bit_llr_r;
+  logic         [ LIST_SIZE-1:0][MAG_W-1:0] bit_cost_r;
+  logic         [ LIST_SIZE-1:0]            first_bit_r;
 
   // Rate-0 penalties
-  logic                                        rate0_pending_r;
-  logic                                        rate0_pairs_r;
-  logic                                        rate0_low_r;
-  logic         [LIST_SIZE/2-1:0][PENALTY_W:0] rate0_lesser_r;
-  logic                                        rate0_settle_r;
-  logic         [  LIST_SIZE-1:0][PENALTY_W:0] rate0_total_r;
-  logic         [    PENALTY_W:0]              rate0_floor_r;
-  logic                                        metric_busy;
+  logic                                     rate0_pending;
+  logic                                     metric_busy;
 
   // Stop and outcome
-  logic         [     ET_DELAY:0]              et_check_r;
-  logic                                        owns_mother_r;
-  logic                                        release_r;
-  logic         [            2:0]              wait_r;
-  dec_outcome_t                                outcome_r;
-
-  assign metric_busy = rate0_pending_r || rate0_pairs_r || rate0_low_r || rate0_settle_r;
+  logic         [    ET_DELAY:0]            et_check_r;
+  logic                                     owns_mother_r;
+  logic                                     release_r;
+  logic         [           2:0]            wait_r;
+  dec_outcome_t                             outcome_r;
 
   // Offset of a stage in our own all-frozen node flags, which hold stages up
   // to LOG_N_MAX - 1 only
@@ -230,49 +221,6 @@ module rsl_sc_frame
     return UNIT_W'(N_LOG_W'(ROW_STAGE) - stage);
   endfunction
 
-  // Best active total of a rate-0 update, over two cycles: the lesser of
-  // each pair of paths first, then the least of those
-  function automatic logic [LIST_SIZE/2-1:0][PENALTY_W:0] pair_lowest(
-      input logic [LIST_SIZE-1:0][PENALTY_W:0] total, input logic [LIST_SIZE-1:0] active);
-    logic [LIST_SIZE/2-1:0][PENALTY_W:0] lesser;
-    logic [PENALTY_W:0] left;
-    logic [PENALTY_W:0] right;
-    for (int i = 0; i < LIST_SIZE / 2; i++) begin
-      left = active[2*i] ? total[2*i] : '1;
-      right = active[2*i+1] ? total[2*i+1] : '1;
-      lesser[i] = (left < right) ? left : right;
-    end
-    return lesser;
-  endfunction
-
-  function automatic logic [PENALTY_W:0] lowest(input logic [LIST_SIZE/2-1:0][PENALTY_W:0] lesser);
-    logic [LIST_SIZE-1:1][PENALTY_W:0] node;
-    for (int i = 0; i < LIST_SIZE / 2; i++) node[LIST_SIZE/2+i] = lesser[i];
-    for (int i = LIST_SIZE / 2 - 1; i > 0; i--) begin
-      node[i] = (node[2*i] < node[2*i+1]) ? node[2*i] : node[2*i+1];
-    end
-    return node[1];
-  endfunction
-
-  // Subtract the best active total and clamp
-  function automatic logic [LIST_SIZE-1:0][PM_W-1:0] settle(
-      input logic [LIST_SIZE-1:0][PM_W-1:0] metric, input logic [LIST_SIZE-1:0][PENALTY_W:0] total,
-      input logic [PENALTY_W:0] low, input logic [LIST_SIZE-1:0] active);
-    logic [PENALTY_W:0] gap;
-    logic [LIST_SIZE-1:0][PM_W-1:0] result;
-    for (int p = 0; p < LIST_SIZE; p++) begin
-      gap = total[p] - low;
-      if (!active[p]) begin
-        result[p] = metric[p];
-      end else if (gap[PENALTY_W:PM_W] != '0) begin
-        result[p] = PM_W'(PM_MAX);
-      end else begin
-        result[p] = gap[PM_W-1:0];
-      end
-    end
-    return result;
-  endfunction
-
   // Decision cost of bit 0, registered with the bit's LLR
   function automatic logic [LIST_SIZE-1:0][MAG_W-1:0] zero_cost(
       input logic [LIST_SIZE-1:0][LLR_W-1:0] llr);
@@ -283,47 +231,6 @@ module rsl_sc_frame
       cost[p]   = llr[p][LLR_W-1] ? magnitude : '0;
     end
     return cost;
-  endfunction
-
-  // Frozen-bit update in one cycle. The best active metric is always 0, so
-  // the best total is at most 127 and is found on 8-bit sums. Each path's
-  // gap to every candidate total is formed beside that search, which then
-  // only picks one, and a gap of 1,024 or more shows in its top bit.
-  function automatic logic [LIST_SIZE-1:0][PM_W-1:0] frozen_settle(
-      input logic [LIST_SIZE-1:0][PM_W-1:0] metric, input logic [LIST_SIZE-1:0][MAG_W-1:0] cost,
-      input logic [LIST_SIZE-1:0] active);
-    logic [LIST_SIZE-1:0][MAG_W:0] near;
-    logic [LIST_SIZE-1:0] best;
-    logic [LIST_SIZE-1:0][LIST_SIZE-1:0][FROZEN_TOTAL_W-1:0] gap;
-    logic [FROZEN_TOTAL_W-1:0] picked;
-    logic [LIST_SIZE-1:0][PM_W-1:0] result;
-    for (int p = 0; p < LIST_SIZE; p++) begin
-      near[p] = (metric[p] > PM_W'(LLR_MAX)) ? '1 : (MAG_W + 1)'(metric[p]) + (MAG_W + 1)'(cost[p]);
-    end
-    for (int q = 0; q < LIST_SIZE; q++) begin
-      best[q] = active[q];
-      for (int r = 0; r < LIST_SIZE; r++) begin
-        if (r < q && active[r] && near[r] <= near[q]) best[q] = 1'b0;
-        if (r > q && active[r] && near[r] < near[q]) best[q] = 1'b0;
-      end
-    end
-    for (int p = 0; p < LIST_SIZE; p++) begin
-      for (int q = 0; q < LIST_SIZE; q++) begin
-        gap[p][q] = FROZEN_TOTAL_W'(metric[p]) + FROZEN_TOTAL_W'(cost[p]) - FROZEN_TOTAL_W'(near[q]);
-      end
-    end
-    for (int p = 0; p < LIST_SIZE; p++) begin
-      picked = '0;
-      for (int q = 0; q < LIST_SIZE; q++) picked = picked | (best[q] ? gap[p][q] : '0);
-      if (!active[p]) begin
-        result[p] = metric[p];
-      end else if (picked[FROZEN_TOTAL_W-1]) begin
-        result[p] = PM_W'(PM_MAX);
-      end else begin
-        result[p] = picked[PM_W-1:0];
-      end
-    end
-    return result;
   endfunction
 
   // Leaf pair
@@ -483,7 +390,7 @@ module rsl_sc_frame
   // A rate-0 node waits until the rows of the one before have come back, so
   // its own rows add onto settled metrics, and right after a leaf, as both
   // would complete at once
-  assign op_request = view_op && !(view_rate0 && (complete_leaf || rate0_pending_r));
+  assign op_request = view_op && !(view_rate0 && (complete_leaf || rate0_pending));
 
   always_comb begin
     o_req_valid = op_request || leaf_request || sort_request || final_request;
@@ -511,8 +418,8 @@ module rsl_sc_frame
   assign o_fetch_mother    = !leaf_request && (view_stage == n_log2_r);
   assign o_n_log2          = n_log2_r;
 
-  assign o_sort_metric     = metric_r;
-  assign o_sort_active     = active_r;
+  assign o_sort_metric     = metric;
+  assign o_sort_active     = active;
   assign o_sort_llr        = bit_llr_r;
   assign o_sort_chain      = sort_chain;
 
@@ -543,7 +450,7 @@ module rsl_sc_frame
   logic et_stop;
 
   assign crc_bit = sort_result && (o_info_index >= K_W'(a_r));
-  assign et_stop = early_term_r && et_check_r[ET_DELAY] && !(|(i_alive_any & active_r)) &&
+  assign et_stop = early_term_r && et_check_r[ET_DELAY] && !(|(i_alive_any & active)) &&
                    (state_r inside {FS_OP, FS_LEAF, FS_LEAF_WAIT, FS_BIT, FS_SORT_WAIT,
                                     FS_FINAL, FS_FINAL_WAIT});
 
@@ -706,24 +613,32 @@ module rsl_sc_frame
     end
   end
 
-  // Path metrics, leaf LLRs and first bits
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      metric_r <= '0;
-      active_r <= '0;
-    end else if (i_start) begin
-      metric_r <= '0;
-      active_r <= LIST_SIZE'(1);
-    end else if (rate0_settle_r) begin
-      metric_r <= settle(metric_r, rate0_total_r, rate0_floor_r, active_r);
-    end else if (frozen_update) begin
-      metric_r <= frozen_settle(metric_r, bit_cost_r, active_r);
-    end else if (sort_result) begin
-      metric_r <= i_sort_metric;
-      active_r <= i_sort_active;
-    end
-  end
+  // Path metrics
+  rsl_sc_frame_metric #(
+      .PENALTY_W(PENALTY_W),
+      .LIST_SIZE(LIST_SIZE)
+  ) u_metric (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_start         (i_start),
+      .i_flush         (i_flush),
+      .i_frozen_update (frozen_update),
+      .i_bit_cost      (bit_cost_r),
+      .i_sort_result   (sort_result),
+      .i_sort_metric   (i_sort_metric),
+      .i_sort_active   (i_sort_active),
+      .i_rate0_complete(rate0_complete),
+      .i_penalty_valid (i_penalty_valid),
+      .i_penalty_first (i_penalty_first),
+      .i_penalty_last  (i_penalty_last),
+      .i_penalty       (i_penalty),
+      .o_metric        (metric),
+      .o_active        (active),
+      .o_rate0_pending (rate0_pending),
+      .o_busy          (metric_busy)
+  );
 
+  // Leaf LLRs and first bits
   always_ff @(posedge i_clk) begin
     if (state_r == FS_LEAF_WAIT && i_leaf_valid) begin
       bit_llr_r   <= i_llr0;
@@ -739,47 +654,6 @@ module rsl_sc_frame
       bit_llr_r   <= i_sort_next_llr;
       bit_cost_r  <= zero_cost(i_sort_next_llr);
       first_bit_r <= i_sort_bit;
-    end
-  end
-
-  // Rate-0 rows in flight, then two cycles to find the best total and one to
-  // settle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rate0_pending_r <= '0;
-      rate0_pairs_r   <= 1'b0;
-      rate0_low_r     <= 1'b0;
-      rate0_settle_r  <= 1'b0;
-    end else if (i_start || i_flush) begin
-      rate0_pending_r <= '0;
-      rate0_pairs_r   <= 1'b0;
-      rate0_low_r     <= 1'b0;
-      rate0_settle_r  <= 1'b0;
-    end else begin
-      rate0_pairs_r  <= i_penalty_valid && i_penalty_last;
-      rate0_low_r    <= rate0_pairs_r;
-      rate0_settle_r <= rate0_low_r;
-      if (rate0_complete) begin
-        rate0_pending_r <= 1'b1;
-      end else if (i_penalty_valid && i_penalty_last) begin
-        rate0_pending_r <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rate0_pairs_r) rate0_lesser_r <= pair_lowest(rate0_total_r, active_r);
-    if (rate0_low_r) rate0_floor_r <= lowest(rate0_lesser_r);
-  end
-
-  // The metrics hold still while a rate-0 node is in flight, so its rows
-  // accumulate straight onto them
-  always_ff @(posedge i_clk) begin
-    if (i_penalty_valid) begin
-      for (int p = 0; p < LIST_SIZE; p++) begin
-        rate0_total_r[p] <= (i_penalty_first ? (PENALTY_W + 1)'(metric_r[p]) : rate0_total_r[p]) +
-            (PENALTY_W + 1)'(i_penalty[p]);
-      end
     end
   end
 
@@ -850,8 +724,8 @@ module rsl_sc_frame
   assign o_busy         = state_r != FS_IDLE;
   assign o_running      = !(state_r inside {FS_IDLE, FS_DONE, FS_FLUSH});
   assign o_tag          = tag_r;
-  assign o_final_metric = metric_r;
-  assign o_final_active = active_r;
+  assign o_final_metric = metric;
+  assign o_final_active = active;
 
 `ifndef SYNTHESIS
   a_state_copies :
@@ -866,19 +740,6 @@ module rsl_sc_frame
   a_single_completion :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(complete_leaf && rate0_complete));
 
-  // The frozen update relies on a best active metric of 0
-  logic zero_metric;
-
-  always_comb begin
-    zero_metric = 1'b0;
-    for (int p = 0; p < LIST_SIZE; p++) begin
-      if (active_r[p] && metric_r[p] == '0) zero_metric = 1'b1;
-    end
-  end
-
-  a_best_metric_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) frozen_update |-> zero_metric);
-
   a_leaf_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_req_leaf == (o_req_valid && o_req_unit == UNIT_LEAF));
@@ -890,13 +751,7 @@ module rsl_sc_frame
   a_penalty_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (i_penalty_valid && i_penalty_last && state_r != FS_FLUSH && state_r != FS_STOP)
-                   |-> rate0_pending_r);
-
-  // A rate-0 node's first row lands after the one before has settled
-  a_rate0_ordered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_penalty_valid && i_penalty_first) |-> !(rate0_pairs_r || rate0_low_r ||
-                                                              rate0_settle_r));
+                   |-> rate0_pending);
 
   a_leaf_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
