@@ -552,15 +552,20 @@ and the test or run that covers it. C5 closes P6 and C7 follows up P2.
      - as C1, with ``top_bad_descriptors``, ``top_region_reuse``,
        ``top_soft_reset`` and ``top_pbch_mix``
    * - C3
-     - ``rsl_sc_frame`` holds 756 lines of logic.
+     - ``rsl_sc_frame`` held 756 lines of logic.
      - low
-     - Not split in this release. The clean cut is the path-metric
-       datapath (metrics, active flags, the rate-0 penalty pipeline and its
-       settle functions), driven by the frozen update, the sorter result and
-       the penalties. The frame was changed for the reduced engine and its
-       timing in the same landing, and every engine layout below is taken
-       from that RTL, so the split is left for a change of its own.
-     - listed in the README's known issues
+     - Split after the release. The path-metric datapath (metrics, active
+       flags, the rate-0 penalty pipeline and its settle functions, and the
+       frozen update) moves to ``rsl_sc_frame_metric``, leaving 635 lines in
+       the frame and 179 in the new module. Registers keep their names,
+       under ``u_metric``, and their count (2,871), and the new RTL is
+       proved equal to the netlist synthesized from the old. The engine
+       layouts below were taken before the split.
+     - ``engine_unit``, ``engine_unit_random``, ``engine_chain``,
+       ``engine_saturate``, ``engine_share``, ``engine_reduced``,
+       ``core_noiseless``, ``core_corner``, ``core_chain``, ``core_clear``,
+       ``make synth TOP=rsl_sc_frame`` and the equivalence check against the
+       old netlist
    * - C4
      - ``rsl_host_regs`` built each register's word twice, for the read mux
        and for its own write merge.

@@ -121,6 +121,14 @@ The frozen update fits in one cycle because the best active metric is always
 8-bit sums, while every path's difference to each candidate total is formed
 beside that search.
 
+The path metrics, the active flags and the rate-0 pipeline sit in a module of
+their own (``rsl_sc_frame_metric``), which the frame instantiates once. The
+frame tells it when a frozen bit, a sorter result or a rate-0 node's last row
+comes, and passes the frozen bit's decision costs and the penalty rows
+through. It gives back the metrics and active flags, which go to the sorter
+and the CRC unit as before, and a busy flag that holds back every metric user
+until a rate-0 node has settled.
+
 After the root completes, the frame waits two cycles for the CRC unit to take
 the last bit, asks the CRC unit for the winner, and holds the outcome until
 the core's output takes it.
@@ -329,12 +337,13 @@ Assertions
        the written stage
    * - ``rsl_sc_frame``
      - at most one node completes in a cycle
-   * - ``rsl_sc_frame``
+   * - ``rsl_sc_frame_metric``
      - a frozen update finds an active path with metric 0, which its 8-bit
        search relies on
    * - ``rsl_sc_frame``
-     - a sort is never requested while a rate-0 node is in flight, and a
-       rate-0 node's first row sum lands after the previous one has settled
+     - a sort is never requested while a rate-0 node is in flight
+   * - ``rsl_sc_frame_metric``
+     - a rate-0 node's first row sum lands after the previous one has settled
    * - ``rsl_sc_frame``
      - leaf, sorter and penalty results only arrive when the frame expects
        them, and the information count stays below K_MAX

@@ -295,7 +295,7 @@ reads, which gives three error points.
      - a demodulator beat taken with an LLR of -32, -31 or 31, and a linked sum of magnitude 62 or more sent to the core
      - ``top_axi_errors``, ``gather_unit``
    * - ``rate0_penalty_over_1023``
-     - ``rsl_sc_frame``
+     - ``rsl_sc_frame_metric``
      - a rate-0 node costs an active path more than 1,023
      - ``core_clear``
    * - ``two_frames``
