@@ -378,6 +378,10 @@ Assertions
      - two sorter results of a node are at least two cycles apart, which the
        precomputed chained costs rely on
    * - ``rsl_sc_node_seq``
+     - on active paths, the costs loaded by parent select equal the costs
+       worked out from the updated path registers, and the precomputed
+       chained costs and flips equal theirs one cycle after a result
+   * - ``rsl_sc_node_seq``
      - the node unit's magnitudes ascend on active lanes, an SPC node ends
        with even parity on every active path, and the CRC hand-off holds
        until taken

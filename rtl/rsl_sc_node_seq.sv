@@ -485,6 +485,36 @@ module rsl_sc_node_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_flush |=> state_r == NS_IDLE && !o_crc_valid && !o_penalty_valid);
 
+  // Costs loaded by parent select equal those worked out from the new path
+  // registers, and the chained ones once they have caught up
+  logic split_done_r;
+  logic costs_agree;
+  logic chain_agrees;
+
+  always_ff @(posedge i_clk) split_done_r <= split_done;
+
+  always_comb begin
+    costs_agree  = 1'b1;
+    chain_agrees = 1'b1;
+    for (int p = 0; p < LIST_SIZE; p++) begin
+      if (active_r[p]) begin
+        if (cost_r[p] != own_cost[p] || next_cost_r[2*p+:2] != own_next_cost[2*p+:2]) begin
+          costs_agree = 1'b0;
+        end
+        if (chain_cost_r[p] != own_chain_cost[p] || toggle_r[p] != own_toggle[p]) begin
+          chain_agrees = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_costs_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_sort_r |-> costs_agree);
+
+  a_chain_agrees :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (in_sort_r && !split_done_r) |-> chain_agrees);
+
   // Split costs rely on ascending magnitudes
   logic unit_ordered;
 
