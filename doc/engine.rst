@@ -395,7 +395,7 @@ starts it with the node's type, stage, active paths and first information
 index, and it then collects what the node needs: the node unit's hard
 decisions, parity and least reliable positions of every lane, or the row sums
 s0 and s1 of a repetition node. From these it hands the frame the metric
-penalty (min(s0, s1) for a repetition node, |λ at i_1| on SPC lanes with odd
+penalty (min(s0, s1) for a repetition node, \|λ at i_1\| on SPC lanes with odd
 parity) and the cost of every split. The frame owns the sorter requests, the
 metrics and the path memory, and the sequencer keeps only what the node adds:
 per node-entry lane the position and magnitude list and the sums, and per
@@ -412,8 +412,8 @@ next costs picked by the survivors' parents and bits. Those next costs are
 precomputed from our own registers for every path and both values of
 bit xor b, so only a select by parent and a select by bit lie between the
 sorter's flops and its next request. For example, an SPC path p whose i_1 is
-not flipped offers |λ at i_3| + |λ at i_1| to candidate 2p and
-|λ at i_3| − |λ at i_1| to candidate 2p + 1, because the flip at split 2
+not flipped offers \|λ at i_3\| + \|λ at i_1\| to candidate 2p and
+\|λ at i_3\| − \|λ at i_1\| to candidate 2p + 1, because the flip at split 2
 toggles i_1.
 
 Each result updates β, the entry lane and the flip flag of every path one
@@ -447,7 +447,7 @@ Nv for rate-1, bits 1 to Nv − 1 for SPC and the last bit for repetition.
        ``i_unit_pos``, ``i_unit_mag``
      - 1, L × 16, L, L × L × 4, L × L × 7
      - Node unit result, one cycle, after the start of a rate-1 or SPC node:
-       per lane β, its parity over Nv, and L positions of ascending |λ|
+       per lane β, its parity over Nv, and L positions of ascending \|λ\|
        (lower position first on ties) with their magnitudes.
    * - ``i_sum_valid``, ``i_sum_first``, ``i_sum_last``, ``i_sum_neg``,
        ``i_sum_pos``
