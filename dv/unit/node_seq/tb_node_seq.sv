@@ -24,7 +24,9 @@ module tb_node_seq;
   );
 
   initial begin
-    wait (done_full && done_reduced);
+    // Both benches clear their flags at time 0, even from random register values
+    #1;
+    wait (done_full === 1'b1 && done_reduced === 1'b1);
     if (errors_full + errors_reduced == 0) begin
       $display("PASS tb_node_seq");
     end else begin
@@ -147,8 +149,10 @@ module node_seq_bench
       .o_crc_active   (crc_active)
   );
 
-  int errors = 0;
-  assign o_errors = errors;
+  int   errors = 0;
+  logic finished = 1'b0;
+  assign o_errors   = errors;
+  assign o_finished = finished;
 
   task automatic fail(input string what);
     errors++;
@@ -159,8 +163,8 @@ module node_seq_bench
   node_type_e        kind;
   int                node_size;
   int                splits;
-  int                alpha                   [L] [MAX_LLRS];
-  int                order                   [L] [MAX_LLRS];
+  int                alpha                   [L]                 [MAX_LLRS];
+  int                order                   [L]                 [MAX_LLRS];
 
   // Reference paths
   int                ref_metric              [L];
@@ -171,8 +175,8 @@ module node_seq_bench
   int                split_index;
 
   // Figures of the run
-  int                count_type              [3];
-  int                count_stage             [9];
+  int                count_type              [3] = '{default: 0};
+  int                count_stage             [9] = '{default: 0};
   int                count_flush = 0;
   int                count_retry = 0;
   int                count_chain = 0;
@@ -527,9 +531,8 @@ module node_seq_bench
     bit        active[L];
   } crc_record_t;
 
-  crc_record_t expected_crc          [$];
+  crc_record_t expected_crc  [$];
   int          crc_delay = 0;
-  logic        crc_hold_check = 1'b0;
 
   task automatic expect_crc(input int index);
     crc_record_t record;
@@ -856,8 +859,7 @@ module node_seq_bench
   endtask
 
   initial begin
-    o_finished = 1'b0;
-    crc_ready  = 1'b0;
+    crc_ready = 1'b0;
     idle_inputs();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -884,7 +886,7 @@ module node_seq_bench
         count_crc_wait == 0 || count_rep_saturated == 0 || count_rep_equal == 0) begin
       fail("a case of the plan was not reached");
     end
-    o_finished = 1'b1;
+    finished = 1'b1;
   end
 
   task automatic wait_for_crc();
