@@ -96,11 +96,26 @@ Code constructor (``rsl_code_construct``)
    entries a cycle. Alongside it the constructor compacts the input
    interleaver into the original index of each information leaf in decoding
    order and sums the CRC initial term. When the walk is done it adds the
-   all-frozen flags of every node of stages 2 to 8. Its result is
+   all-frozen flags and the type of every node of stages 2 to 8. Its result is
    ``o_tables[b]`` (``code_tables_t``) with ``o_tables_valid[b]``; the
    engine clears an entry with ``i_tables_release[b]`` when it has copied it
    at frame start. A build that finds fewer than K usable positions sets
    ``error``.
+
+   ``node_type`` is indexed like ``frozen_node``. A node is rate-0 when all
+   its leaves are frozen, repetition when all but the last are, rate-1 when
+   none is, SPC when only the first is, and mixed otherwise. We build the
+   types bottom-up from the frozen mask in the same cycle as the all-frozen
+   flags: a node is rate-0 from two rate-0 children, repetition from a
+   rate-0 left and a repetition right child, rate-1 from two rate-1
+   children, and SPC from an SPC left and a rate-1 right child. A single
+   leaf counts as rate-0 and SPC when frozen and as rate-1 and repetition
+   when not, so a (frozen, information) pair is both, and the kinds exclude each
+   other only from stage 2 up. Positions at or above N are frozen, so a node
+   outside a shorter code is rate-0 like its all-frozen flag. For example,
+   the level-16 code (K = 164, N = 512) split at rate-0 and repetition nodes
+   of any stage and at rate-1 and SPC nodes of stages 2 to 4 gives 10
+   rate-0, 12 repetition, 12 SPC and 7 rate-1 nodes and 8 leaf pairs.
 
    A build on an idle constructor takes 81 cycles from ``i_start`` to
    ``o_tables_valid[b]`` for every code size, because the walk always

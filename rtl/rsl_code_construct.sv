@@ -194,6 +194,52 @@ module rsl_code_construct
     return nodes;
   endfunction
 
+  // Node types, bottom-up like the all-frozen flags. A single leaf starts as
+  // rate-0 and SPC when frozen and as rate-1 and repetition when not, so a
+  // (frozen, information) pair is both a repetition and an SPC node. From
+  // stage 2 up the four kinds exclude each other, so their codes are ORed.
+  function automatic node_type_e [FROZEN_NODES-1:0] node_types(input logic [N_MAX-1:0] frozen);
+    logic [N_MAX-1:0] rate0;
+    logic [N_MAX-1:0] rep;
+    logic [N_MAX-1:0] rate1;
+    logic [N_MAX-1:0] spc;
+    logic [N_MAX-1:0] rate0_up;
+    logic [N_MAX-1:0] rep_up;
+    logic [N_MAX-1:0] rate1_up;
+    logic [N_MAX-1:0] spc_up;
+    logic [NODE_TYPE_W-1:0] code;
+    node_type_e [FROZEN_NODES-1:0] types;
+    rate0 = frozen;
+    rep   = ~frozen;
+    rate1 = ~frozen;
+    spc   = frozen;
+    types = '{default: NODE_MIXED};
+    for (int stage = 1; stage <= FROZEN_NODE_STAGE_HI; stage++) begin
+      rate0_up = '0;
+      rep_up   = '0;
+      rate1_up = '0;
+      spc_up   = '0;
+      for (int node = 0; node < (N_MAX >> stage); node++) begin
+        rate0_up[node] = rate0[2*node] && rate0[2*node+1];
+        rep_up[node]   = rate0[2*node] && rep[2*node+1];
+        rate1_up[node] = rate1[2*node] && rate1[2*node+1];
+        spc_up[node]   = spc[2*node] && rate1[2*node+1];
+      end
+      rate0 = rate0_up;
+      rep   = rep_up;
+      rate1 = rate1_up;
+      spc   = spc_up;
+      if (stage >= FROZEN_NODE_STAGE_LO) begin
+        for (int node = 0; node < (N_MAX >> stage); node++) begin
+          code = ({NODE_TYPE_W{rate0[node]}} & NODE_RATE0) | ({NODE_TYPE_W{rep[node]}} & NODE_REP) |
+              ({NODE_TYPE_W{rate1[node]}} & NODE_RATE1) | ({NODE_TYPE_W{spc[node]}} & NODE_SPC);
+          types[frozen_node_offset(stage)+node] = node_type_e'(code);
+        end
+      end
+    end
+    return types;
+  endfunction
+
   assign order_busy = order_active_r || order_fetch_valid_r || order_index_valid_r ||
       order_write_valid_r;
 
@@ -400,7 +446,7 @@ module rsl_code_construct
       tables_nxt[entry_r].n_log2 = frozen_n_log2;
       tables_nxt[entry_r].frozen = frozen_mask;
       tables_nxt[entry_r].frozen_node = frozen_nodes(frozen_mask);
-      tables_nxt[entry_r].node_type = '{default: NODE_MIXED};
+      tables_nxt[entry_r].node_type = node_types(frozen_mask);
       tables_nxt[entry_r].error = frozen_error;
       tables_nxt[entry_r].crc_init = crc_init_r;
       valid_nxt[entry_r] = !abort_build;
@@ -520,6 +566,26 @@ module rsl_code_construct
   a_no_parity :
   assert property (p_no_parity)
   else $error("parity-check positions in a decoder code");
+
+  // Rate-0 nodes are exactly the all-frozen ones
+  logic [MOTHER_BUFFERS-1:0] rate0_exact;
+
+  always_comb begin
+    logic [FROZEN_NODES-1:0] rate0;
+    for (int entry = 0; entry < MOTHER_BUFFERS; entry++) begin
+      for (int node = 0; node < FROZEN_NODES; node++) begin
+        rate0[node] = (tables_r[entry].node_type[node] == NODE_RATE0);
+      end
+      rate0_exact[entry] = (rate0 == tables_r[entry].frozen_node);
+    end
+  end
+
+  property p_rate0_exact;
+    @(posedge i_clk) disable iff (!i_rst_n) (valid_r & ~rate0_exact) == '0;
+  endproperty
+  a_rate0_exact :
+  assert property (p_rate0_exact)
+  else $error("rate-0 node types differ from the all-frozen flags");
 
   property p_payload_size;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -19,6 +19,14 @@ FROZEN_NODE_STAGES = range(2, 9)
 DCI = 0
 PBCH = 1
 
+# node_type_e of the shared package
+NODE_MIXED = 0
+NODE_RATE0 = 1
+NODE_REP = 2
+NODE_RATE1 = 3
+NODE_SPC = 4
+NODE_TYPE_BITS = 3
+
 REPEAT = 0
 PUNCTURE = 1
 SHORTEN = 2
@@ -127,6 +135,7 @@ def code_tables(a, e, kind):
             nodes.append(all(frozen[node * size:(node + 1) * size]))
 
     info_index = interleaver_pattern(k) + [0] * (K_MAX - k)
+    types = node_types(frozen)
     return {
         "error": int(error),
         "n_log2": n_log2,
@@ -137,7 +146,36 @@ def code_tables(a, e, kind):
         "frozen": bits_to_int(frozen),
         "frozen_node": bits_to_int(nodes),
         "info_index": sum(v << (8 * i) for i, v in enumerate(info_index)),
+        "node_type": sum(t << (NODE_TYPE_BITS * i) for i, t in enumerate(types)),
+        "node_types": types,
     }
+
+
+def leaf_type(leaves):
+    """Type of one node from the frozen flags of its leaves, read directly."""
+    if all(leaves):
+        return NODE_RATE0
+    if all(leaves[:-1]) and not leaves[-1]:
+        return NODE_REP
+    if not any(leaves):
+        return NODE_RATE1
+    if leaves[0] and not any(leaves[1:]):
+        return NODE_SPC
+    return NODE_MIXED
+
+
+def node_types(frozen):
+    """Types of the nodes of stages 2 to 8 over the 512-entry mask, in frozen_node order.
+
+    Nodes at or above N see frozen positions only and are rate-0, as their
+    all-frozen flags are set.
+    """
+    types = []
+    for stage in FROZEN_NODE_STAGES:
+        size = 1 << stage
+        for node in range(N_MAX // size):
+            types.append(leaf_type(frozen[node * size:(node + 1) * size]))
+    return types
 
 
 def bits_to_int(bits):

@@ -76,6 +76,7 @@ module tb_construct;
     logic [N_MAX-1:0] frozen;
     logic [FROZEN_NODES-1:0] frozen_node;
     logic [K_MAX*K_W-1:0] info_index;
+    logic [FROZEN_NODES*NODE_TYPE_W-1:0] node_type;
     build_t build;
     fd = $fopen(path, "r");
     if (fd == 0) begin
@@ -90,7 +91,7 @@ module tb_construct;
       if (line.len() < 2 || line.substr(0, 0) == "#") continue;
       if ($sscanf(
               line,
-              "%d %d %d %d %d %d %h %h %h %h",
+              "%d %d %d %d %d %d %h %h %h %h %h",
               a,
               e,
               kind,
@@ -100,8 +101,9 @@ module tb_construct;
               crc_init,
               frozen,
               frozen_node,
-              info_index
-          ) != 10) begin
+              info_index,
+              node_type
+          ) != 11) begin
         $display("FAIL tb_construct: %s line %0d does not parse", path, line_number);
         $fatal(1);
       end
@@ -120,6 +122,7 @@ module tb_construct;
       build.tables.frozen = frozen;
       build.tables.frozen_node = frozen_node;
       build.tables.info_index = info_index;
+      build.tables.node_type = node_type;
       queue.push_back(build);
     end
     $fclose(fd);
@@ -163,6 +166,14 @@ module tb_construct;
       $error("%s: frozen_node differs in %0d bits", where,
              $countones(got.frozen_node ^ build.tables.frozen_node));
       errors++;
+    end
+    for (int node = 0; node < FROZEN_NODES; node++) begin
+      if (got.node_type[node] !== build.tables.node_type[node]) begin
+        $error("%s: node_type[%0d] %0d, expected %0d", where, node, got.node_type[node],
+               build.tables.node_type[node]);
+        errors++;
+        break;
+      end
     end
     for (int index = 0; index < K_MAX; index++) begin
       if (got.info_index[index] !== build.tables.info_index[index]) begin
