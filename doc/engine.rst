@@ -153,6 +153,14 @@ trailing one of j, and the result is stored at the first stage where the
 node is a left child. A G operation reads the stored sums of its left sibling
 in its compute cycle.
 
+A completing node hands in 16 bits per path (``i_done_beta``). A leaf pair
+gives its two sums in bits 1:0, and a node of stage 2 to 4 its 2^s sums in
+bits 0 to 2^s - 1. Above stage 4 only repetition and rate-0 nodes complete,
+so bit 0 stands for every bit of the node: all b for a repetition node whose
+information bit is b, and 0 for a rate-0 node. The replicated bit enters the
+same combining network as a leaf pair's sums. The frame completes only leaf
+pairs and rate-0 nodes so far, and the engine zero-extends its two bits.
+
 Two frames
 ----------
 

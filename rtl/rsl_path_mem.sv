@@ -8,6 +8,7 @@
 // flops and are copied to the survivors at every sort.
 module rsl_path_mem
   import rsl_pkg::N_LOG_W;
+  import rsl_pkg::NODE_LLRS;
 #(
     parameter int ROW_LLRS = 32,
     parameter int LIST_SIZE = rsl_pkg::LIST_SIZE,
@@ -42,11 +43,13 @@ module rsl_path_mem
     input  logic [    ROW_W-1:0]               i_ps_row,
     output logic [LIST_SIZE-1:0][ROW_LLRS-1:0] o_ps_bits,
 
-    // Node completion: partial sums from stage i_done_stage up to i_done_target
-    input logic                      i_done_valid,
-    input logic [  N_LOG_W-1:0]      i_done_stage,
-    input logic [  N_LOG_W-1:0]      i_done_target,
-    input logic [LIST_SIZE-1:0][1:0] i_done_beta,
+    // Node completion: partial sums from stage i_done_stage up to i_done_target.
+    // Only repetition and rate-0 nodes complete above stage 4, so there bit 0
+    // of i_done_beta stands for every bit of the node.
+    input logic                                i_done_valid,
+    input logic [  N_LOG_W-1:0]                i_done_stage,
+    input logic [  N_LOG_W-1:0]                i_done_target,
+    input logic [LIST_SIZE-1:0][NODE_LLRS-1:0] i_done_beta,
 
     output logic [LIST_SIZE-1:0] o_active
 );
@@ -56,6 +59,7 @@ module rsl_path_mem
   localparam int STAGE_SLOTS = 1 << N_LOG_W;
   localparam int WIDE = 1 << (LOG_N_MAX - 1);
   localparam int COUNT_W = PATH_W + 1;
+  localparam int NODE_STAGE_HI = $clog2(NODE_LLRS);
 
   logic [LIST_SIZE-1:0] active_r;
   logic [LIST_SIZE-1:0][STAGE_SLOTS-1:0][PATH_W-1:0] pointer_r;
@@ -311,7 +315,9 @@ module rsl_path_mem
       for (int s = 0; s < STAGES; s++) beta[p][s] = '0;
       for (int s = 1; s < STAGES; s++) begin
         if (N_LOG_W'(s) == i_done_stage) begin
-          if (s == 1) beta[p][1][1:0] = i_done_beta[p];
+          for (int i = 0; i < (1 << s); i++) begin
+            beta[p][s][i] = (s <= NODE_STAGE_HI) ? i_done_beta[p][i%NODE_LLRS] : i_done_beta[p][0];
+          end
         end else if (N_LOG_W'(s) > i_done_stage) begin
           for (int i = 0; i < (1 << (s - 1)); i++) begin
             beta[p][s][i] = psum_view[p][s-1][i] ^ beta[p][s-1][i];

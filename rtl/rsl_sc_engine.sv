@@ -9,7 +9,7 @@
 module rsl_sc_engine
   import rsl_pkg::A_MAX, rsl_pkg::FRAMES, rsl_pkg::FRAME_W, rsl_pkg::K_W, rsl_pkg::LLR_W;
   import rsl_pkg::LOG_N_MIN, rsl_pkg::MOTHER_BUFFERS, rsl_pkg::N_LOG_W, rsl_pkg::PM_W;
-  import rsl_pkg::RNTI_SLOTS;
+  import rsl_pkg::NODE_LLRS, rsl_pkg::RNTI_SLOTS;
   import rsl_pkg::code_tables_t, rsl_pkg::dec_job_t, rsl_pkg::dec_outcome_t, rsl_pkg::dec_tag_t;
 #(
     parameter int LIST_SIZE = rsl_pkg::LIST_SIZE,
@@ -94,6 +94,7 @@ module rsl_sc_engine
   logic         [        FRAMES-1:0][  N_LOG_W-1:0]                pm_done_stage;
   logic         [        FRAMES-1:0][  N_LOG_W-1:0]                pm_done_target;
   logic         [        FRAMES-1:0][LIST_SIZE-1:0][          1:0] pm_done_beta;
+  logic         [        FRAMES-1:0][LIST_SIZE-1:0][NODE_LLRS-1:0] pm_done_sums;
   logic         [        FRAMES-1:0][LIST_SIZE-1:0][     PM_W-1:0] final_metric;
   logic         [        FRAMES-1:0][LIST_SIZE-1:0]                final_active;
   logic         [        FRAMES-1:0]                               done;
@@ -294,6 +295,12 @@ module rsl_sc_engine
         .i_taken          (taken[f])
     );
 
+    // The frame completes leaf pairs and rate-0 nodes only, so its two bits
+    // are the whole node
+    for (genvar p = 0; p < LIST_SIZE; p++) begin : g_done_sums
+      assign pm_done_sums[f][p] = NODE_LLRS'(pm_done_beta[f][p]);
+    end
+
     rsl_path_mem #(
         .ROW_LLRS (ROW_LLRS),
         .LIST_SIZE(LIST_SIZE),
@@ -320,7 +327,7 @@ module rsl_sc_engine
         .i_done_valid  (pm_done_valid[f]),
         .i_done_stage  (pm_done_stage[f]),
         .i_done_target (pm_done_target[f]),
-        .i_done_beta   (pm_done_beta[f]),
+        .i_done_beta   (pm_done_sums[f]),
         .o_active      (pm_active[f])
     );
   end

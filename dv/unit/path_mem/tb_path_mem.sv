@@ -12,27 +12,27 @@ module tb_path_mem;
 
   always #1 i_clk = ~i_clk;
 
-  logic                                          init;
-  logic [  N_LOG_W-1:0]                          rd_stage;
-  logic [          2:0]                          rd_row;
-  logic                                          remap_valid;
-  logic [LIST_SIZE-1:0][  PATH_W-1:0]            remap_parent;
-  logic [LIST_SIZE-1:0]                          remap_active;
-  logic [LIST_SIZE-1:0][ROW_LLRS-1:0][LLR_W-1:0] rd_low;
-  logic [LIST_SIZE-1:0][ROW_LLRS-1:0][LLR_W-1:0] rd_high;
-  logic                                          wr_valid;
-  logic                                          wr_first;
-  logic [  N_LOG_W-1:0]                          wr_stage;
-  logic [          2:0]                          wr_row;
-  logic [LIST_SIZE-1:0][ROW_LLRS-1:0][LLR_W-1:0] wr_data;
-  logic [  N_LOG_W-1:0]                          ps_stage;
-  logic [          2:0]                          ps_row;
-  logic [LIST_SIZE-1:0][ROW_LLRS-1:0]            ps_bits;
-  logic                                          done_valid;
-  logic [  N_LOG_W-1:0]                          done_stage;
-  logic [  N_LOG_W-1:0]                          done_target;
-  logic [LIST_SIZE-1:0][         1:0]            done_beta;
-  logic [LIST_SIZE-1:0]                          active;
+  logic                                           init;
+  logic [  N_LOG_W-1:0]                           rd_stage;
+  logic [          2:0]                           rd_row;
+  logic                                           remap_valid;
+  logic [LIST_SIZE-1:0][   PATH_W-1:0]            remap_parent;
+  logic [LIST_SIZE-1:0]                           remap_active;
+  logic [LIST_SIZE-1:0][ ROW_LLRS-1:0][LLR_W-1:0] rd_low;
+  logic [LIST_SIZE-1:0][ ROW_LLRS-1:0][LLR_W-1:0] rd_high;
+  logic                                           wr_valid;
+  logic                                           wr_first;
+  logic [  N_LOG_W-1:0]                           wr_stage;
+  logic [          2:0]                           wr_row;
+  logic [LIST_SIZE-1:0][ ROW_LLRS-1:0][LLR_W-1:0] wr_data;
+  logic [  N_LOG_W-1:0]                           ps_stage;
+  logic [          2:0]                           ps_row;
+  logic [LIST_SIZE-1:0][ ROW_LLRS-1:0]            ps_bits;
+  logic                                           done_valid;
+  logic [  N_LOG_W-1:0]                           done_stage;
+  logic [  N_LOG_W-1:0]                           done_target;
+  logic [LIST_SIZE-1:0][NODE_LLRS-1:0]            done_beta;
+  logic [LIST_SIZE-1:0]                           active;
 
   rsl_path_mem #(
       .ROW_LLRS(ROW_LLRS)
@@ -74,6 +74,9 @@ module tb_path_mem;
   int                         lanes = LIST_SIZE;
   int                         row_width = ROW_LLRS;
   int                         checks = 0;
+
+  // Completions driven at each stage
+  int                         completions          [   STAGES];
 
   function automatic int rows_of(input int stage);
     return (stage >= 6) ? (1 << (stage - 5)) : 1;
@@ -157,9 +160,8 @@ module tb_path_mem;
     if (done_valid) begin
       for (int p = 0; p < lanes; p++) begin
         for (int s = 0; s < STAGES; s++) beta[s] = '0;
-        if (done_stage == 1) begin
-          beta[1][0] = done_beta[p][0];
-          beta[1][1] = done_beta[p][1];
+        for (int i = 0; i < (1 << done_stage); i++) begin
+          beta[done_stage][i] = (done_stage > FAST_STAGE_HI) ? done_beta[p][0] : done_beta[p][i];
         end
         for (int s = int'(done_stage) + 1; s <= int'(done_target); s++) begin
           for (int i = 0; i < (1 << (s - 1)); i++) begin
@@ -255,13 +257,18 @@ module tb_path_mem;
     write_rows_left--;
   endtask
 
+  // Leaf pairs, fast nodes of stages 2 to 4 and repetition nodes above, with
+  // rate-0 nodes (all zero) now and then. Every input bit is random, so bits
+  // beyond a node's own must be ignored.
   task automatic drive_completion();
     int stage;
-    stage = ($urandom_range(1) == 0) ? 1 : 2 + $urandom_range(STAGES - 3);
+    stage = ($urandom_range(2) == 0) ? 1 : 2 + $urandom_range(STAGES - 3);
     done_valid = 1'b1;
     done_stage = N_LOG_W'(stage);
     done_target = N_LOG_W'(stage + $urandom_range(STAGES - 1 - stage));
-    for (int p = 0; p < LIST_SIZE; p++) done_beta[p] = 2'($urandom);
+    for (int p = 0; p < LIST_SIZE; p++) done_beta[p] = NODE_LLRS'($urandom);
+    if ($urandom_range(3) == 0) done_beta = '0;
+    completions[stage]++;
   endtask
 
   // A sort: survivors take the lowest indices, parents among the active paths
@@ -284,6 +291,7 @@ module tb_path_mem;
   initial begin
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    for (int s = 0; s < STAGES; s++) completions[s] = 0;
     idle_inputs();
     rd_stage = N_LOG_W'(1);
     rd_row = '0;
@@ -329,6 +337,12 @@ module tb_path_mem;
         end
         step();
         if (wr_valid && write_rows_left == 0) ref_written[write_stage_sel] = 1'b1;
+      end
+    end
+    for (int s = 1; s < STAGES; s++) begin
+      if (completions[s] < 20) begin
+        $display("FAIL only %0d completions at stage %0d", completions[s], s);
+        errors++;
       end
     end
     if (errors == 0 && checks > 100000) $display("PASS tb_path_mem (%0d checks)", checks);
