@@ -3,9 +3,14 @@
 
 import argparse
 import random
+import sys
 from pathlib import Path
 
 import ref_tables as ref
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[3]))
+from dv.model import fast  # noqa: E402
+from dv.model.polar import downlink_code  # noqa: E402
 
 AGGREGATION_E = [108 * level for level in (1, 2, 4, 8, 16)]
 
@@ -41,6 +46,29 @@ def sweep(rng):
     return cases
 
 
+def model_node_types(a, e, t):
+    """The model's type map of this build, checked against the reference's own reading.
+
+    A build with too few usable positions has no code in the model, so its
+    types come from the reference's frozen mask through the model's function.
+    """
+    code = downlink_code(a, e)
+    frozen = [bool(t["frozen"] >> q & 1) for q in range(ref.N_MAX)]
+    if code.usable == bool(t["error"]):
+        raise SystemExit(f"A {a}, E {e}: error flag differs from the model")
+    if code.usable:
+        padded = list(code.frozen) + [True] * (ref.N_MAX - code.N)
+        if padded != frozen:
+            raise SystemExit(f"A {a}, E {e}: frozen mask differs from the model")
+        types = [int(x) for x in fast.node_types(code.frozen)]
+    else:
+        types = [int(x) for x in fast.node_types(frozen)]
+    if types != t["node_types"]:
+        wrong = [i for i, (x, y) in enumerate(zip(types, t["node_types"])) if x != y]
+        raise SystemExit(f"A {a}, E {e}: node types differ from the model at {wrong[:8]}")
+    return sum(x << (ref.NODE_TYPE_BITS * i) for i, x in enumerate(types))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--seed", type=int, default=1)
@@ -53,9 +81,10 @@ def main():
              "# a e kind error n_log2 k crc_init frozen frozen_node info_index node_type"]
     for a, e, kind in sweep(rng):
         t = ref.code_tables(a, e, kind)
+        node_type = model_node_types(a, e, t)
         lines.append(f"{a} {e} {kind} {t['error']} {t['n_log2']} {t['k']} {t['crc_init']:06x} "
                      f"{t['frozen']:0128x} {t['frozen_node']:064x} {t['info_index']:0328x} "
-                     f"{t['node_type']:0191x}")
+                     f"{node_type:0191x}")
     args.out.write_text("\n".join(lines) + "\n")
 
 
