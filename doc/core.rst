@@ -117,6 +117,11 @@ Code constructor (``rsl_code_construct``)
    of any stage and at rate-1 and SPC nodes of stages 2 to 4 gives 10
    rate-0, 12 repetition, 12 SPC and 7 rate-1 nodes and 8 leaf pairs.
 
+   ``construct_unit`` compares every entry of ``node_type`` in its 1,291
+   builds with the model's type map (``dv/model/fast.py``). The case
+   generator stops if that map differs from its own reading of the leaves,
+   and the model's test suite checks the committed entries once more.
+
    A build on an idle constructor takes 81 cycles from ``i_start`` to
    ``o_tables_valid[b]`` for every code size, because the walk always
    covers all 1,024 entries. Only rate recovery of a level-16 candidate

@@ -168,6 +168,9 @@ so bit 0 stands for every bit of the node: all b for a repetition node whose
 information bit is b, and 0 for a rate-0 node. The replicated bit enters the
 same combining network as a leaf pair's sums. The frame completes only leaf
 pairs and rate-0 nodes so far, and the engine zero-extends its two bits.
+``path_mem_unit`` completes nodes of every stage with all 16 bits random (a
+quarter of them all zero), so bits beyond a node's own must be ignored, and
+checks the stored sums against its own per-path copies.
 
 Two frames
 ----------
