@@ -1,3 +1,4 @@
 rtl/rsl_pkg.sv
 rtl/rsl_polar_pkg.sv
+rtl/rsl_crc_et_queue.sv
 rtl/rsl_crc_et.sv

@@ -2,19 +2,22 @@
 //
 // Every frame keeps, for each of its paths, the CRC24C accumulator of the
 // payload bits decided so far, one alive bit per RNTI slot and the payload
-// itself. An information bit first copies each new path from its parent, as
-// the sorter chose, and then applies the bit: a payload bit adds its generator
-// row, and a CRC bit clears the alive bit of every slot whose expected value it
-// contradicts. At the end we pick one winner, the smallest metric among the
-// paths alive for any slot.
+// itself. Leaf bits and fast nodes go through a queue per frame
+// (rsl_crc_et_queue), which hands us one step a cycle: every new path first
+// copies its parent, as the sorter chose, and then up to two bits are applied
+// in order. A payload bit adds its generator row, and a CRC bit clears the
+// alive bit of every slot whose expected value it contradicts. At the end we
+// pick one winner, the smallest metric among the paths alive for any slot.
 module rsl_crc_et
   import rsl_pkg::A_MAX, rsl_pkg::A_W, rsl_pkg::CRC_ROWS, rsl_pkg::CRC_W, rsl_pkg::FRAMES;
-  import rsl_pkg::FRAME_W, rsl_pkg::K_W, rsl_pkg::PM_W, rsl_pkg::RNTI_SLOTS, rsl_pkg::RNTI_W;
+  import rsl_pkg::FRAME_W, rsl_pkg::K_MAX, rsl_pkg::K_W, rsl_pkg::NODE_LLRS, rsl_pkg::PM_W;
+  import rsl_pkg::RNTI_SLOTS, rsl_pkg::RNTI_W;
   import rsl_pkg::dec_kind_e, rsl_pkg::DEC_PBCH;
   import rsl_polar_pkg::CRC24C_ROW;
 #(
     parameter int LIST_SIZE = rsl_pkg::LIST_SIZE,
-    localparam int PATH_W = $clog2(LIST_SIZE)
+    localparam int PATH_W = $clog2(LIST_SIZE),
+    localparam int NODE_COUNT_W = $clog2(NODE_LLRS + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -32,6 +35,7 @@ module rsl_crc_et
     input logic      [     CRC_W-1:0]             i_crc_init,
     input logic      [RNTI_SLOTS-1:0][RNTI_W-1:0] i_rnti,
     input logic      [RNTI_SLOTS-1:0]             i_rnti_valid,
+    input logic      [     K_MAX-1:0][   K_W-1:0] i_info_index,
 
     // One information bit, with the survivor map of its sort
     input logic                             i_bit_valid,
@@ -41,7 +45,19 @@ module rsl_crc_et
     input logic [LIST_SIZE-1:0]             i_active,
     input logic [      K_W-1:0]             i_index,
 
+    // One fast node: its bits in decoding order and the map over its splits
+    input  logic                                   i_node_valid,
+    input  logic [     FRAME_W-1:0]                i_node_frame,
+    input  logic [         K_W-1:0]                i_node_first,
+    input  logic [NODE_COUNT_W-1:0]                i_node_count,
+    input  logic [   LIST_SIZE-1:0][NODE_LLRS-1:0] i_node_bits,
+    input  logic [   LIST_SIZE-1:0][   PATH_W-1:0] i_node_parent,
+    input  logic [   LIST_SIZE-1:0]                i_node_active,
+    output logic [      FRAMES-1:0]                o_node_ready,
+
     output logic [FRAMES-1:0][LIST_SIZE-1:0] o_alive_any,
+    output logic [FRAMES-1:0]                o_applied,
+    output logic [FRAMES-1:0]                o_idle,
 
     // Winner
     input  logic                            i_final_valid,
@@ -77,91 +93,161 @@ module rsl_crc_et
     end
   end
 
-  // Input registers
-  logic                             bit_valid_r;
-  logic [  FRAME_W-1:0]             bit_frame_r;
-  logic [LIST_SIZE-1:0][PATH_W-1:0] parent_r;
-  logic [LIST_SIZE-1:0]             bit_r;
-  logic [LIST_SIZE-1:0]             active_r;
-  logic [      K_W-1:0]             index_r;
-  logic                             final_valid_r;
-  logic [  FRAME_W-1:0]             final_frame_r;
-  logic [LIST_SIZE-1:0][  PM_W-1:0] final_metric_r;
-  logic [LIST_SIZE-1:0]             final_active_r;
+  // Frame queues, each ending in its step register
+  logic                                final_valid_r;
+  logic [  FRAME_W-1:0]                final_frame_r;
+  logic [LIST_SIZE-1:0][     PM_W-1:0] final_metric_r;
+  logic [LIST_SIZE-1:0]                final_active_r;
+
+  logic [   FRAMES-1:0]                start_now;
+  logic [   FRAMES-1:0]                step_valid;
+  logic [   FRAMES-1:0]                step_last;
+  logic [   FRAMES-1:0]                step_second;
+  logic [          1:0][      K_W-1:0] step_index     [FRAMES];
+  logic [          1:0][LIST_SIZE-1:0] step_bit       [FRAMES];
+  logic [LIST_SIZE-1:0][   PATH_W-1:0] step_parent    [FRAMES];
+  logic [LIST_SIZE-1:0]                step_active    [FRAMES];
+  logic [   FRAMES-1:0]                queue_busy;
+
+  // A start wins over a late bit of the decode it replaces
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      start_now[f] = i_start && !i_clear && i_start_frame == FRAME_W'(f);
+    end
+  end
+
+  for (genvar f = 0; f < FRAMES; f++) begin : g_queue
+    rsl_crc_et_queue #(
+        .LIST_SIZE(LIST_SIZE)
+    ) u_queue (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_drop       (drop[f] || start_now[f]),
+        .i_start      (start_now[f]),
+        .i_info_index (i_info_index),
+        .i_node_valid (i_node_valid && i_node_frame == FRAME_W'(f)),
+        .i_node_first (i_node_first),
+        .i_node_count (i_node_count),
+        .i_node_bits  (i_node_bits),
+        .i_node_parent(i_node_parent),
+        .i_node_active(i_node_active),
+        .o_node_ready (o_node_ready[f]),
+        .i_bit_valid  (i_bit_valid && i_bit_frame == FRAME_W'(f)),
+        .i_bit_parent (i_parent),
+        .i_bit        (i_bit),
+        .i_bit_active (i_active),
+        .i_bit_index  (i_index),
+        .o_step_valid (step_valid[f]),
+        .o_step_last  (step_last[f]),
+        .o_step_second(step_second[f]),
+        .o_step_index (step_index[f]),
+        .o_step_bit   (step_bit[f]),
+        .o_step_parent(step_parent[f]),
+        .o_step_active(step_active[f]),
+        .o_busy       (queue_busy[f])
+    );
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bit_valid_r   <= 1'b0;
       final_valid_r <= 1'b0;
     end else begin
-      bit_valid_r   <= i_bit_valid && !drop[i_bit_frame];
       final_valid_r <= i_final_valid && !drop[i_final_frame];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    bit_frame_r    <= i_bit_frame;
-    parent_r       <= i_parent;
-    bit_r          <= i_bit;
-    active_r       <= i_active;
-    index_r        <= i_index;
     final_frame_r  <= i_final_frame;
     final_metric_r <= i_final_metric;
     final_active_r <= i_final_active;
   end
 
-  // One subtraction gives the row A - 1 - k + 24 of payload bit k and the
-  // position 23 - j of CRC bit j, as k = A + j there.
-  logic [    ROW_W-1:0] row;
-  logic                 payload_bit;
-  logic [    CRC_W-1:0] row_value;
-  logic [BIT_POS_W-1:0] crc_pos;
+  // Rows and CRC positions of a step's two bits. One subtraction gives the row
+  // A - 1 - k + 24 of payload bit k and the position 23 - j of CRC bit j, as
+  // k = A + j there.
+  logic [    ROW_W-1:0] row        [FRAMES] [2];
+  logic                 payload_bit[FRAMES] [2];
+  logic [    CRC_W-1:0] row_value  [FRAMES] [2];
+  logic [BIT_POS_W-1:0] crc_pos    [FRAMES] [2];
+  logic                 first_flips[FRAMES];
 
-  assign row = first_row_r[bit_frame_r] - index_r;
-  assign payload_bit = row > CRC_ROW_LAST;
-  assign row_value = (32'(row) < CRC_ROWS) ? CRC24C_ROW[row] : '0;
-  assign crc_pos = row[BIT_POS_W-1:0];
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      logic [POS_SLOTS-1:0] padded;
+      for (int b = 0; b < 2; b++) begin
+        row[f][b] = first_row_r[f] - step_index[f][b];
+        payload_bit[f][b] = row[f][b] > CRC_ROW_LAST;
+        row_value[f][b] = (32'(row[f][b]) < CRC_ROWS) ? CRC24C_ROW[row[f][b]] : '0;
+        crc_pos[f][b] = row[f][b][BIT_POS_W-1:0];
+      end
+      // Whether the first bit's generator row changes the second bit's CRC position
+      padded = POS_SLOTS'(row_value[f][0]);
+      first_flips[f] = payload_bit[f][0] && padded[crc_pos[f][1]];
+    end
+  end
 
   // Expected CRC bit of every source path and slot. The CRC words are
   // zero-padded to every value of crc_pos, which passes 23 on payload bits,
   // where the result is not used.
-  logic [ LIST_SIZE-1:0] acc_at_pos;
-  logic [RNTI_SLOTS-1:0] pattern_at_pos;
+  logic [ LIST_SIZE-1:0] acc_at_pos    [FRAMES][2];
+  logic [RNTI_SLOTS-1:0] pattern_at_pos[FRAMES][2];
 
   always_comb begin
-    logic [POS_SLOTS-1:0] padded;
-    for (int p = 0; p < LIST_SIZE; p++) begin
-      padded = POS_SLOTS'(acc_r[bit_frame_r][p]);
-      acc_at_pos[p] = padded[crc_pos];
-    end
-    for (int s = 0; s < RNTI_SLOTS; s++) begin
-      padded = POS_SLOTS'(pattern_r[bit_frame_r][s]);
-      pattern_at_pos[s] = padded[crc_pos];
+    for (int f = 0; f < FRAMES; f++) begin
+      for (int b = 0; b < 2; b++) begin
+        logic [POS_SLOTS-1:0] padded;
+        for (int p = 0; p < LIST_SIZE; p++) begin
+          padded = POS_SLOTS'(acc_r[f][p]);
+          acc_at_pos[f][b][p] = padded[crc_pos[f][b]];
+        end
+        for (int s = 0; s < RNTI_SLOTS; s++) begin
+          padded = POS_SLOTS'(pattern_r[f][s]);
+          pattern_at_pos[f][b][s] = padded[crc_pos[f][b]];
+        end
+      end
     end
   end
 
-  // Remap, then apply the bit
-  logic [     CRC_W-1:0] acc_nxt    [LIST_SIZE];
-  logic [RNTI_SLOTS-1:0] alive_nxt  [LIST_SIZE];
-  logic [     A_MAX-1:0] payload_nxt[LIST_SIZE];
+  // Remap, then apply the first bit and the second
+  logic [     CRC_W-1:0] acc_nxt    [FRAMES][LIST_SIZE];
+  logic [RNTI_SLOTS-1:0] alive_nxt  [FRAMES][LIST_SIZE];
+  logic [     A_MAX-1:0] payload_nxt[FRAMES][LIST_SIZE];
 
   always_comb begin
-    for (int j = 0; j < LIST_SIZE; j++) begin
-      logic [PATH_W-1:0] source;
-      logic [RNTI_SLOTS-1:0] mismatch;
-      source = parent_r[j];
-      acc_nxt[j] = acc_r[bit_frame_r][source];
-      payload_nxt[j] = payload_r[bit_frame_r][source];
-      mismatch = '0;
-      if (payload_bit) begin
-        if (bit_r[j]) acc_nxt[j] = acc_nxt[j] ^ row_value;
-        payload_nxt[j][index_r] = bit_r[j];
-      end else begin
-        for (int s = 0; s < RNTI_SLOTS; s++) begin
-          mismatch[s] = bit_r[j] ^ acc_at_pos[source] ^ pattern_at_pos[s];
+    for (int f = 0; f < FRAMES; f++) begin
+      for (int j = 0; j < LIST_SIZE; j++) begin
+        logic [PATH_W-1:0] source;
+        logic [RNTI_SLOTS-1:0] mismatch;
+        logic first_bit;
+        logic second_bit;
+        source = step_parent[f][j];
+        first_bit = step_bit[f][0][j];
+        second_bit = step_bit[f][1][j];
+        acc_nxt[f][j] = acc_r[f][source];
+        payload_nxt[f][j] = payload_r[f][source];
+        mismatch = '0;
+        if (payload_bit[f][0]) begin
+          if (first_bit) acc_nxt[f][j] = acc_nxt[f][j] ^ row_value[f][0];
+          payload_nxt[f][j][step_index[f][0]] = first_bit;
+        end else begin
+          for (int s = 0; s < RNTI_SLOTS; s++) begin
+            mismatch[s] = first_bit ^ acc_at_pos[f][0][source] ^ pattern_at_pos[f][0][s];
+          end
         end
+        if (step_second[f]) begin
+          if (payload_bit[f][1]) begin
+            if (second_bit) acc_nxt[f][j] = acc_nxt[f][j] ^ row_value[f][1];
+            payload_nxt[f][j][step_index[f][1]] = second_bit;
+          end else begin
+            for (int s = 0; s < RNTI_SLOTS; s++) begin
+              mismatch[s] = mismatch[s] | (second_bit ^ acc_at_pos[f][1][source] ^
+                                           (first_bit && first_flips[f]) ^
+                                           pattern_at_pos[f][1][s]);
+            end
+          end
+        end
+        alive_nxt[f][j] = step_active[f][j] ? (alive_r[f][source] & ~mismatch) : '0;
       end
-      alive_nxt[j] = active_r[j] ? (alive_r[bit_frame_r][source] & ~mismatch) : '0;
     end
   end
 
@@ -182,14 +268,17 @@ module rsl_crc_et
     end
   end
 
-  // A start wins over a late bit of the decode it replaces
-  logic start_now;
+  logic [FRAMES-1:0] apply;
 
-  assign start_now = i_start && !i_clear;
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      apply[f] = step_valid[f] && !drop[f] && !start_now[f];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int f = 0; f < FRAMES; f++) begin
-      if (start_now && i_start_frame == FRAME_W'(f)) begin
+      if (start_now[f]) begin
         first_row_r[f] <= ROW_W'(i_a) + CRC_ROW_LAST;
         for (int s = 0; s < RNTI_SLOTS; s++) begin
           pattern_r[f][s] <= start_pattern[s];
@@ -198,10 +287,10 @@ module rsl_crc_et
           acc_r[f][p]     <= '0;
           payload_r[f][p] <= '0;
         end
-      end else if (bit_valid_r && bit_frame_r == FRAME_W'(f) && !drop[f]) begin
+      end else if (apply[f]) begin
         for (int p = 0; p < LIST_SIZE; p++) begin
-          acc_r[f][p]     <= acc_nxt[p];
-          payload_r[f][p] <= payload_nxt[p];
+          acc_r[f][p]     <= acc_nxt[f][p];
+          payload_r[f][p] <= payload_nxt[f][p];
         end
       end
     end
@@ -214,15 +303,32 @@ module rsl_crc_et
         for (int p = 0; p < LIST_SIZE; p++) begin
           alive_r[f][p] <= '0;
         end
-      end else if (start_now && i_start_frame == FRAME_W'(f)) begin
+      end else if (start_now[f]) begin
         for (int p = 0; p < LIST_SIZE; p++) begin
           alive_r[f][p] <= (p == 0) ? start_alive : '0;
         end
-      end else if (bit_valid_r && bit_frame_r == FRAME_W'(f) && !drop[f]) begin
+      end else if (apply[f]) begin
         for (int p = 0; p < LIST_SIZE; p++) begin
-          alive_r[f][p] <= alive_nxt[p];
+          alive_r[f][p] <= alive_nxt[f][p];
         end
       end
+    end
+  end
+
+  // Completion pulse of a leaf bit or a whole node, with the alive bits after it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_applied <= '0;
+    end else begin
+      for (int f = 0; f < FRAMES; f++) begin
+        o_applied[f] <= apply[f] && step_last[f];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      o_idle[f] = !queue_busy[f] && !step_valid[f];
     end
   end
 
@@ -305,9 +411,17 @@ module rsl_crc_et
   a_one_winner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) final_valid_r |-> $onehot0(winner));
 
-  a_index_range :
+  for (genvar f = 0; f < FRAMES; f++) begin : g_checks
+    a_index_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     step_valid[f] |-> step_index[f][0] <= first_row_r[f] &&
+                                       (!step_second[f] || step_index[f][1] <= first_row_r[f]));
+  end
+
+  a_final_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   bit_valid_r |-> index_r <= first_row_r[bit_frame_r]);
+                   final_valid_r |-> !queue_busy[final_frame_r] && !step_valid[final_frame_r])
+  else $error("rsl_crc_et: winner requested with CRC work still queued");
 `endif
 
 endmodule

@@ -619,6 +619,12 @@ module rsl_sc_engine
   logic               crc_winner_valid;
   logic [ PATH_W-1:0] crc_winner;
   /* verilator lint_on UNUSEDSIGNAL */
+  // Fast-node handshakes, tied off until the frames hand over nodes
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ FRAMES-1:0] crc_node_ready;
+  logic [ FRAMES-1:0] crc_applied;
+  logic [ FRAMES-1:0] crc_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign crc_abort       = |flush;
   assign crc_abort_frame = flush[0] ? FRAME_W'(0) : FRAME_W'(1);
@@ -638,13 +644,24 @@ module rsl_sc_engine
       .i_crc_init          (start_tables.crc_init),
       .i_rnti              (start_job.rnti),
       .i_rnti_valid        (start_job.rnti_valid),
+      .i_info_index        ('0),
       .i_bit_valid         (sorted_valid),
       .i_bit_frame         (sorted_frame),
       .i_parent            (sorted_parent),
       .i_bit               (sorted_bit),
       .i_active            (sorted_active),
       .i_index             (info_index[sorted_frame]),
+      .i_node_valid        (1'b0),
+      .i_node_frame        ('0),
+      .i_node_first        ('0),
+      .i_node_count        ('0),
+      .i_node_bits         ('0),
+      .i_node_parent       ('0),
+      .i_node_active       ('0),
+      .o_node_ready        (crc_node_ready),
       .o_alive_any         (crc_alive_any),
+      .o_applied           (crc_applied),
+      .o_idle              (crc_idle),
       .i_final_valid       (final_issue),
       .i_final_frame       (final_frame),
       .i_final_metric      (final_metric[final_frame]),

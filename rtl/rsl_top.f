@@ -10,6 +10,7 @@ rtl/rsl_rate_recover.sv
 rtl/rsl_code_frozen.sv
 rtl/rsl_code_construct.sv
 rtl/rsl_metric_sort.sv
+rtl/rsl_crc_et_queue.sv
 rtl/rsl_crc_et.sv
 rtl/rsl_path_mem.sv
 rtl/rsl_sc_pe_group.sv

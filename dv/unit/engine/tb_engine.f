@@ -1,6 +1,7 @@
 rtl/rsl_pkg.sv
 rtl/rsl_polar_pkg.sv
 rtl/rsl_metric_sort.sv
+rtl/rsl_crc_et_queue.sv
 rtl/rsl_crc_et.sv
 rtl/rsl_path_mem.sv
 rtl/rsl_sc_pe_group.sv
