@@ -1,0 +1,839 @@
+// rsl_crc_et with fast nodes and leaf bits mixed, against a bit-serial model and a timing model
+module tb_crc_node;
+  timeunit 1ns; timeprecision 1ps;
+  import rsl_pkg::*;
+
+  localparam int DECODES = 400;
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int NODE_COUNT_W = $clog2(NODE_LLRS + 1);
+  // gCRC24C of TS 38.212 section 5.1, with its x^24 term
+  localparam logic [24:0] GENERATOR = 25'h1B2B117;
+  // A frame's handoffs are at least this far apart, as each comes from a sort
+  localparam int MIN_GAP = 2;
+
+  typedef enum {
+    MODE_FOLLOW,
+    MODE_RANDOM,
+    MODE_PAIR,
+    MODE_EARLY_TERM,
+    MODE_PBCH,
+    MODE_ABORT,
+    MODES
+  } mode_e;
+
+  typedef enum {
+    ACT_START,
+    ACT_BIT,
+    ACT_NODE,
+    ACT_FINAL,
+    ACT_ABORT,
+    ACT_EARLY_TERM
+  } action_e;
+
+  typedef struct {
+    action_e                                  kind;
+    int                                       gap;
+    logic [A_W-1:0]                           a;
+    dec_kind_e                                dec_kind;
+    logic [CRC_W-1:0]                         crc_init;
+    logic [RNTI_SLOTS-1:0][RNTI_W-1:0]        rnti;
+    logic [RNTI_SLOTS-1:0]                    rnti_valid;
+    logic [K_MAX-1:0][K_W-1:0]                info;
+    logic [LIST_SIZE-1:0][PATH_W-1:0]         parent;
+    logic [LIST_SIZE-1:0][NODE_LLRS-1:0]      bits;
+    logic [LIST_SIZE-1:0]                     active;
+    int                                       first;
+    int                                       count;
+    logic [K_W-1:0]                           index;
+    logic [LIST_SIZE-1:0]                     alive_any;
+    logic [LIST_SIZE-1:0][PM_W-1:0]           metric;
+    logic [RNTI_SLOTS-1:0]                    ok_mask;
+    logic [PM_W-1:0]                          final_metric;
+    logic [A_MAX-1:0]                         payload;
+    logic                                     winner_valid;
+    logic [PATH_W-1:0]                        winner;
+    logic [RNTI_SLOTS-1:0]                    must_pass;
+  } action_t;
+
+  typedef struct {
+    int                   due;
+    bit                   node;
+    int                   issue;
+    logic [LIST_SIZE-1:0] alive_any;
+  } pulse_t;
+
+  typedef struct {
+    int                    due;
+    int                    frame;
+    logic [RNTI_SLOTS-1:0] ok_mask;
+    logic [PM_W-1:0]       metric;
+    logic [A_MAX-1:0]      payload;
+    logic                  winner_valid;
+    logic [PATH_W-1:0]     winner;
+    logic [RNTI_SLOTS-1:0] must_pass;
+  } final_expect_t;
+
+  typedef struct {
+    logic [CRC_W-1:0]      acc;
+    logic [RNTI_SLOTS-1:0] alive;
+    logic [A_MAX-1:0]      payload;
+  } path_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+
+  // Scenario counts, checked at the end
+  int   nodes_sent = 0;
+  int   bits_sent = 0;
+  int   bits_queued = 0;
+  int   node_waits = 0;
+  int   both_busy_cycles = 0;
+  int   finals_seen = 0;
+  int   winners_seen = 0;
+  int   passes_checked = 0;
+  int   pair_winner[2] = '{0, 0};
+  int   pbch_winners = 0;
+  int   early_stops = 0;
+  int   aborts_mid_node = 0;
+  int   pulses_checked = 0;
+  int   cross_steps = 0;
+
+  logic                                         clear;
+  logic                                         abort;
+  logic          [   FRAME_W-1:0]               abort_frame;
+  logic                                         start;
+  logic          [   FRAME_W-1:0]               start_frame;
+  logic          [       A_W-1:0]               start_a;
+  dec_kind_e                                    start_kind;
+  logic          [     CRC_W-1:0]               start_crc_init;
+  logic          [RNTI_SLOTS-1:0][  RNTI_W-1:0] start_rnti;
+  logic          [RNTI_SLOTS-1:0]               start_rnti_valid;
+  logic          [     K_MAX-1:0][     K_W-1:0] start_info;
+  logic                                         bit_valid;
+  logic          [   FRAME_W-1:0]               bit_frame;
+  logic          [ LIST_SIZE-1:0][  PATH_W-1:0] bit_parent;
+  logic          [ LIST_SIZE-1:0]               bit_value;
+  logic          [ LIST_SIZE-1:0]               bit_active;
+  logic          [       K_W-1:0]               bit_index;
+  logic                                         node_valid;
+  logic          [   FRAME_W-1:0]               node_frame;
+  logic          [       K_W-1:0]               node_first;
+  logic          [NODE_COUNT_W-1:0]             node_count;
+  logic          [ LIST_SIZE-1:0][NODE_LLRS-1:0] node_bits;
+  logic          [ LIST_SIZE-1:0][  PATH_W-1:0] node_parent;
+  logic          [ LIST_SIZE-1:0]               node_active;
+  logic          [    FRAMES-1:0]               node_ready;
+  logic          [    FRAMES-1:0][LIST_SIZE-1:0] alive_any;
+  logic          [    FRAMES-1:0]               applied;
+  logic          [    FRAMES-1:0]               idle;
+  logic                                         final_valid;
+  logic          [   FRAME_W-1:0]               final_frame;
+  logic          [ LIST_SIZE-1:0][    PM_W-1:0] final_metric;
+  logic          [ LIST_SIZE-1:0]               final_active;
+  logic                                         out_valid;
+  logic          [   FRAME_W-1:0]               out_frame;
+  logic          [RNTI_SLOTS-1:0]               out_ok_mask;
+  logic          [      PM_W-1:0]               out_metric;
+  logic          [     A_MAX-1:0]               out_payload;
+  logic                                         out_winner_valid;
+  logic          [    PATH_W-1:0]               out_winner;
+
+  action_t       script       [FRAMES][$];
+  final_expect_t finals       [$];
+  pulse_t        pulses       [FRAMES][$];
+  // Timing model: first cycle the queue has no step left to issue, the last
+  // pulse due, and the alive bits the frame shows once idle
+  int            free_at      [FRAMES];
+  int            last_due     [FRAMES];
+  logic [LIST_SIZE-1:0] settled_alive[FRAMES];
+  logic          settled_known[FRAMES];
+  int            last_handoff [FRAMES];
+  bit            waiting_stop [FRAMES];
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("FAIL tb_crc_node: watchdog at cycle %0d", cycle);
+      $fatal(1);
+    end
+  end
+
+  rsl_crc_et u_dut (
+      .i_clk               (clk),
+      .i_rst_n             (rst_n),
+      .i_clear             (clear),
+      .i_abort             (abort),
+      .i_abort_frame       (abort_frame),
+      .i_start             (start),
+      .i_start_frame       (start_frame),
+      .i_a                 (start_a),
+      .i_kind              (start_kind),
+      .i_crc_init          (start_crc_init),
+      .i_rnti              (start_rnti),
+      .i_rnti_valid        (start_rnti_valid),
+      .i_info_index        (start_info),
+      .i_bit_valid         (bit_valid),
+      .i_bit_frame         (bit_frame),
+      .i_parent            (bit_parent),
+      .i_bit               (bit_value),
+      .i_active            (bit_active),
+      .i_index             (bit_index),
+      .i_node_valid        (node_valid),
+      .i_node_frame        (node_frame),
+      .i_node_first        (node_first),
+      .i_node_count        (node_count),
+      .i_node_bits         (node_bits),
+      .i_node_parent       (node_parent),
+      .i_node_active       (node_active),
+      .o_node_ready        (node_ready),
+      .o_alive_any         (alive_any),
+      .o_applied           (applied),
+      .o_idle              (idle),
+      .i_final_valid       (final_valid),
+      .i_final_frame       (final_frame),
+      .i_final_metric      (final_metric),
+      .i_final_active      (final_active),
+      .o_final_valid       (out_valid),
+      .o_final_frame       (out_frame),
+      .o_final_ok_mask     (out_ok_mask),
+      .o_final_metric      (out_metric),
+      .o_final_payload     (out_payload),
+      .o_final_winner_valid(out_winner_valid),
+      .o_final_winner      (out_winner)
+  );
+
+  // CRC arithmetic with bit d the coefficient of x^d
+  function automatic logic [CRC_W-1:0] crc_row(input int r);
+    logic [CRC_W:0] value;
+    value = 1;
+    for (int i = 0; i < r; i++) begin
+      value = value << 1;
+      if (value[CRC_W]) value = value ^ GENERATOR;
+    end
+    return value[CRC_W-1:0];
+  endfunction
+
+  function automatic logic [CRC_W-1:0] crc_shift(input logic [CRC_W-1:0] register, input bit b);
+    logic feedback;
+    feedback = register[CRC_W-1] ^ b;
+    register = register << 1;
+    if (feedback) register = register ^ GENERATOR[CRC_W-1:0];
+    return register;
+  endfunction
+
+  function automatic logic [CRC_W-1:0] dci_init(input int a);
+    logic [CRC_W-1:0] register;
+    register = '0;
+    for (int i = 0; i < CRC_W; i++) register = crc_shift(register, 1'b1);
+    for (int i = 0; i < a; i++) register = crc_shift(register, 1'b0);
+    return register;
+  endfunction
+
+  function automatic action_t new_action(input action_e kind, input int gap);
+    action_t act;
+    act = '{kind: kind, gap: gap, a: '0, dec_kind: DEC_DCI, crc_init: '0, rnti: '0,
+            rnti_valid: '0, info: '0, parent: '0, bits: '0, active: '0, first: 0, count: 0,
+            index: '0, alive_any: '0, metric: '0, ok_mask: '0, final_metric: '0, payload: '0,
+            winner_valid: 1'b0, winner: '0, must_pass: '0};
+    return act;
+  endfunction
+
+  // One decided bit on one path, as the decoding rules give it
+  function automatic path_t apply_bit(input path_t source, input bit b, input int orig,
+                                      input int a,
+                                      input logic [CRC_W-1:0] pattern[RNTI_SLOTS]);
+    path_t result;
+    int    row;
+    result = source;
+    row = a + CRC_W - 1 - orig;
+    if (orig < a) begin
+      if (b) result.acc = result.acc ^ crc_row(row);
+      result.payload[orig] = b;
+    end else begin
+      for (int s = 0; s < RNTI_SLOTS; s++) begin
+        if (b != (source.acc[row] ^ pattern[s][row])) result.alive[s] = 1'b0;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic int pick_gap();
+    return ($urandom_range(2) == 0) ? MIN_GAP + $urandom_range(6) : MIN_GAP;
+  endfunction
+
+  // One decode as a list of actions, with the model's state after each
+  task automatic build_decode(input int frame, input mode_e mode);
+    action_t act;
+    path_t paths[LIST_SIZE];
+    path_t next_paths[LIST_SIZE];
+    int a;
+    int k_total;
+    int count;
+    int order[$];
+    int crc_order[$];
+    int true_slot;
+    int clones;
+    int flip_path;
+    int k;
+    int kill_at;
+    int abort_at;
+    logic [A_MAX-1:0] true_payload;
+    logic [CRC_W-1:0] true_crc;
+    logic [CRC_W-1:0] pattern[RNTI_SLOTS];
+    logic [RNTI_SLOTS-1:0] slot_mask;
+    bit pbch;
+    bit follow_true;
+
+    // Decode header
+    pbch = (mode == MODE_PBCH) || (mode != MODE_PAIR && $urandom_range(5) == 0);
+    a = pbch ? PBCH_A : $urandom_range(1, A_MAX);
+    if ($urandom_range(9) == 0 && !pbch) a = A_MAX;
+    k_total = a + CRC_W;
+    act = new_action(ACT_START, 1);
+    act.a = A_W'(a);
+    act.dec_kind = pbch ? DEC_PBCH : DEC_DCI;
+    act.crc_init = pbch ? CRC_W'($urandom) : dci_init(a);
+    for (int s = 0; s < RNTI_SLOTS; s++) act.rnti[s] = RNTI_W'($urandom);
+    act.rnti_valid = RNTI_SLOTS'($urandom_range(1, (1 << RNTI_SLOTS) - 1));
+    if (mode == MODE_PAIR) begin
+      act.rnti[0] = 16'hFFFF;
+      act.rnti[1] = 16'hFFFE;
+      act.rnti_valid = 4'b0011;
+    end
+    if (mode == MODE_EARLY_TERM && !pbch) act.rnti_valid = RNTI_SLOTS'(1) << $urandom_range(3);
+    if (pbch) begin
+      slot_mask = 4'b0001;
+      for (int s = 0; s < RNTI_SLOTS; s++) pattern[s] = '0;
+    end else begin
+      slot_mask = act.rnti_valid;
+      for (int s = 0; s < RNTI_SLOTS; s++) pattern[s] = act.crc_init ^ CRC_W'(act.rnti[s]);
+    end
+    for (int p = 0; p < LIST_SIZE; p++) begin
+      paths[p].acc = '0;
+      paths[p].alive = (p == 0) ? slot_mask : '0;
+      paths[p].payload = '0;
+    end
+
+    // True codeword for one slot, by plain shift-register CRC
+    true_slot = 0;
+    for (int s = RNTI_SLOTS - 1; s >= 0; s--) if (slot_mask[s] && $urandom_range(1)) true_slot = s;
+    if (!slot_mask[true_slot]) begin
+      for (int s = RNTI_SLOTS - 1; s >= 0; s--) if (slot_mask[s]) true_slot = s;
+    end
+    if (mode == MODE_PAIR) true_slot = 0;
+    true_payload = '0;
+    true_crc = '0;
+    if (!pbch) for (int i = 0; i < CRC_W; i++) true_crc = crc_shift(true_crc, 1'b1);
+    for (int i = 0; i < a; i++) begin
+      true_payload[i] = $urandom_range(1);
+      true_crc = crc_shift(true_crc, true_payload[i]);
+    end
+    if (!pbch) true_crc = true_crc ^ CRC_W'(act.rnti[true_slot]);
+
+    // Decoding order: payload bits first so that the CRC can pass, or any order.
+    // The pair case keeps the CRC bits in order, so the last one is p(23),
+    // which holds bit 0 of the RNTI.
+    for (int i = 0; i < a; i++) order.push_back(i);
+    order.shuffle();
+    for (int j = 0; j < CRC_W; j++) crc_order.push_back(a + j);
+    if (mode != MODE_PAIR) crc_order.shuffle();
+    foreach (crc_order[i]) order.push_back(crc_order[i]);
+    if (mode == MODE_RANDOM) order.shuffle();
+    for (int i = 0; i < K_MAX; i++) act.info[i] = K_W'((i < k_total) ? order[i] : $urandom);
+    script[frame].push_back(act);
+    follow_true = (mode != MODE_RANDOM);
+    clones = $urandom_range(2);
+    flip_path = (mode == MODE_PAIR) ? 1 + clones : -1;
+    // The early-termination case kills every path at the first CRC bit, which
+    // lies inside a node, and the abort case stops in the middle of a node
+    kill_at = (mode == MODE_EARLY_TERM) ? a : -1;
+    abort_at = (mode == MODE_ABORT) ? $urandom_range(k_total - 1) : -1;
+
+    count = 1;
+    k = 0;
+    while (k < k_total) begin
+      int size;
+      int new_count;
+      bit node;
+      bit last_item;
+
+      // Leaf bit or node, and how many bits a node takes
+      node = $urandom_range(2) != 0;
+      size = 1;
+      if (node) size = $urandom_range(1, NODE_LLRS);
+      if (k_total - k <= NODE_LLRS && $urandom_range(1)) size = k_total - k;
+      if (mode == MODE_PAIR && k_total - k <= NODE_LLRS) begin
+        node = 1;
+        size = k_total - k;
+      end
+      if (kill_at >= k && kill_at < k + NODE_LLRS) begin
+        node = 1;
+        size = $urandom_range(kill_at - k + 1, NODE_LLRS);
+      end
+      if (abort_at >= k && abort_at < k + NODE_LLRS) begin
+        node = 1;
+        size = $urandom_range(9, NODE_LLRS);
+      end
+      if (k + size > k_total) size = k_total - k;
+      if (size > 1) node = 1;
+      last_item = (k + size == k_total);
+
+      act = new_action(node ? ACT_NODE : ACT_BIT, pick_gap());
+      new_count = count << (node ? $urandom_range(3) : 1);
+      if (new_count > LIST_SIZE) new_count = LIST_SIZE;
+      if (follow_true && new_count < 4) new_count = 4;
+      act.first = k;
+      act.count = size;
+      act.index = K_W'(order[k]);
+      for (int j = 0; j < LIST_SIZE; j++) begin
+        act.active[j] = (j < new_count);
+        act.parent[j] = PATH_W'($urandom_range(count - 1));
+        act.bits[j] = NODE_LLRS'($urandom);
+        if (!act.active[j]) act.parent[j] = PATH_W'($urandom);
+        if (follow_true && j <= clones) act.parent[j] = '0;
+        if (j == flip_path) act.parent[j] = '0;
+      end
+
+      // Remap, then the bits one after another
+      for (int j = 0; j < LIST_SIZE; j++) begin
+        next_paths[j] = paths[act.parent[j]];
+        if (!act.active[j]) next_paths[j].alive = '0;
+      end
+      for (int i = 0; i < size; i++) begin
+        int orig;
+        bit true_bit;
+        orig = order[k + i];
+        true_bit = (orig < a) ? true_payload[orig] : true_crc[CRC_W-1-(orig-a)];
+        for (int j = 0; j < LIST_SIZE; j++) begin
+          if (follow_true && j <= clones) act.bits[j][i] = true_bit;
+          if (j == flip_path) act.bits[j][i] = (last_item && i == size - 1) ? !true_bit : true_bit;
+          if (k + i == kill_at) begin
+            // Wrong for the one slot in use
+            int row;
+            int slot;
+            row = a + CRC_W - 1 - orig;
+            slot = 0;
+            for (int s = RNTI_SLOTS - 1; s >= 0; s--) if (slot_mask[s]) slot = s;
+            act.bits[j][i] = !(next_paths[j].acc[row] ^ pattern[slot][row]);
+          end
+          next_paths[j] = apply_bit(next_paths[j], act.bits[j][i], orig, a, pattern);
+        end
+        // A payload bit then a CRC bit in one step of two
+        if (node && i % 2 == 1 && order[k + i - 1] < a && orig >= a) cross_steps++;
+      end
+      paths = next_paths;
+      for (int j = 0; j < LIST_SIZE; j++) act.alive_any[j] = |paths[j].alive;
+      count = new_count;
+      script[frame].push_back(act);
+      if (node) nodes_sent++;
+
+      if (kill_at >= k && kill_at < k + size) begin
+        if (act.alive_any != '0) begin
+          $display("FAIL tb_crc_node: model keeps a path alive past the killing bit");
+          errors++;
+        end
+        act = new_action(ACT_EARLY_TERM, 0);
+        script[frame].push_back(act);
+        return;
+      end
+      if (abort_at >= k && abort_at < k + size) begin
+        // A leaf bit may queue behind the node before the abort lands
+        if ($urandom_range(1) && k + size < k_total) begin
+          act = new_action(ACT_BIT, MIN_GAP);
+          act.index = K_W'(order[k+size]);
+          for (int j = 0; j < LIST_SIZE; j++) begin
+            act.active[j] = 1'b1;
+            act.parent[j] = PATH_W'(j);
+            act.bits[j] = NODE_LLRS'($urandom);
+            paths[j] = apply_bit(paths[j], act.bits[j][0], order[k+size], a, pattern);
+            act.alive_any[j] = |paths[j].alive;
+          end
+          script[frame].push_back(act);
+          act = new_action(ACT_ABORT, $urandom_range(1, 3));
+        end else begin
+          act = new_action(ACT_ABORT, $urandom_range(1, (size + 1) / 2));
+        end
+        script[frame].push_back(act);
+        return;
+      end
+      k += size;
+    end
+
+    // Final metrics, with ties now and then
+    act = new_action(ACT_FINAL, 1);
+    act.active = '0;
+    for (int j = 0; j < count; j++) act.active[j] = 1'b1;
+    for (int j = 0; j < LIST_SIZE; j++) begin
+      act.metric[j] = PM_W'(($urandom_range(3) == 0) ? $urandom_range(3) : $urandom_range(PM_MAX));
+    end
+    if (mode == MODE_PAIR && $urandom_range(1)) act.metric[flip_path] = '0;
+    act.winner_valid = 1'b0;
+    for (int j = 0; j < count; j++) begin
+      if (|paths[j].alive) begin
+        if (!act.winner_valid || act.metric[j] < act.metric[act.winner]) begin
+          act.winner_valid = 1'b1;
+          act.winner = PATH_W'(j);
+        end
+      end
+    end
+    if (act.winner_valid) begin
+      act.ok_mask = paths[act.winner].alive;
+      act.final_metric = act.metric[act.winner];
+      act.payload = paths[act.winner].payload;
+    end
+    act.must_pass = '0;
+    if (follow_true) act.must_pass[true_slot] = 1'b1;
+    if (follow_true && !paths[0].alive[true_slot]) begin
+      $display("FAIL tb_crc_node: model drops the true codeword of slot %0d (A %0d)", true_slot, a);
+      errors++;
+    end
+    if (mode == MODE_PAIR && act.winner_valid && act.winner == PATH_W'(flip_path) &&
+        act.ok_mask != 4'b0010) begin
+      $display("FAIL tb_crc_node: model ok mask %b for the flipped path", act.ok_mask);
+      errors++;
+    end
+    script[frame].push_back(act);
+  endtask
+
+  // The frame's side: hand over its next action once the rules allow it
+  task automatic drive_cycle();
+    bit used_start;
+    bit used_bit;
+    bit used_node;
+    bit used_final;
+    bit used_abort;
+    int first;
+
+    start       = 1'b0;
+    bit_valid   = 1'b0;
+    node_valid  = 1'b0;
+    final_valid = 1'b0;
+    abort       = 1'b0;
+    bit_parent  = 'x;
+    bit_value   = 'x;
+    bit_index   = 'x;
+    node_bits   = 'x;
+    node_parent = 'x;
+    node_first  = 'x;
+    node_count  = 'x;
+    used_start  = 0;
+    used_bit    = 0;
+    used_node   = 0;
+    used_final  = 0;
+    used_abort  = 0;
+    first       = $urandom_range(FRAMES - 1);
+    for (int n = 0; n < FRAMES; n++) begin
+      int f;
+      action_t act;
+      f = (first + n) % FRAMES;
+      if (script[f].size() == 0 || waiting_stop[f]) continue;
+      act = script[f][0];
+      if (cycle - last_handoff[f] < act.gap) continue;
+      case (act.kind)
+        ACT_START: begin
+          if (used_start) continue;
+          used_start       = 1;
+          start            = 1'b1;
+          start_frame      = FRAME_W'(f);
+          start_a          = act.a;
+          start_kind       = act.dec_kind;
+          start_crc_init   = act.crc_init;
+          start_rnti       = act.rnti;
+          start_rnti_valid = act.rnti_valid;
+          start_info       = act.info;
+          drop_frame(f);
+          settled_alive[f] = LIST_SIZE'(1);
+          settled_known[f] = 1'b1;
+          last_due[f]      = cycle + 1;
+        end
+        ACT_BIT: begin
+          int issue;
+          if (used_bit) continue;
+          used_bit   = 1;
+          bit_valid  = 1'b1;
+          bit_frame  = FRAME_W'(f);
+          bit_parent = act.parent;
+          bit_active = act.active;
+          bit_index  = act.index;
+          for (int j = 0; j < LIST_SIZE; j++) bit_value[j] = act.bits[j][0];
+          issue = (free_at[f] > cycle) ? free_at[f] : cycle;
+          if (issue > cycle) bits_queued++;
+          free_at[f] = issue + 1;
+          push_pulse(f, issue + 2, 1'b0, issue, act.alive_any);
+          bits_sent++;
+        end
+        ACT_NODE: begin
+          int steps;
+          if (!node_ready[f]) begin
+            node_waits++;
+            continue;
+          end
+          if (used_node) continue;
+          used_node   = 1;
+          node_valid  = 1'b1;
+          node_frame  = FRAME_W'(f);
+          node_first  = K_W'(act.first);
+          node_count  = NODE_COUNT_W'(act.count);
+          node_bits   = act.bits;
+          node_parent = act.parent;
+          node_active = act.active;
+          steps       = (act.count + 1) / 2;
+          free_at[f]  = cycle + 1 + steps;
+          push_pulse(f, cycle + steps + 2, 1'b1, cycle + 1, act.alive_any);
+        end
+        ACT_FINAL: begin
+          if (used_final || !idle[f]) continue;
+          used_final   = 1;
+          final_valid  = 1'b1;
+          final_frame  = FRAME_W'(f);
+          final_metric = act.metric;
+          final_active = act.active;
+          finals.push_back('{due: cycle + 2, frame: f, ok_mask: act.ok_mask,
+                           metric: act.final_metric, payload: act.payload,
+                           winner_valid: act.winner_valid, winner: act.winner,
+                           must_pass: act.must_pass});
+        end
+        ACT_EARLY_TERM: begin
+          // Wait for the frame's own check at the completion pulse
+          waiting_stop[f] = 1;
+          continue;
+        end
+        default: begin
+          if (used_abort) continue;
+          used_abort  = 1;
+          abort       = 1'b1;
+          abort_frame = FRAME_W'(f);
+          drop_frame(f);
+          for (int i = finals.size() - 1; i >= 0; i--) begin
+            if (finals[i].frame == f && finals[i].due > cycle) finals.delete(i);
+          end
+        end
+      endcase
+      last_handoff[f] = cycle;
+      void'(script[f].pop_front());
+    end
+  endtask
+
+  function automatic void push_pulse(input int f, input int due, input bit node, input int issue,
+                                     input logic [LIST_SIZE-1:0] alive);
+    pulses[f].push_back('{due: due, node: node, issue: issue, alive_any: alive});
+    last_due[f] = due;
+    settled_alive[f] = alive;
+  endfunction
+
+  // An abort or a start in this cycle drops every step not yet applied
+  function automatic void drop_frame(input int f);
+    for (int i = pulses[f].size() - 1; i >= 0; i--) begin
+      if (pulses[f][i].due > cycle) begin
+        if (pulses[f][i].node && pulses[f][i].issue <= cycle) aborts_mid_node++;
+        pulses[f].delete(i);
+      end
+    end
+    free_at[f] = cycle + 1;
+    last_due[f] = cycle + 1;
+    settled_known[f] = 1'b0;
+  endfunction
+
+  // Checks on the settled outputs of this cycle
+  task automatic check_cycle();
+    begin
+      int busy_frames;
+      busy_frames = 0;
+      for (int f = 0; f < FRAMES; f++) begin
+        for (int i = 0; i < pulses[f].size(); i++) begin
+          if (pulses[f][i].node && pulses[f][i].issue <= cycle && cycle < pulses[f][i].due - 1) begin
+            busy_frames++;
+            break;
+          end
+        end
+      end
+      if (busy_frames == FRAMES) both_busy_cycles++;
+    end
+    for (int f = 0; f < FRAMES; f++) begin
+      bit expect_idle;
+      bit expect_ready;
+      expect_idle = cycle >= last_due[f];
+      expect_ready = cycle >= free_at[f];
+      if (idle[f] !== expect_idle || node_ready[f] !== expect_ready) begin
+        $display("FAIL cycle %0d: frame %0d idle %b ready %b, expected %b %b", cycle, f, idle[f],
+                 node_ready[f], expect_idle, expect_ready);
+        errors++;
+      end
+      if (pulses[f].size() != 0 && pulses[f][0].due < cycle) begin
+        $display("FAIL cycle %0d: frame %0d completion due at %0d is missing", cycle, f,
+                 pulses[f][0].due);
+        errors++;
+        void'(pulses[f].pop_front());
+      end
+      if (applied[f] === 1'b1) begin
+        pulse_t expected;
+        if (pulses[f].size() == 0 || pulses[f][0].due != cycle) begin
+          $display("FAIL cycle %0d: frame %0d unexpected completion", cycle, f);
+          errors++;
+        end else begin
+          expected = pulses[f].pop_front();
+          pulses_checked++;
+          if (alive_any[f] !== expected.alive_any) begin
+            $display("FAIL cycle %0d: frame %0d alive %b after completion, expected %b", cycle, f,
+                     alive_any[f], expected.alive_any);
+            errors++;
+          end
+          // The frame stops on its own check of the alive bits
+          if (waiting_stop[f] && pulses[f].size() == 0) begin
+            if (alive_any[f] == '0) early_stops++;
+            else begin
+              $display("FAIL cycle %0d: frame %0d has a path alive past the killing bit", cycle, f);
+              errors++;
+            end
+            waiting_stop[f] = 0;
+            void'(script[f].pop_front());
+            settled_known[f] = 1'b0;
+          end
+        end
+      end else if (applied[f] !== 1'b0) begin
+        $display("FAIL cycle %0d: frame %0d completion is %b", cycle, f, applied[f]);
+        errors++;
+      end
+      if (expect_idle && settled_known[f] && alive_any[f] !== settled_alive[f]) begin
+        $display("FAIL cycle %0d: frame %0d idle with alive %b, expected %b", cycle, f,
+                 alive_any[f], settled_alive[f]);
+        errors++;
+      end
+    end
+
+    if (out_valid) begin
+      final_expect_t expected;
+      if (finals.size() == 0 || finals[0].due != cycle) begin
+        $display("FAIL cycle %0d: unexpected final result", cycle);
+        errors++;
+      end else begin
+        expected = finals.pop_front();
+        finals_seen++;
+        if (out_frame != FRAME_W'(expected.frame) || out_ok_mask !== expected.ok_mask ||
+            out_metric !== expected.metric || out_payload !== expected.payload ||
+            out_winner_valid !== expected.winner_valid ||
+            (expected.winner_valid && out_winner !== expected.winner)) begin
+          $display("FAIL cycle %0d: frame %0d ok %b metric %0d winner %b/%0d, expected %0d %b %0d %b/%0d",
+                   cycle, out_frame, out_ok_mask, out_metric, out_winner_valid, out_winner,
+                   expected.frame, expected.ok_mask, expected.metric, expected.winner_valid,
+                   expected.winner);
+          errors++;
+        end
+        if (expected.winner_valid) winners_seen++;
+        if (expected.must_pass != '0) begin
+          passes_checked++;
+          if (!out_winner_valid) begin
+            $display("FAIL cycle %0d: the true codeword did not pass", cycle);
+            errors++;
+          end
+        end
+      end
+    end else if (finals.size() != 0 && finals[0].due <= cycle) begin
+      $display("FAIL cycle %0d: final result due at cycle %0d is missing", cycle, finals[0].due);
+      errors++;
+      void'(finals.pop_front());
+    end
+  endtask
+
+  // Outcome counts of the two special decodes, read off the expected winners
+  task automatic count_special(input action_t act, input mode_e mode);
+    if (act.kind != ACT_FINAL || !act.winner_valid) return;
+    if (mode == MODE_PAIR) begin
+      if (act.ok_mask == 4'b0001) pair_winner[0]++;
+      if (act.ok_mask == 4'b0010) pair_winner[1]++;
+    end
+    if (mode == MODE_PBCH) pbch_winners++;
+  endtask
+
+  initial begin
+    int built;
+    clear = 1'b0;
+    abort = 1'b0;
+    abort_frame = '0;
+    start = 1'b0;
+    start_frame = '0;
+    start_a = '0;
+    start_kind = DEC_DCI;
+    start_crc_init = '0;
+    start_rnti = '0;
+    start_rnti_valid = '0;
+    start_info = '0;
+    bit_valid = 1'b0;
+    bit_frame = '0;
+    bit_parent = '0;
+    bit_value = '0;
+    bit_active = '0;
+    bit_index = '0;
+    node_valid = 1'b0;
+    node_frame = '0;
+    node_first = '0;
+    node_count = '0;
+    node_bits = '0;
+    node_parent = '0;
+    node_active = '0;
+    final_valid = 1'b0;
+    final_frame = '0;
+    final_metric = '0;
+    final_active = '0;
+    for (int f = 0; f < FRAMES; f++) begin
+      free_at[f] = 0;
+      last_due[f] = 0;
+      settled_alive[f] = '0;
+      settled_known[f] = 1'b0;
+      last_handoff[f] = -100;
+      waiting_stop[f] = 0;
+    end
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+
+    built = 0;
+    while (built < DECODES || script[0].size() != 0 || script[1].size() != 0 ||
+           finals.size() != 0) begin
+      @(negedge clk);
+      check_cycle();
+      for (int f = 0; f < FRAMES; f++) begin
+        if (script[f].size() == 0 && built < DECODES) begin
+          mode_e mode;
+          mode = mode_e'(built % MODES);
+          build_decode(f, mode);
+          count_special(script[f][script[f].size()-1], mode);
+          built++;
+        end
+      end
+      drive_cycle();
+    end
+    repeat (20) begin
+      @(negedge clk);
+      check_cycle();
+    end
+
+    $display("tb_crc_node: %0d nodes, %0d leaf bits (%0d queued behind a node), %0d node waits",
+             nodes_sent, bits_sent, bits_queued, node_waits);
+    $display("tb_crc_node: %0d cycles with nodes in both frames, %0d payload-then-CRC steps",
+             both_busy_cycles, cross_steps);
+    $display("tb_crc_node: %0d completions, %0d finals, %0d with a winner, %0d true codewords",
+             pulses_checked, finals_seen, winners_seen, passes_checked);
+    $display("tb_crc_node: pair winners %0d under FFFF and %0d under FFFE, %0d PBCH winners",
+             pair_winner[0], pair_winner[1], pbch_winners);
+    $display("tb_crc_node: %0d early stops, %0d aborts in the middle of a node", early_stops,
+             aborts_mid_node);
+    if (bits_queued == 0 || node_waits == 0 || both_busy_cycles == 0 || cross_steps == 0 ||
+        pair_winner[0] == 0 || pair_winner[1] == 0 || pbch_winners == 0 ||
+        early_stops < DECODES / MODES / 2 || aborts_mid_node < DECODES / MODES / 2 ||
+        passes_checked < DECODES / 3) begin
+      $display("FAIL tb_crc_node: a scenario was not reached");
+      $fatal(1);
+    end
+    if (errors != 0) begin
+      $display("FAIL tb_crc_node: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS tb_crc_node");
+    $finish;
+  end
+
+endmodule
