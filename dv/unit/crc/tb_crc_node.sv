@@ -31,28 +31,28 @@ module tb_crc_node;
   } action_e;
 
   typedef struct {
-    action_e                                  kind;
-    int                                       gap;
-    logic [A_W-1:0]                           a;
-    dec_kind_e                                dec_kind;
-    logic [CRC_W-1:0]                         crc_init;
-    logic [RNTI_SLOTS-1:0][RNTI_W-1:0]        rnti;
-    logic [RNTI_SLOTS-1:0]                    rnti_valid;
-    logic [K_MAX-1:0][K_W-1:0]                info;
-    logic [LIST_SIZE-1:0][PATH_W-1:0]         parent;
-    logic [LIST_SIZE-1:0][NODE_LLRS-1:0]      bits;
-    logic [LIST_SIZE-1:0]                     active;
-    int                                       first;
-    int                                       count;
-    logic [K_W-1:0]                           index;
-    logic [LIST_SIZE-1:0]                     alive_any;
-    logic [LIST_SIZE-1:0][PM_W-1:0]           metric;
-    logic [RNTI_SLOTS-1:0]                    ok_mask;
-    logic [PM_W-1:0]                          final_metric;
-    logic [A_MAX-1:0]                         payload;
-    logic                                     winner_valid;
-    logic [PATH_W-1:0]                        winner;
-    logic [RNTI_SLOTS-1:0]                    must_pass;
+    action_e                             kind;
+    int                                  gap;
+    logic [A_W-1:0]                      a;
+    dec_kind_e                           dec_kind;
+    logic [CRC_W-1:0]                    crc_init;
+    logic [RNTI_SLOTS-1:0][RNTI_W-1:0]   rnti;
+    logic [RNTI_SLOTS-1:0]               rnti_valid;
+    logic [K_MAX-1:0][K_W-1:0]           info;
+    logic [LIST_SIZE-1:0][PATH_W-1:0]    parent;
+    logic [LIST_SIZE-1:0][NODE_LLRS-1:0] bits;
+    logic [LIST_SIZE-1:0]                active;
+    int                                  first;
+    int                                  count;
+    logic [K_W-1:0]                      index;
+    logic [LIST_SIZE-1:0]                alive_any;
+    logic [LIST_SIZE-1:0][PM_W-1:0]      metric;
+    logic [RNTI_SLOTS-1:0]               ok_mask;
+    logic [PM_W-1:0]                     final_metric;
+    logic [A_MAX-1:0]                    payload;
+    logic                                winner_valid;
+    logic [PATH_W-1:0]                   winner;
+    logic [RNTI_SLOTS-1:0]               must_pass;
   } action_t;
 
   typedef struct {
@@ -79,78 +79,78 @@ module tb_crc_node;
     logic [A_MAX-1:0]      payload;
   } path_t;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
+  logic                                            clk = 1'b0;
+  logic                                            rst_n = 1'b0;
+  int                                              cycle = 0;
+  int                                              errors = 0;
 
   // Scenario counts, checked at the end
-  int   nodes_sent = 0;
-  int   bits_sent = 0;
-  int   bits_queued = 0;
-  int   node_waits = 0;
-  int   both_busy_cycles = 0;
-  int   finals_seen = 0;
-  int   winners_seen = 0;
-  int   passes_checked = 0;
-  int   pair_winner[2] = '{0, 0};
-  int   pbch_winners = 0;
-  int   early_stops = 0;
-  int   aborts_mid_node = 0;
-  int   pulses_checked = 0;
-  int   cross_steps = 0;
+  int                                              nodes_sent = 0;
+  int                                              bits_sent = 0;
+  int                                              bits_queued = 0;
+  int                                              node_waits = 0;
+  int                                              both_busy_cycles = 0;
+  int                                              finals_seen = 0;
+  int                                              winners_seen = 0;
+  int                                              passes_checked = 0;
+  int                                              pair_winner          [     2] = '{0, 0};
+  int                                              pbch_winners = 0;
+  int                                              early_stops = 0;
+  int                                              aborts_mid_node = 0;
+  int                                              pulses_checked = 0;
+  int                                              cross_steps = 0;
 
-  logic                                         clear;
-  logic                                         abort;
-  logic          [   FRAME_W-1:0]               abort_frame;
-  logic                                         start;
-  logic          [   FRAME_W-1:0]               start_frame;
-  logic          [       A_W-1:0]               start_a;
-  dec_kind_e                                    start_kind;
-  logic          [     CRC_W-1:0]               start_crc_init;
-  logic          [RNTI_SLOTS-1:0][  RNTI_W-1:0] start_rnti;
-  logic          [RNTI_SLOTS-1:0]               start_rnti_valid;
-  logic          [     K_MAX-1:0][     K_W-1:0] start_info;
-  logic                                         bit_valid;
-  logic          [   FRAME_W-1:0]               bit_frame;
-  logic          [ LIST_SIZE-1:0][  PATH_W-1:0] bit_parent;
-  logic          [ LIST_SIZE-1:0]               bit_value;
-  logic          [ LIST_SIZE-1:0]               bit_active;
-  logic          [       K_W-1:0]               bit_index;
-  logic                                         node_valid;
-  logic          [   FRAME_W-1:0]               node_frame;
-  logic          [       K_W-1:0]               node_first;
-  logic          [NODE_COUNT_W-1:0]             node_count;
-  logic          [ LIST_SIZE-1:0][NODE_LLRS-1:0] node_bits;
-  logic          [ LIST_SIZE-1:0][  PATH_W-1:0] node_parent;
-  logic          [ LIST_SIZE-1:0]               node_active;
-  logic          [    FRAMES-1:0]               node_ready;
-  logic          [    FRAMES-1:0][LIST_SIZE-1:0] alive_any;
-  logic          [    FRAMES-1:0]               applied;
-  logic          [    FRAMES-1:0]               idle;
-  logic                                         final_valid;
-  logic          [   FRAME_W-1:0]               final_frame;
-  logic          [ LIST_SIZE-1:0][    PM_W-1:0] final_metric;
-  logic          [ LIST_SIZE-1:0]               final_active;
-  logic                                         out_valid;
-  logic          [   FRAME_W-1:0]               out_frame;
-  logic          [RNTI_SLOTS-1:0]               out_ok_mask;
-  logic          [      PM_W-1:0]               out_metric;
-  logic          [     A_MAX-1:0]               out_payload;
-  logic                                         out_winner_valid;
-  logic          [    PATH_W-1:0]               out_winner;
+  logic                                            clear;
+  logic                                            abort;
+  logic          [     FRAME_W-1:0]                abort_frame;
+  logic                                            start;
+  logic          [     FRAME_W-1:0]                start_frame;
+  logic          [         A_W-1:0]                start_a;
+  dec_kind_e                                       start_kind;
+  logic          [       CRC_W-1:0]                start_crc_init;
+  logic          [  RNTI_SLOTS-1:0][   RNTI_W-1:0] start_rnti;
+  logic          [  RNTI_SLOTS-1:0]                start_rnti_valid;
+  logic          [       K_MAX-1:0][      K_W-1:0] start_info;
+  logic                                            bit_valid;
+  logic          [     FRAME_W-1:0]                bit_frame;
+  logic          [   LIST_SIZE-1:0][   PATH_W-1:0] bit_parent;
+  logic          [   LIST_SIZE-1:0]                bit_value;
+  logic          [   LIST_SIZE-1:0]                bit_active;
+  logic          [         K_W-1:0]                bit_index;
+  logic                                            node_valid;
+  logic          [     FRAME_W-1:0]                node_frame;
+  logic          [         K_W-1:0]                node_first;
+  logic          [NODE_COUNT_W-1:0]                node_count;
+  logic          [   LIST_SIZE-1:0][NODE_LLRS-1:0] node_bits;
+  logic          [   LIST_SIZE-1:0][   PATH_W-1:0] node_parent;
+  logic          [   LIST_SIZE-1:0]                node_active;
+  logic          [      FRAMES-1:0]                node_ready;
+  logic          [      FRAMES-1:0][LIST_SIZE-1:0] alive_any;
+  logic          [      FRAMES-1:0]                applied;
+  logic          [      FRAMES-1:0]                idle;
+  logic                                            final_valid;
+  logic          [     FRAME_W-1:0]                final_frame;
+  logic          [   LIST_SIZE-1:0][     PM_W-1:0] final_metric;
+  logic          [   LIST_SIZE-1:0]                final_active;
+  logic                                            out_valid;
+  logic          [     FRAME_W-1:0]                out_frame;
+  logic          [  RNTI_SLOTS-1:0]                out_ok_mask;
+  logic          [        PM_W-1:0]                out_metric;
+  logic          [       A_MAX-1:0]                out_payload;
+  logic                                            out_winner_valid;
+  logic          [      PATH_W-1:0]                out_winner;
 
-  action_t       script       [FRAMES][$];
-  final_expect_t finals       [$];
-  pulse_t        pulses       [FRAMES][$];
+  action_t                                         script               [FRAMES]           [$];
+  final_expect_t                                   finals               [     $];
+  pulse_t                                          pulses               [FRAMES]           [$];
   // Timing model: first cycle the queue has no step left to issue, the last
   // pulse due, and the alive bits the frame shows once idle
-  int            free_at      [FRAMES];
-  int            last_due     [FRAMES];
-  logic [LIST_SIZE-1:0] settled_alive[FRAMES];
-  logic          settled_known[FRAMES];
-  int            last_handoff [FRAMES];
-  bit            waiting_stop [FRAMES];
+  int                                              free_at              [FRAMES];
+  int                                              last_due             [FRAMES];
+  logic          [   LIST_SIZE-1:0]                settled_alive        [FRAMES];
+  logic                                            settled_known        [FRAMES];
+  int                                              last_handoff         [FRAMES];
+  bit                                              waiting_stop         [FRAMES];
 
   always #1 clk = ~clk;
 
@@ -235,16 +235,35 @@ module tb_crc_node;
 
   function automatic action_t new_action(input action_e kind, input int gap);
     action_t act;
-    act = '{kind: kind, gap: gap, a: '0, dec_kind: DEC_DCI, crc_init: '0, rnti: '0,
-            rnti_valid: '0, info: '0, parent: '0, bits: '0, active: '0, first: 0, count: 0,
-            index: '0, alive_any: '0, metric: '0, ok_mask: '0, final_metric: '0, payload: '0,
-            winner_valid: 1'b0, winner: '0, must_pass: '0};
+    act = '{
+        kind: kind,
+        gap: gap,
+        a: '0,
+        dec_kind: DEC_DCI,
+        crc_init: '0,
+        rnti: '0,
+        rnti_valid: '0,
+        info: '0,
+        parent: '0,
+        bits: '0,
+        active: '0,
+        first: 0,
+        count: 0,
+        index: '0,
+        alive_any: '0,
+        metric: '0,
+        ok_mask: '0,
+        final_metric: '0,
+        payload: '0,
+        winner_valid: 1'b0,
+        winner: '0,
+        must_pass: '0
+    };
     return act;
   endfunction
 
   // One decided bit on one path, as the decoding rules give it
-  function automatic path_t apply_bit(input path_t source, input bit b, input int orig,
-                                      input int a,
+  function automatic path_t apply_bit(input path_t source, input bit b, input int orig, input int a,
                                       input logic [CRC_W-1:0] pattern[RNTI_SLOTS]);
     path_t result;
     int    row;
@@ -392,7 +411,7 @@ module tb_crc_node;
       for (int j = 0; j < LIST_SIZE; j++) begin
         act.active[j] = (j < new_count);
         act.parent[j] = PATH_W'($urandom_range(count - 1));
-        act.bits[j] = NODE_LLRS'($urandom);
+        act.bits[j]   = NODE_LLRS'($urandom);
         if (!act.active[j]) act.parent[j] = PATH_W'($urandom);
         if (follow_true && j <= clones) act.parent[j] = '0;
         if (j == flip_path) act.parent[j] = '0;
@@ -406,7 +425,7 @@ module tb_crc_node;
       for (int i = 0; i < size; i++) begin
         int orig;
         bit true_bit;
-        orig = order[k + i];
+        orig = order[k+i];
         true_bit = (orig < a) ? true_payload[orig] : true_crc[CRC_W-1-(orig-a)];
         for (int j = 0; j < LIST_SIZE; j++) begin
           if (follow_true && j <= clones) act.bits[j][i] = true_bit;
@@ -415,7 +434,7 @@ module tb_crc_node;
             // Wrong for the one slot in use
             int row;
             int slot;
-            row = a + CRC_W - 1 - orig;
+            row  = a + CRC_W - 1 - orig;
             slot = 0;
             for (int s = RNTI_SLOTS - 1; s >= 0; s--) if (slot_mask[s]) slot = s;
             act.bits[j][i] = !(next_paths[j].acc[row] ^ pattern[slot][row]);
@@ -423,7 +442,7 @@ module tb_crc_node;
           next_paths[j] = apply_bit(next_paths[j], act.bits[j][i], orig, a, pattern);
         end
         // A payload bit then a CRC bit in one step of two
-        if (node && i % 2 == 1 && order[k + i - 1] < a && orig >= a) cross_steps++;
+        if (node && i % 2 == 1 && order[k+i-1] < a && orig >= a) cross_steps++;
       end
       paths = next_paths;
       for (int j = 0; j < LIST_SIZE; j++) act.alive_any[j] = |paths[j].alive;
@@ -656,7 +675,7 @@ module tb_crc_node;
     for (int f = 0; f < FRAMES; f++) begin
       bit expect_idle;
       bit expect_ready;
-      expect_idle = cycle >= last_due[f];
+      expect_idle  = cycle >= last_due[f];
       expect_ready = cycle >= free_at[f];
       if (idle[f] !== expect_idle || node_ready[f] !== expect_ready) begin
         $display("FAIL cycle %0d: frame %0d idle %b ready %b, expected %b %b", cycle, f, idle[f],
@@ -717,10 +736,11 @@ module tb_crc_node;
             out_metric !== expected.metric || out_payload !== expected.payload ||
             out_winner_valid !== expected.winner_valid ||
             (expected.winner_valid && out_winner !== expected.winner)) begin
-          $display("FAIL cycle %0d: frame %0d ok %b metric %0d winner %b/%0d, expected %0d %b %0d %b/%0d",
-                   cycle, out_frame, out_ok_mask, out_metric, out_winner_valid, out_winner,
-                   expected.frame, expected.ok_mask, expected.metric, expected.winner_valid,
-                   expected.winner);
+          $display(
+              "FAIL cycle %0d: frame %0d ok %b metric %0d winner %b/%0d, expected %0d %b %0d %b/%0d",
+              cycle, out_frame, out_ok_mask, out_metric, out_winner_valid, out_winner,
+              expected.frame, expected.ok_mask, expected.metric, expected.winner_valid,
+              expected.winner);
           errors++;
         end
         if (expected.winner_valid) winners_seen++;
