@@ -4,10 +4,11 @@ SC tree engine
 The engine (``rsl_sc_engine``) decodes up to two decodes at once, one in each
 frame context. Every context walks the SC tree of its own code with its own
 traversal controller (``rsl_sc_frame``) and its own path memory
-(``rsl_path_mem``). The PE groups, the leaf unit, the metric sorter and the
-CRC unit are shared, and each serves one frame per cycle. Eight lanes, one per
-path, work side by side in every unit, so one operation computes a row of a
-node for all active paths of a frame. The arithmetic follows the Decoding
+(``rsl_path_mem``). The PE groups, the leaf unit and the metric sorter are
+shared, and each serves one frame per cycle. The CRC unit has a queue and an
+apply stage for each frame, so it serves both in every cycle. Eight lanes,
+one per path, work side by side in every unit, so one operation computes a
+row of a node for all active paths of a frame. The arithmetic follows the Decoding
 rules page bit for bit.
 
 Units
@@ -152,6 +153,160 @@ completes, its sums are combined with the stored left-sibling sums for every
 trailing one of j, and the result is stored at the first stage where the
 node is a left child. A G operation reads the stored sums of its left sibling
 in its compute cycle.
+
+CRC unit
+--------
+
+The CRC unit (``rsl_crc_et``) keeps, for every frame and path, the CRC24C
+accumulator, one alive bit per RNTI slot and the payload bits decided so far,
+and applies the rules of the Decoding rules page (CRC, RNTI and the winner).
+Every frame has its own queue and its own apply stage, so the two frames never
+wait for each other here. In standard decoding the frame hands over each
+information bit with the survivor map of its sort and the original bit index,
+which it has already looked up through the input interleaver. The bit is
+registered in the frame's step register and applied in the next cycle, so
+``o_alive_any`` shows the result two cycles after the handover, as in release
+1.0.
+
+In fast mode the frame hands over a whole rate-1, SPC or repetition node once
+its last split is done. Its information bits are consecutive in decoding
+order, so the frame gives only the first information index and the count,
+with each final path's u bits, the survivor map composed over the node's
+splits and the active mask. The queue (``rsl_crc_et_queue``) holds one node
+per frame and walks its bits two at a time. In every step it looks the two
+indices up in the frame's own copy of the interleaver table, loaded at the
+frame's start, and loads the step register. The first step carries the
+node's map and the later ones keep every path in place. The apply stage
+copies each path from its source and then applies the two bits in order. When
+the first is a payload bit and the second a CRC bit, the second is compared
+with the accumulator that already holds the first bit's generator row. A node
+of n bits therefore takes ceil(n/2) steps, 8 for 16 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning and timing
+   * - ``i_info_index``
+     - 164 x 8
+     - original bit of every information index in decoding order (the code
+       tables' ``info_index``), sampled with ``i_start``
+   * - ``i_node_valid``, ``i_node_frame``
+     - 1, 1
+     - one node for that frame, only in a cycle in which the frame's
+       ``o_node_ready`` is high and never together with a leaf bit of the
+       same frame
+   * - ``i_node_first``
+     - 8
+     - information index of the node's first bit, in decoding order
+   * - ``i_node_count``
+     - 5
+     - number of information bits, 1 to 16 (Nv for rate-1, Nv - 1 for SPC,
+       1 for repetition)
+   * - ``i_node_bits``
+     - 8 x 16
+     - u bits of every final path, bit 0 first in decoding order
+   * - ``i_node_parent``
+     - 8 x 3
+     - node-entry path of every final path
+   * - ``i_node_active``
+     - 8
+     - active final paths. The alive bits of the others are cleared.
+   * - ``o_node_ready``
+     - 2
+     - high while the frame's queue holds no node and no waiting leaf bit,
+       from flops
+   * - ``o_applied``
+     - 2
+     - one-cycle pulse when a leaf bit or the last step of a node has been
+       applied. ``o_alive_any`` of that frame shows the state after it in the
+       same cycle.
+   * - ``o_idle``
+     - 2
+     - high while nothing handed over before this cycle is queued or in the
+       step register, so every bit is in the alive bits and payloads
+
+The valid-to-result times below hold when the frame's queue is empty at the
+handover. With S = ceil(n/2):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Handed over in cycle c
+     - ``o_node_ready`` low
+     - ``o_applied`` high, ``o_idle`` high again
+   * - leaf bit
+     - never
+     - c + 2
+   * - node of n bits
+     - c + 1 to c + S
+     - c + S + 2
+
+A leaf bit that arrives while a node is queued waits in a FIFO of four
+entries behind it and is applied one bit a cycle once the node's last step
+has issued. For example, a node of 16 bits handed over in cycle 200 issues
+its steps in cycles 201 to 208 and pulses ``o_applied`` in cycle 210. A leaf
+bit handed over in cycle 204 issues in cycle 209 and pulses in cycle 211,
+and ``o_node_ready`` is high again from cycle 210.
+
+The FIFO has no ready of its own, and its depth follows from the schedule. A
+frame has at most one sort in flight and a sort takes two cycles, so its leaf
+bits and nodes come at least two cycles apart. A node keeps the queue for at
+most 8 cycles, in which at most four leaf bits can arrive, and the FIFO then
+drains one bit a cycle, faster than bits come in. Assertions fire if a leaf
+bit finds the FIFO full, if a node is handed over while ``o_node_ready`` is
+low, or if a node and a leaf bit of one frame arrive together. A frame waits
+only when its next node ends before the previous node and the leaf bits
+behind it are through.
+
+For early termination the frame looks at ``o_alive_any`` in the cycles in
+which its ``o_applied`` is high, and stops if no path is alive. A node's
+alive bits are already cleared for its inactive paths, and alive bits are
+only ever cleared and inherited, so the frame need not mask them with its
+current active paths, which may have been sorted again since. In standard
+decoding the pulse comes two cycles after every bit, the cycle at which the
+frame looks today. The frame asks for the winner in a cycle in which its
+``o_idle`` is high and it hands over nothing else. The final request and its
+result are unchanged, and an assertion checks that no work of the requesting
+frame is left when the request is registered. Waiting two cycles after the
+last bit, as the standard frame does, meets this.
+
+An abort, a clear or the frame's next start drops the frame's node, its
+waiting leaf bits and its step register in that cycle. No ``o_applied``
+follows, and ``o_idle`` and ``o_node_ready`` are high in the next cycle.
+
+Each frame's copy of the interleaver table is 1,312 flops. Until the frames
+hand over nodes, the engine ties the node inputs and the table to zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build (``make synth TOP=rsl_crc_et``)
+     - Cells (of them registers)
+     - Worst setup slack, slow corner, 2,604 ps clock
+   * - release 1.0
+     - 18,412 (3,148)
+     - +276.7 ps
+   * - with the node queues
+     - 45,588 (6,606)
+     - +389.0 ps
+
+The unit grows by the two interleaver tables and their lookups, the node and
+leaf registers, and an apply stage per frame with two bits a step. Its worst
+path runs from a step register's index through the row subtraction, the
+generator-row table and the second bit's comparison into the alive bits.
+
+The test ``crc_node_unit`` (and ``crc_node_unit_seed2``) runs 400 decodes
+over both frames, mixing leaf bits and nodes of 1 to 16 bits, against a model
+that applies every bit one after another and a model of the queue's timing.
+It checks ``o_applied`` with its alive bits, ``o_idle`` and ``o_node_ready``
+in every cycle and every winner. Among the decodes are nodes handed over as
+soon as the queue is free in both frames, leaf bits behind a node, aborts in
+the middle of a node, decodes in which every path fails at the first CRC
+bit inside a node, so that the frame stops on the pulse, PBCH, and the RNTIs
+0xFFFF and 0xFFFE, which differ only in the last CRC bit, with exactly one
+winner. The test fails if one of these cases never occurs.
 
 Two frames
 ----------
@@ -357,5 +512,12 @@ Assertions
    * - ``rsl_sc_engine``
      - the outcome stays valid and unchanged while ``i_outcome_ready`` is low
        (unless an abort or a clear comes in that cycle)
+   * - ``rsl_crc_et_queue``
+     - a node arrives only while the queue is ready, with 1 to 16 bits inside
+       the interleaver table and never with a leaf bit, and no leaf bit finds
+       the FIFO full
+   * - ``rsl_crc_et``
+     - the winner is requested only when none of the frame's CRC work is
+       queued or in the step register
    * - ``rsl_dec_core``
      - ``o_abort_busy`` is never high for more than 8 cycles in a row
