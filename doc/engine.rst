@@ -306,7 +306,9 @@ soon as the queue is free in both frames, leaf bits behind a node, aborts in
 the middle of a node, decodes in which every path fails at the first CRC
 bit inside a node, so that the frame stops on the pulse, PBCH, and the RNTIs
 0xFFFF and 0xFFFE, which differ only in the last CRC bit, with exactly one
-winner. The test fails if one of these cases never occurs.
+winner. The test fails if one of these cases never occurs. No frame hands
+over nodes yet, so the queue has run only in this test, and the engine and
+core tests run it with the node inputs tied off.
 
 Two frames
 ----------
