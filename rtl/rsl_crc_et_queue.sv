@@ -10,6 +10,7 @@ module rsl_crc_et_queue
   import rsl_pkg::K_MAX, rsl_pkg::K_W, rsl_pkg::NODE_LLRS;
 #(
     parameter int LIST_SIZE = rsl_pkg::LIST_SIZE,
+    // A power of two, so that the FIFO pointers wrap by themselves
     parameter int LEAF_DEPTH = 4,
     localparam int PATH_W = $clog2(LIST_SIZE),
     localparam int NODE_COUNT_W = $clog2(NODE_LLRS + 1)
