@@ -26,6 +26,7 @@ module rsl_crc_et
     // Drop a frame's work in flight
     input logic               i_abort,
     input logic [FRAME_W-1:0] i_abort_frame,
+    input logic [ FRAMES-1:0] i_flush,
 
     // Frame set-up
     input logic                                   i_start,
@@ -89,7 +90,7 @@ module rsl_crc_et
 
   always_comb begin
     for (int f = 0; f < FRAMES; f++) begin
-      drop[f] = i_clear || (i_abort && (i_abort_frame == FRAME_W'(f)));
+      drop[f] = i_clear || (i_abort && (i_abort_frame == FRAME_W'(f))) || i_flush[f];
     end
   end
 

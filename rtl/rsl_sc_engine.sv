@@ -637,6 +637,7 @@ module rsl_sc_engine
       .i_clear             (i_clear),
       .i_abort             (crc_abort),
       .i_abort_frame       (crc_abort_frame),
+      .i_flush             ('0),
       .i_start             (start_any && !start_tables.error),
       .i_start_frame       (start_frame),
       .i_a                 (start_tables.a),

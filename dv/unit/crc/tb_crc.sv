@@ -122,6 +122,7 @@ module tb_crc;
       .i_clear             (clear),
       .i_abort             (abort),
       .i_abort_frame       (abort_frame),
+      .i_flush             ('0),
       .i_start             (start),
       .i_start_frame       (start_frame),
       .i_a                 (start_a),

@@ -97,11 +97,13 @@ module tb_crc_node;
   int                                              pbch_winners = 0;
   int                                              early_stops = 0;
   int                                              aborts_mid_node = 0;
+  int                                              flushes = 0;
   int                                              pulses_checked = 0;
   int                                              cross_steps = 0;
 
   logic                                            clear;
   logic                                            abort;
+  logic          [      FRAMES-1:0]                flush;
   logic          [     FRAME_W-1:0]                abort_frame;
   logic                                            start;
   logic          [     FRAME_W-1:0]                start_frame;
@@ -168,6 +170,7 @@ module tb_crc_node;
       .i_clear             (clear),
       .i_abort             (abort),
       .i_abort_frame       (abort_frame),
+      .i_flush             (flush),
       .i_start             (start),
       .i_start_frame       (start_frame),
       .i_a                 (start_a),
@@ -532,6 +535,7 @@ module tb_crc_node;
     node_valid  = 1'b0;
     final_valid = 1'b0;
     abort       = 1'b0;
+    flush       = '0;
     bit_parent  = 'x;
     bit_value   = 'x;
     bit_index   = 'x;
@@ -622,10 +626,16 @@ module tb_crc_node;
           continue;
         end
         default: begin
-          if (used_abort) continue;
-          used_abort  = 1;
-          abort       = 1'b1;
-          abort_frame = FRAME_W'(f);
+          // The abort port takes one frame a cycle, the flush inputs any
+          if ($urandom_range(1)) begin
+            flush[f] = 1'b1;
+            flushes++;
+          end else begin
+            if (used_abort) continue;
+            used_abort  = 1;
+            abort       = 1'b1;
+            abort_frame = FRAME_W'(f);
+          end
           drop_frame(f);
           for (int i = finals.size() - 1; i >= 0; i--) begin
             if (finals[i].frame == f && finals[i].due > cycle) finals.delete(i);
@@ -774,6 +784,7 @@ module tb_crc_node;
     clear = 1'b0;
     abort = 1'b0;
     abort_frame = '0;
+    flush = '0;
     start = 1'b0;
     start_frame = '0;
     start_a = '0;
@@ -839,11 +850,12 @@ module tb_crc_node;
              pulses_checked, finals_seen, winners_seen, passes_checked);
     $display("tb_crc_node: pair winners %0d under FFFF and %0d under FFFE, %0d PBCH winners",
              pair_winner[0], pair_winner[1], pbch_winners);
-    $display("tb_crc_node: %0d early stops, %0d aborts in the middle of a node", early_stops,
-             aborts_mid_node);
+    $display("tb_crc_node: %0d early stops, %0d aborts in the middle of a node, %0d by flush",
+             early_stops, aborts_mid_node, flushes);
     if (bits_queued == 0 || node_waits == 0 || both_busy_cycles == 0 || cross_steps == 0 ||
         pair_winner[0] == 0 || pair_winner[1] == 0 || pbch_winners == 0 ||
         early_stops < DECODES / MODES / 2 || aborts_mid_node < DECODES / MODES / 2 ||
+        flushes == 0 ||
         passes_checked < DECODES / 3) begin
       $display("FAIL tb_crc_node: a scenario was not reached");
       $fatal(1);
