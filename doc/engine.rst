@@ -188,6 +188,10 @@ of n bits therefore takes ceil(n/2) steps, 8 for 16 bits.
    * - Port
      - Width
      - Meaning and timing
+   * - ``i_flush``
+     - 2
+     - drops that frame's work like an abort of it, for any number of frames
+       in one cycle
    * - ``i_info_index``
      - 164 x 8
      - original bit of every information index in decoding order (the code
@@ -272,12 +276,17 @@ result are unchanged, and an assertion checks that no work of the requesting
 frame is left when the request is registered. Waiting two cycles after the
 last bit, as the standard frame does, meets this.
 
-An abort, a clear or the frame's next start drops the frame's node, its
-waiting leaf bits and its step register in that cycle. No ``o_applied``
+An abort, a flush, a clear or the frame's next start drops the frame's node,
+its waiting leaf bits and its step register in that cycle. No ``o_applied``
 follows, and ``o_idle`` and ``o_node_ready`` are high in the next cycle.
 
 Each frame's copy of the interleaver table is 1,312 flops. Until the frames
-hand over nodes, the engine ties the node inputs and the table to zero.
+hand over nodes, the engine ties the node inputs, the table and ``i_flush``
+to zero. The abort port names one frame, so when both frames are flushed in
+one cycle the engine's abort drops only frame 0's CRC work. That was enough
+while a frame's CRC work ended two cycles after its last bit, but a node can
+keep the queue busy for longer, so ``i_flush`` is meant to carry every
+flushed frame.
 
 .. list-table::
    :header-rows: 1
