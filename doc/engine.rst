@@ -177,10 +177,10 @@ per frame and walks its bits two at a time. In every step it looks the two
 indices up in the frame's own copy of the interleaver table, loaded at the
 frame's start, and loads the step register. The first step carries the
 node's map and the later ones keep every path in place. The apply stage
-copies each path from its source and then applies the two bits in order. When
-the first is a payload bit and the second a CRC bit, the second is compared
-with the accumulator that already holds the first bit's generator row. A node
-of n bits therefore takes ceil(n/2) steps, 8 for 16 bits.
+copies each path from its source and then applies the two bits in order, so
+a node of n bits takes ceil(n/2) steps, 8 for 16 bits. When the first bit of
+a step is a payload bit and the second a CRC bit, the second is compared with
+the accumulator that already holds the first bit's generator row.
 
 .. list-table::
    :header-rows: 1
