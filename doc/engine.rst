@@ -298,13 +298,18 @@ flushed frame.
      - 18,412 (3,148)
      - +276.7 ps
    * - with the node queues
-     - 45,588 (6,606)
-     - +389.0 ps
+     - 45,533 (6,606)
+     - +467.4 ps
 
 The unit grows by the two interleaver tables and their lookups, the node and
 leaf registers, and an apply stage per frame with two bits a step. Its worst
 path runs from a step register's index through the row subtraction, the
 generator-row table and the second bit's comparison into the alive bits.
+With the node inputs tied off, ``make synth TOP=rsl_sc_engine`` gives 569,327
+cells (95,945 registers) at +183.6 ps, and the reduced build 153,372 cells
+(20,871) at +73.4 ps, against 151,101 cells at +165.1 ps for the reduced
+build of the same RTL before the queues. The worst paths of all three runs
+lie outside the CRC unit, in the frames, the path memories and a PE group.
 
 The test ``crc_node_unit`` (and ``crc_node_unit_seed2``) runs 400 decodes
 over both frames, mixing leaf bits and nodes of 1 to 16 bits, against a model
