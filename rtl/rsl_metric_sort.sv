@@ -1,43 +1,47 @@
 // List-8 metric sorter: picks the eight best of the sixteen path extensions.
 //
-// Stage 1 forms the candidate values m(p) + cost for both bit values of every
-// path and compares them pairwise, for every request source at once, and
-// registers the values and comparisons of the selected source. Stage 2 counts
-// each candidate's rank from those bits, muxes the survivors by rank and, in
-// parallel with the rank count, subtracts the value of the best candidate and
-// saturates. One request is taken every cycle and its result appears two
-// cycles later with the frame id it came with. Each candidate also carries the
-// LLR its path's next bit will see, picked by rank beside the metric, so a
-// chained sort can start from this sorter's own output flops.
+// Stage 1 forms the candidate values for both choices of every path (the
+// path's cost is added to the one choice it charges) and compares them
+// pairwise, for every request source at once, and registers the values and
+// comparisons of the selected source. Stage 2 counts each candidate's rank
+// from those bits, muxes the survivors by rank and, in parallel with the rank
+// count, subtracts the value of the best candidate and saturates. One request
+// is taken every cycle and its result appears two cycles later with the frame
+// id it came with. Each candidate also carries the cost of its path's next
+// sort, picked by rank beside the metric, so a chained sort can start from
+// this sorter's own output flops.
 module rsl_metric_sort #(
     parameter int LIST_SIZE = rsl_pkg::LIST_SIZE,
     parameter int PM_W = rsl_pkg::PM_W,
-    parameter int LLR_W = rsl_pkg::LLR_W,
+    parameter int COST_W = rsl_pkg::COST_W,
     parameter int FRAME_W = rsl_pkg::FRAME_W,
     parameter int SOURCES = rsl_pkg::FRAMES + 1,
     parameter int PATH_W = (LIST_SIZE > 1) ? $clog2(LIST_SIZE) : 1
 ) (
-    input  logic                                             i_clk,
-    input  logic                                             i_rst_n,
-    input  logic                                             i_valid,
-    input  logic [    FRAME_W-1:0]                           i_frame,
-    input  logic [    SOURCES-1:0]                           i_select,
-    input  logic [    SOURCES-1:0][LIST_SIZE-1:0][ PM_W-1:0] i_metric,
-    input  logic [    SOURCES-1:0][LIST_SIZE-1:0][LLR_W-1:0] i_llr,
-    input  logic [    SOURCES-1:0][LIST_SIZE-1:0]            i_active,
-    input  logic [2*LIST_SIZE-1:0][    LLR_W-1:0]            i_next_llr,
-    output logic                                             o_valid,
-    output logic [    FRAME_W-1:0]                           o_frame,
-    output logic [  LIST_SIZE-1:0][   PATH_W-1:0]            o_parent,
-    output logic [  LIST_SIZE-1:0]                           o_bit,
-    output logic [  LIST_SIZE-1:0][     PM_W-1:0]            o_metric,
-    output logic [  LIST_SIZE-1:0]                           o_active,
-    output logic [  LIST_SIZE-1:0][    LLR_W-1:0]            o_next_llr
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic                                              i_valid,
+    input  logic [    FRAME_W-1:0]                            i_frame,
+    input  logic [    SOURCES-1:0]                            i_select,
+    input  logic [    SOURCES-1:0][LIST_SIZE-1:0][  PM_W-1:0] i_metric,
+    input  logic [    SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] i_cost,
+    input  logic [    SOURCES-1:0][LIST_SIZE-1:0]             i_cost_bit,
+    input  logic [    SOURCES-1:0][LIST_SIZE-1:0]             i_active,
+    input  logic [2*LIST_SIZE-1:0][   COST_W-1:0]             i_next_cost,
+    input  logic [2*LIST_SIZE-1:0]                            i_next_cost_bit,
+    output logic                                              o_valid,
+    output logic [    FRAME_W-1:0]                            o_frame,
+    output logic [  LIST_SIZE-1:0][   PATH_W-1:0]             o_parent,
+    output logic [  LIST_SIZE-1:0]                            o_bit,
+    output logic [  LIST_SIZE-1:0][     PM_W-1:0]             o_metric,
+    output logic [  LIST_SIZE-1:0]                            o_active,
+    output logic [  LIST_SIZE-1:0][   COST_W-1:0]             o_next_cost,
+    output logic [  LIST_SIZE-1:0]                            o_next_cost_bit
 );
 
   localparam int CANDIDATES = 2 * LIST_SIZE;
   localparam int RANK_W = $clog2(CANDIDATES);
-  localparam int VALUE_W = ((PM_W > LLR_W) ? PM_W : LLR_W) + 1;
+  localparam int VALUE_W = ((PM_W > COST_W) ? PM_W : COST_W) + 1;
   localparam logic [VALUE_W-1:0] METRIC_LIMIT = VALUE_W'((1 << PM_W) - 1);
 
   // Stage 1 values and pairwise order of every source
@@ -48,12 +52,10 @@ module rsl_metric_sort #(
   always_comb begin
     for (int s = 0; s < SOURCES; s++) begin
       for (int p = 0; p < LIST_SIZE; p++) begin
-        logic             negative;
-        logic [LLR_W-1:0] magnitude;
-        negative = i_llr[s][p][LLR_W-1];
-        magnitude = negative ? LLR_W'(-i_llr[s][p]) : i_llr[s][p];
-        source_value[s][2*p] = VALUE_W'(i_metric[s][p]) + (negative ? VALUE_W'(magnitude) : '0);
-        source_value[s][2*p+1] = VALUE_W'(i_metric[s][p]) + (negative ? '0 : VALUE_W'(magnitude));
+        logic [VALUE_W-1:0] charged;
+        charged = VALUE_W'(i_metric[s][p]) + VALUE_W'(i_cost[s][p]);
+        source_value[s][2*p] = i_cost_bit[s][p] ? VALUE_W'(i_metric[s][p]) : charged;
+        source_value[s][2*p+1] = i_cost_bit[s][p] ? charged : VALUE_W'(i_metric[s][p]);
         source_valid[s][2*p] = i_active[s][p];
         source_valid[s][2*p+1] = i_active[s][p];
       end
@@ -103,7 +105,8 @@ module rsl_metric_sort #(
   logic [CANDIDATES-1:0][   VALUE_W-1:0] stage1_value_r;
   logic [CANDIDATES-1:0]                 stage1_candidate_valid_r;
   logic [CANDIDATES-1:0][CANDIDATES-1:0] stage1_precede_r;
-  logic [CANDIDATES-1:0][     LLR_W-1:0] stage1_next_llr_r;
+  logic [CANDIDATES-1:0][    COST_W-1:0] stage1_next_cost_r;
+  logic [CANDIDATES-1:0]                 stage1_next_cost_bit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -118,7 +121,8 @@ module rsl_metric_sort #(
     stage1_value_r           <= value;
     stage1_candidate_valid_r <= candidate_valid;
     stage1_precede_r         <= precede;
-    stage1_next_llr_r        <= i_next_llr;
+    stage1_next_cost_r       <= i_next_cost;
+    stage1_next_cost_bit_r   <= i_next_cost_bit;
   end
 
   // Stage 2 ranks and best value
@@ -183,22 +187,25 @@ module rsl_metric_sort #(
   logic [LIST_SIZE-1:0]             bit_nxt;
   logic [LIST_SIZE-1:0][  PM_W-1:0] metric_nxt;
   logic [LIST_SIZE-1:0]             active_nxt;
-  logic [LIST_SIZE-1:0][ LLR_W-1:0] next_llr_nxt;
+  logic [LIST_SIZE-1:0][COST_W-1:0] next_cost_nxt;
+  logic [LIST_SIZE-1:0]             next_cost_bit_nxt;
 
   always_comb begin
     for (int j = 0; j < LIST_SIZE; j++) begin
-      parent_nxt[j]   = '0;
-      bit_nxt[j]      = 1'b0;
-      metric_nxt[j]   = '0;
-      active_nxt[j]   = 1'b0;
-      next_llr_nxt[j] = '0;
+      parent_nxt[j]        = '0;
+      bit_nxt[j]           = 1'b0;
+      metric_nxt[j]        = '0;
+      active_nxt[j]        = 1'b0;
+      next_cost_nxt[j]     = '0;
+      next_cost_bit_nxt[j] = 1'b0;
       for (int c = 0; c < CANDIDATES; c++) begin
         if (rank[c] == RANK_W'(j)) begin
-          parent_nxt[j]   = parent_nxt[j] | PATH_W'(c >> 1);
-          bit_nxt[j]      = bit_nxt[j] | c[0];
-          metric_nxt[j]   = metric_nxt[j] | normalised[c];
-          active_nxt[j]   = active_nxt[j] | stage1_candidate_valid_r[c];
-          next_llr_nxt[j] = next_llr_nxt[j] | stage1_next_llr_r[c];
+          parent_nxt[j]        = parent_nxt[j] | PATH_W'(c >> 1);
+          bit_nxt[j]           = bit_nxt[j] | c[0];
+          metric_nxt[j]        = metric_nxt[j] | normalised[c];
+          active_nxt[j]        = active_nxt[j] | stage1_candidate_valid_r[c];
+          next_cost_nxt[j]     = next_cost_nxt[j] | stage1_next_cost_r[c];
+          next_cost_bit_nxt[j] = next_cost_bit_nxt[j] | stage1_next_cost_bit_r[c];
         end
       end
     end
@@ -213,28 +220,31 @@ module rsl_metric_sort #(
   end
 
   always_ff @(posedge i_clk) begin
-    o_frame    <= stage1_frame_r;
-    o_parent   <= parent_nxt;
-    o_bit      <= bit_nxt;
-    o_metric   <= metric_nxt;
-    o_active   <= active_nxt;
-    o_next_llr <= next_llr_nxt;
+    o_frame         <= stage1_frame_r;
+    o_parent        <= parent_nxt;
+    o_bit           <= bit_nxt;
+    o_metric        <= metric_nxt;
+    o_active        <= active_nxt;
+    o_next_cost     <= next_cost_nxt;
+    o_next_cost_bit <= next_cost_bit_nxt;
   end
 
 `ifndef SYNTHESIS
   // Assertion copy of the candidates that produced the current outputs
   logic [CANDIDATES-1:0][VALUE_W-1:0] check_value_r;
   logic [CANDIDATES-1:0]              check_valid_r;
-  logic [CANDIDATES-1:0][  LLR_W-1:0] check_next_llr_r;
+  logic [CANDIDATES-1:0][ COST_W-1:0] check_next_cost_r;
+  logic [CANDIDATES-1:0]              check_next_cost_bit_r;
   logic [CANDIDATES-1:0]              taken;
   logic [ LIST_SIZE-1:0][ RANK_W-1:0] survivor;
   int                                 valid_count;
   int                                 active_count;
 
   always_ff @(posedge i_clk) begin
-    check_value_r    <= stage1_value_r;
-    check_valid_r    <= stage1_candidate_valid_r;
-    check_next_llr_r <= stage1_next_llr_r;
+    check_value_r         <= stage1_value_r;
+    check_valid_r         <= stage1_candidate_valid_r;
+    check_next_cost_r     <= stage1_next_cost_r;
+    check_next_cost_bit_r <= stage1_next_cost_bit_r;
   end
 
   always_comb begin
@@ -282,9 +292,11 @@ module rsl_metric_sort #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      o_valid && o_active[j] |-> check_valid_r[survivor[j]]);
 
-    a_next_llr :
+    a_next_cost :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     o_valid && o_active[j] |-> o_next_llr[j] == check_next_llr_r[survivor[j]]);
+                     o_valid && o_active[j] |->
+                     o_next_cost[j] == check_next_cost_r[survivor[j]] &&
+                     o_next_cost_bit[j] == check_next_cost_bit_r[survivor[j]]);
 
     a_normalised :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

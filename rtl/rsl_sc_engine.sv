@@ -9,7 +9,7 @@
 module rsl_sc_engine
   import rsl_pkg::A_MAX, rsl_pkg::FRAMES, rsl_pkg::FRAME_W, rsl_pkg::K_W, rsl_pkg::LLR_W;
   import rsl_pkg::LOG_N_MIN, rsl_pkg::MOTHER_BUFFERS, rsl_pkg::N_LOG_W, rsl_pkg::PM_W;
-  import rsl_pkg::RNTI_SLOTS;
+  import rsl_pkg::COST_W, rsl_pkg::RNTI_SLOTS;
   import rsl_pkg::code_tables_t, rsl_pkg::dec_job_t, rsl_pkg::dec_outcome_t, rsl_pkg::dec_tag_t;
 #(
     parameter int LIST_SIZE = rsl_pkg::LIST_SIZE,
@@ -143,6 +143,8 @@ module rsl_sc_engine
   logic         [     LIST_SIZE-1:0][     PM_W-1:0]                sorted_metric;
   logic         [     LIST_SIZE-1:0]                               sorted_active;
   logic         [     LIST_SIZE-1:0][    LLR_W-1:0]                sorted_next_llr;
+  logic         [     LIST_SIZE-1:0][   COST_W-1:0]                sorted_next_cost;
+  logic         [     LIST_SIZE-1:0]                               sorted_next_cost_bit;
   logic                                                            final_issue;
   logic         [       FRAME_W-1:0]                               final_frame;
   logic                                                            crc_final_valid;
@@ -544,9 +546,11 @@ module rsl_sc_engine
   logic      [      FRAMES-1:0]                           frame_select;
   logic      [SORT_SOURCES-1:0]                           sort_select;
   logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0][ PM_W-1:0] sort_in_metric;
-  logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0][LLR_W-1:0] sort_in_llr;
-  logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0]            sort_in_active;
-  next_llr_t                                              sort_in_next_llr;
+  logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] sort_in_cost;
+  logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0]             sort_in_cost_bit;
+  logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0]             sort_in_active;
+  logic      [  CANDIDATES-1:0][   COST_W-1:0]             sort_in_next_cost;
+  logic      [  CANDIDATES-1:0]                            sort_in_next_cost_bit;
 
   for (genvar f = 0; f < FRAMES; f++) begin : g_sort_select
     assign frame_wins[f]   = req_sort[f] && (!req_sort[FRAMES-1-f] || first_frame_r == FRAME_W'(f));
@@ -559,13 +563,48 @@ module rsl_sc_engine
   assign sort_frame    = frame_wins[1] ? FRAME_W'(1) : FRAME_W'(0);
   assign sort_select   = {frame_select, chain_select};
 
+  // A leaf bit of LLR l costs |l|, charged to the choice its sign disagrees
+  // with. The mapping is exact both ways, so the frames keep their LLR ports.
+  function automatic logic [COST_W-1:0] llr_cost(input logic [LLR_W-1:0] llr);
+    return COST_W'(llr[LLR_W-1] ? LLR_W'(-llr) : llr);
+  endfunction
+
+  // A leaf cost is at most 128, so its upper bits are zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [LLR_W-1:0] cost_llr(input logic [COST_W-1:0] cost,
+                                                input logic cost_bit);
+    return cost_bit ? cost[LLR_W-1:0] : -cost[LLR_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign sort_in_metric = {sort_metric, sorted_metric};
-  assign sort_in_llr    = {sort_llr, sorted_next_llr};
   assign sort_in_active = {sort_active, sorted_active};
 
-  // Only a first-bit sort's next LLRs are used, and they go straight into
+  always_comb begin
+    sort_in_cost[0]     = sorted_next_cost;
+    sort_in_cost_bit[0] = sorted_next_cost_bit;
+    for (int f = 0; f < FRAMES; f++) begin
+      for (int p = 0; p < LIST_SIZE; p++) begin
+        sort_in_cost[f+1][p]     = llr_cost(sort_llr[f][p]);
+        sort_in_cost_bit[f+1][p] = !sort_llr[f][p][LLR_W-1];
+      end
+    end
+  end
+
+  // Only a first-bit sort's next costs are used, and they go straight into
   // stage-1 flops, so the full frame pick is early enough
-  assign sort_in_next_llr = sort_next_llr[sort_frame];
+  always_comb begin
+    for (int c = 0; c < CANDIDATES; c++) begin
+      sort_in_next_cost[c]     = llr_cost(sort_next_llr[sort_frame][c]);
+      sort_in_next_cost_bit[c] = !sort_next_llr[sort_frame][c][LLR_W-1];
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < LIST_SIZE; p++) begin
+      sorted_next_llr[p] = cost_llr(sorted_next_cost[p], sorted_next_cost_bit[p]);
+    end
+  end
 
   rsl_metric_sort #(
       .LIST_SIZE(LIST_SIZE),
@@ -573,20 +612,23 @@ module rsl_sc_engine
   ) u_sort (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_valid   (sort_issue),
-      .i_frame   (sort_frame),
-      .i_select  (sort_select),
-      .i_metric  (sort_in_metric),
-      .i_llr     (sort_in_llr),
-      .i_active  (sort_in_active),
-      .i_next_llr(sort_in_next_llr),
-      .o_valid   (sorted_valid),
-      .o_frame   (sorted_frame),
-      .o_parent  (sorted_parent),
-      .o_bit     (sorted_bit),
-      .o_metric  (sorted_metric),
-      .o_active  (sorted_active),
-      .o_next_llr(sorted_next_llr)
+      .i_valid        (sort_issue),
+      .i_frame        (sort_frame),
+      .i_select       (sort_select),
+      .i_metric       (sort_in_metric),
+      .i_cost         (sort_in_cost),
+      .i_cost_bit     (sort_in_cost_bit),
+      .i_active       (sort_in_active),
+      .i_next_cost    (sort_in_next_cost),
+      .i_next_cost_bit(sort_in_next_cost_bit),
+      .o_valid        (sorted_valid),
+      .o_frame        (sorted_frame),
+      .o_parent       (sorted_parent),
+      .o_bit          (sorted_bit),
+      .o_metric       (sorted_metric),
+      .o_active       (sorted_active),
+      .o_next_cost    (sorted_next_cost),
+      .o_next_cost_bit(sorted_next_cost_bit)
   );
 
   // CRC, alive bits and the winner

@@ -24,19 +24,20 @@ select_full: depth 3
 smtbmc bitwuzla
 
 [script]
-prove: read_slang -D SYNTHESIS --top sort_formal rsl_pkg.sv rsl_metric_sort.sv sort_formal.sv
+prove: read_slang -D SYNTHESIS --top sort_formal rsl_pkg.sv rsl_metric_sort.sv sort_reference.sv sort_formal.sv
 prove: prep -top sort_formal
-cover: read_slang -D SYNTHESIS --top sort_formal rsl_pkg.sv rsl_metric_sort.sv sort_formal.sv
+cover: read_slang -D SYNTHESIS --top sort_formal rsl_pkg.sv rsl_metric_sort.sv sort_reference.sv sort_formal.sv
 cover: prep -top sort_formal
-select_prove: read_slang -D SYNTHESIS -D FORMAL --top sort_select_formal rsl_pkg.sv rsl_metric_sort.sv sort_select_formal.sv
+select_prove: read_slang -D SYNTHESIS -D FORMAL --top sort_select_formal rsl_pkg.sv rsl_metric_sort.sv sort_reference.sv sort_select_formal.sv
 select_prove: prep -top sort_select_formal
-select_cover: read_slang -D SYNTHESIS -D FORMAL --top sort_select_formal rsl_pkg.sv rsl_metric_sort.sv sort_select_formal.sv
+select_cover: read_slang -D SYNTHESIS -D FORMAL --top sort_select_formal rsl_pkg.sv rsl_metric_sort.sv sort_reference.sv sort_select_formal.sv
 select_cover: prep -top sort_select_formal
-select_full: read_slang -D SYNTHESIS -D FORMAL -G LIST_SIZE=8 -G PM_W=10 -G LLR_W=8 --top sort_select_formal rsl_pkg.sv rsl_metric_sort.sv sort_select_formal.sv
+select_full: read_slang -D SYNTHESIS -D FORMAL -G LIST_SIZE=8 -G PM_W=10 -G COST_W=10 --top sort_select_formal rsl_pkg.sv rsl_metric_sort.sv sort_reference.sv sort_select_formal.sv
 select_full: prep -top sort_select_formal
 
 [files]
 ../../rtl/rsl_pkg.sv
 ../../rtl/rsl_metric_sort.sv
+sort_reference.sv
 sort_formal.sv
 sort_select_formal.sv

@@ -2,17 +2,19 @@
 module sort_select_formal #(
     parameter int LIST_SIZE = 4,
     parameter int PM_W = 6,
-    parameter int LLR_W = 5
+    parameter int COST_W = 6
 ) (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic                                             in_valid,
-    input logic                                             in_frame,
-    input logic [            2:0]                           in_select,
-    input logic [            2:0][LIST_SIZE-1:0][ PM_W-1:0] in_metric,
-    input logic [            2:0][LIST_SIZE-1:0][LLR_W-1:0] in_llr,
-    input logic [            2:0][LIST_SIZE-1:0]            in_active,
-    input logic [2*LIST_SIZE-1:0][    LLR_W-1:0]            in_next_llr
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              in_valid,
+    input logic                                              in_frame,
+    input logic [            2:0]                            in_select,
+    input logic [            2:0][LIST_SIZE-1:0][  PM_W-1:0] in_metric,
+    input logic [            2:0][LIST_SIZE-1:0][COST_W-1:0] in_cost,
+    input logic [            2:0][LIST_SIZE-1:0]             in_cost_bit,
+    input logic [            2:0][LIST_SIZE-1:0]             in_active,
+    input logic [2*LIST_SIZE-1:0][   COST_W-1:0]             in_next_cost,
+    input logic [2*LIST_SIZE-1:0]                            in_next_cost_bit
 );
 
   localparam int SOURCES = 3;
@@ -25,62 +27,92 @@ module sort_select_formal #(
   logic [LIST_SIZE-1:0]                           select_bit;
   logic [LIST_SIZE-1:0][     PM_W-1:0]            select_metric;
   logic [LIST_SIZE-1:0]                           select_active;
-  logic [LIST_SIZE-1:0][    LLR_W-1:0]            select_next_llr;
-  logic [  SOURCES-1:0][LIST_SIZE-1:0][ PM_W-1:0] source_metric;
-  logic [  SOURCES-1:0][LIST_SIZE-1:0][LLR_W-1:0] source_llr;
-  logic [  SOURCES-1:0][LIST_SIZE-1:0]            source_active;
+  logic [LIST_SIZE-1:0][   COST_W-1:0]             select_next_cost;
+  logic [LIST_SIZE-1:0]                            select_next_cost_bit;
+  logic [  SOURCES-1:0][LIST_SIZE-1:0][  PM_W-1:0] source_metric;
+  logic [  SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] source_cost;
+  logic [  SOURCES-1:0][LIST_SIZE-1:0]             source_cost_bit;
+  logic [  SOURCES-1:0][LIST_SIZE-1:0]             source_active;
 
   always_comb begin
-    source_metric    = in_metric;
-    source_llr       = in_llr;
-    source_active    = in_active;
-    source_metric[0] = select_metric;
-    source_llr[0]    = select_next_llr;
-    source_active[0] = select_active;
+    source_metric      = in_metric;
+    source_cost        = in_cost;
+    source_cost_bit    = in_cost_bit;
+    source_active      = in_active;
+    source_metric[0]   = select_metric;
+    source_cost[0]     = select_next_cost;
+    source_cost_bit[0] = select_next_cost_bit;
+    source_active[0]   = select_active;
   end
 
   rsl_metric_sort #(
       .LIST_SIZE(LIST_SIZE),
       .PM_W     (PM_W),
-      .LLR_W    (LLR_W),
+      .COST_W   (COST_W),
       .FRAME_W  (1),
       .SOURCES  (SOURCES)
   ) u_select (
-      .i_clk     (clk),
-      .i_rst_n   (rst_n),
-      .i_valid   (in_valid),
-      .i_frame   (in_frame),
-      .i_select  (in_select),
-      .i_metric  (source_metric),
-      .i_llr     (source_llr),
-      .i_active  (source_active),
-      .i_next_llr(in_next_llr),
-      .o_valid   (select_valid),
-      .o_frame   (select_frame),
-      .o_parent  (select_parent),
-      .o_bit     (select_bit),
-      .o_metric  (select_metric),
-      .o_active  (select_active),
-      .o_next_llr(select_next_llr)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_valid        (in_valid),
+      .i_frame        (in_frame),
+      .i_select       (in_select),
+      .i_metric       (source_metric),
+      .i_cost         (source_cost),
+      .i_cost_bit     (source_cost_bit),
+      .i_active       (source_active),
+      .i_next_cost    (in_next_cost),
+      .i_next_cost_bit(in_next_cost_bit),
+      .o_valid        (select_valid),
+      .o_frame        (select_frame),
+      .o_parent       (select_parent),
+      .o_bit          (select_bit),
+      .o_metric       (select_metric),
+      .o_active       (select_active),
+      .o_next_cost    (select_next_cost),
+      .o_next_cost_bit(select_next_cost_bit)
   );
 
-  // The selected request
-  logic [LIST_SIZE-1:0][ PM_W-1:0] request_metric;
-  logic [LIST_SIZE-1:0][LLR_W-1:0] request_llr;
-  logic [LIST_SIZE-1:0]            request_active;
+  // The selected request, from the shared reference. Its result check is not
+  // used here, since this proof compares against a one-source sorter.
+  logic [LIST_SIZE-1:0][  PM_W-1:0] request_metric;
+  logic [LIST_SIZE-1:0][COST_W-1:0] request_cost;
+  logic [LIST_SIZE-1:0]             request_cost_bit;
+  logic [LIST_SIZE-1:0]             request_active;
+  logic                             reference_valid;
+  logic                             reference_ok;
 
-  always_comb begin
-    request_metric = '0;
-    request_llr    = '0;
-    request_active = '0;
-    for (int s = 0; s < SOURCES; s++) begin
-      if (in_select[s]) begin
-        request_metric = request_metric | source_metric[s];
-        request_llr    = request_llr | source_llr[s];
-        request_active = request_active | source_active[s];
-      end
-    end
-  end
+  sort_reference #(
+      .LIST_SIZE(LIST_SIZE),
+      .PM_W     (PM_W),
+      .COST_W   (COST_W),
+      .SOURCES  (SOURCES)
+  ) u_reference (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (in_valid),
+      .in_frame         (in_frame),
+      .in_select        (in_select),
+      .in_metric        (source_metric),
+      .in_cost          (source_cost),
+      .in_cost_bit      (source_cost_bit),
+      .in_active        (source_active),
+      .in_next_cost     (in_next_cost),
+      .in_next_cost_bit (in_next_cost_bit),
+      .request_metric   (request_metric),
+      .request_cost     (request_cost),
+      .request_cost_bit (request_cost_bit),
+      .request_active   (request_active),
+      .out_frame        (select_frame),
+      .out_parent       (select_parent),
+      .out_bit          (select_bit),
+      .out_metric       (select_metric),
+      .out_active       (select_active),
+      .out_next_cost    (select_next_cost),
+      .out_next_cost_bit(select_next_cost_bit),
+      .valid_d2         (reference_valid),
+      .sort_ok          (reference_ok)
+  );
 
   // Sorter of the selected request alone
   logic                             single_valid;
@@ -89,31 +121,35 @@ module sort_select_formal #(
   logic [LIST_SIZE-1:0]             single_bit;
   logic [LIST_SIZE-1:0][  PM_W-1:0] single_metric;
   logic [LIST_SIZE-1:0]             single_active;
-  logic [LIST_SIZE-1:0][ LLR_W-1:0] single_next_llr;
+  logic [LIST_SIZE-1:0][COST_W-1:0] single_next_cost;
+  logic [LIST_SIZE-1:0]             single_next_cost_bit;
 
   rsl_metric_sort #(
       .LIST_SIZE(LIST_SIZE),
       .PM_W     (PM_W),
-      .LLR_W    (LLR_W),
+      .COST_W   (COST_W),
       .FRAME_W  (1),
       .SOURCES  (1)
   ) u_single (
-      .i_clk     (clk),
-      .i_rst_n   (rst_n),
-      .i_valid   (in_valid),
-      .i_frame   (in_frame),
-      .i_select  (1'b1),
-      .i_metric  (request_metric),
-      .i_llr     (request_llr),
-      .i_active  (request_active),
-      .i_next_llr(in_next_llr),
-      .o_valid   (single_valid),
-      .o_frame   (single_frame),
-      .o_parent  (single_parent),
-      .o_bit     (single_bit),
-      .o_metric  (single_metric),
-      .o_active  (single_active),
-      .o_next_llr(single_next_llr)
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_valid        (in_valid),
+      .i_frame        (in_frame),
+      .i_select       (1'b1),
+      .i_metric       (request_metric),
+      .i_cost         (request_cost),
+      .i_cost_bit     (request_cost_bit),
+      .i_active       (request_active),
+      .i_next_cost    (in_next_cost),
+      .i_next_cost_bit(in_next_cost_bit),
+      .o_valid        (single_valid),
+      .o_frame        (single_frame),
+      .o_parent       (single_parent),
+      .o_bit          (single_bit),
+      .o_metric       (single_metric),
+      .o_active       (single_active),
+      .o_next_cost    (single_next_cost),
+      .o_next_cost_bit(single_next_cost_bit)
   );
 
   // Start in reset
@@ -143,14 +179,16 @@ module sort_select_formal #(
         (u_select.stage1_value_r == u_single.stage1_value_r) &&
         (u_select.stage1_candidate_valid_r == u_single.stage1_candidate_valid_r) &&
         (u_select.stage1_precede_r == u_single.stage1_precede_r) &&
-        (u_select.stage1_next_llr_r == u_single.stage1_next_llr_r)));
+        (u_select.stage1_next_cost_r == u_single.stage1_next_cost_r) &&
+        (u_select.stage1_next_cost_bit_r == u_single.stage1_next_cost_bit_r)));
 
   assign result_same =
       (select_valid == single_valid) &&
       (!select_valid ||
        ((select_frame == single_frame) && (select_parent == single_parent) &&
         (select_bit == single_bit) && (select_metric == single_metric) &&
-        (select_active == single_active) && (select_next_llr == single_next_llr)));
+        (select_active == single_active) && (select_next_cost == single_next_cost) &&
+        (select_next_cost_bit == single_next_cost_bit)));
 
   // These are immediate assertions because the clocked form is checked a step
   // late, which puts the stage-1 lemma in the same step as the result it backs

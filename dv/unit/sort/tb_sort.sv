@@ -13,7 +13,8 @@ module tb_sort;
     logic [LIST_SIZE-1:0][PATH_W-1:0] parent;
     logic [LIST_SIZE-1:0]             bits;
     logic [LIST_SIZE-1:0][PM_W-1:0]   metric;
-    logic [LIST_SIZE-1:0][LLR_W-1:0]  next_llr;
+    logic [LIST_SIZE-1:0][COST_W-1:0] next_cost;
+    logic [LIST_SIZE-1:0]             next_cost_bit;
     int                               due;
   } expect_t;
 
@@ -24,26 +25,31 @@ module tb_sort;
   int                                                 checked = 0;
   int                                                 saturated = 0;
   int                                                 partial = 0;
+  int                                                 wide = 0;
 
   logic                                               in_valid;
   logic    [   FRAME_W-1:0]                           in_frame;
   logic    [ LIST_SIZE-1:0][     PM_W-1:0]            in_metric;
-  logic    [ LIST_SIZE-1:0][    LLR_W-1:0]            in_llr;
+  logic    [ LIST_SIZE-1:0][   COST_W-1:0]            in_cost;
+  logic    [ LIST_SIZE-1:0]                           in_cost_bit;
   logic    [ LIST_SIZE-1:0]                           in_active;
-  logic    [CANDIDATES-1:0][    LLR_W-1:0]            in_next_llr;
+  logic    [CANDIDATES-1:0][   COST_W-1:0]            in_next_cost;
+  logic    [CANDIDATES-1:0]                           in_next_cost_bit;
   logic                                               out_valid;
   logic    [   FRAME_W-1:0]                           out_frame;
   logic    [ LIST_SIZE-1:0][   PATH_W-1:0]            out_parent;
   logic    [ LIST_SIZE-1:0]                           out_bit;
   logic    [ LIST_SIZE-1:0][     PM_W-1:0]            out_metric;
   logic    [ LIST_SIZE-1:0]                           out_active;
-  logic    [ LIST_SIZE-1:0][    LLR_W-1:0]            out_next_llr;
+  logic    [ LIST_SIZE-1:0][   COST_W-1:0]            out_next_cost;
+  logic    [ LIST_SIZE-1:0]                           out_next_cost_bit;
   expect_t                                            pending       [      $];
 
   // The request goes to one source of the sorter, and the others carry garbage
   logic    [   SOURCES-1:0]                           in_select;
   logic    [   SOURCES-1:0][LIST_SIZE-1:0][ PM_W-1:0] source_metric;
-  logic    [   SOURCES-1:0][LIST_SIZE-1:0][LLR_W-1:0] source_llr;
+  logic    [   SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] source_cost;
+  logic    [   SOURCES-1:0][LIST_SIZE-1:0]             source_cost_bit;
   logic    [   SOURCES-1:0][LIST_SIZE-1:0]            source_active;
   int                                                 source_used   [SOURCES];
 
@@ -54,26 +60,31 @@ module tb_sort;
   rsl_metric_sort u_dut (
       .i_clk     (clk),
       .i_rst_n   (rst_n),
-      .i_valid   (in_valid),
-      .i_frame   (in_frame),
-      .i_select  (in_select),
-      .i_metric  (source_metric),
-      .i_llr     (source_llr),
-      .i_active  (source_active),
-      .i_next_llr(in_next_llr),
-      .o_valid   (out_valid),
-      .o_frame   (out_frame),
-      .o_parent  (out_parent),
-      .o_bit     (out_bit),
-      .o_metric  (out_metric),
-      .o_active  (out_active),
-      .o_next_llr(out_next_llr)
+      .i_valid        (in_valid),
+      .i_frame        (in_frame),
+      .i_select       (in_select),
+      .i_metric       (source_metric),
+      .i_cost         (source_cost),
+      .i_cost_bit     (source_cost_bit),
+      .i_active       (source_active),
+      .i_next_cost    (in_next_cost),
+      .i_next_cost_bit(in_next_cost_bit),
+      .o_valid        (out_valid),
+      .o_frame        (out_frame),
+      .o_parent       (out_parent),
+      .o_bit          (out_bit),
+      .o_metric       (out_metric),
+      .o_active       (out_active),
+      .o_next_cost    (out_next_cost),
+      .o_next_cost_bit(out_next_cost_bit)
   );
 
   // Reference ranking
   function automatic expect_t reference(
-      input logic [LIST_SIZE-1:0][PM_W-1:0] metric, input logic [LIST_SIZE-1:0][LLR_W-1:0] llr,
-      input logic [LIST_SIZE-1:0] active, input logic [CANDIDATES-1:0][LLR_W-1:0] next_llr);
+      input logic [LIST_SIZE-1:0][PM_W-1:0] metric, input logic [LIST_SIZE-1:0][COST_W-1:0] cost,
+      input logic [LIST_SIZE-1:0] cost_bit, input logic [LIST_SIZE-1:0] active,
+      input logic [CANDIDATES-1:0][COST_W-1:0] next_cost,
+      input logic [CANDIDATES-1:0] next_cost_bit);
     expect_t result;
     int value[CANDIDATES];
     bit used[CANDIDATES];
@@ -82,10 +93,8 @@ module tb_sort;
 
     valid_count = 0;
     for (int p = 0; p < LIST_SIZE; p++) begin
-      int l;
-      l = $signed(llr[p]);
-      value[2*p]   = metric[p] + ((l < 0) ? -l : 0);
-      value[2*p+1] = metric[p] + ((l < 0) ? 0 : l);
+      value[2*p]   = metric[p] + (cost_bit[p] ? 0 : cost[p]);
+      value[2*p+1] = metric[p] + (cost_bit[p] ? cost[p] : 0);
       used[2*p]    = 1'b0;
       used[2*p+1]  = 1'b0;
       if (active[p]) valid_count += 2;
@@ -107,7 +116,8 @@ module tb_sort;
     result.parent = '0;
     result.bits = '0;
     result.metric = '0;
-    result.next_llr = '0;
+    result.next_cost = '0;
+    result.next_cost_bit = '0;
     for (int j = 0; j < LIST_SIZE; j++) begin
       if (order[j] >= 0) begin
         int gap;
@@ -116,17 +126,20 @@ module tb_sort;
         result.parent[j] = PATH_W'(order[j] / 2);
         result.bits[j] = order[j][0];
         result.metric[j] = PM_W'((gap > PM_MAX) ? PM_MAX : gap);
-        result.next_llr[j] = next_llr[order[j]];
+        result.next_cost[j] = next_cost[order[j]];
+        result.next_cost_bit[j] = next_cost_bit[order[j]];
       end
     end
     return result;
   endfunction
 
-  function automatic logic [LLR_W-1:0] random_llr(input int limit);
+  // A random leaf LLR in cost form: |l| charged to the choice its sign disagrees with
+  task automatic random_llr(input int limit, output logic [COST_W-1:0] cost, output logic cost_bit);
     int l;
     l = $urandom_range(2 * limit) - limit;
-    return LLR_W'(l);
-  endfunction
+    cost = COST_W'((l < 0) ? -l : l);
+    cost_bit = (l >= 0);
+  endtask
 
   // One request in one of several value mixes
   task automatic drive_request(input int mix);
@@ -147,21 +160,34 @@ module tb_sort;
       case (mix)
         0: begin
           in_metric[p] = PM_W'($urandom_range(PM_MAX));
-          in_llr[p]    = random_llr(LLR_MAX);
+          random_llr(LLR_MAX, in_cost[p], in_cost_bit[p]);
         end
         1: begin
           in_metric[p] = PM_W'($urandom_range(3));
-          in_llr[p]    = random_llr(2);
+          random_llr(2, in_cost[p], in_cost_bit[p]);
         end
         2: begin
           in_metric[p] =
               PM_W'($urandom_range(1) ? PM_MAX - $urandom_range(20) : $urandom_range(20));
-          in_llr[p] = $urandom_range(1) ? LLR_W'(LLR_MAX) : LLR_W'(-LLR_MAX);
+          in_cost[p] = LLR_MAX;
+          in_cost_bit[p] = $urandom_range(1);
+        end
+        3: begin
+          in_metric[p] = PM_W'($urandom_range(40));
+          random_llr(LLR_MAX, in_cost[p], in_cost_bit[p]);
+          in_active[p] = $urandom_range(1);
+        end
+        4: begin
+          // Node costs of the full width
+          in_metric[p] = PM_W'($urandom_range(PM_MAX));
+          in_cost[p] = COST_W'($urandom_range(COST_MAX));
+          in_cost_bit[p] = $urandom_range(1);
         end
         default: begin
-          in_metric[p] = PM_W'($urandom_range(40));
-          in_llr[p]    = random_llr(LLR_MAX);
-          in_active[p] = $urandom_range(1);
+          // Values near 0 and near 2,046, with many ties
+          in_metric[p] = PM_W'($urandom_range(1) ? PM_MAX - $urandom_range(2) : $urandom_range(2));
+          in_cost[p] = COST_W'($urandom_range(1) ? COST_MAX - $urandom_range(2) : $urandom_range(2));
+          in_cost_bit[p] = $urandom_range(1);
         end
       endcase
     end
@@ -170,10 +196,14 @@ module tb_sort;
     for (int p = 0; p < LIST_SIZE; p++) begin
       if (!in_active[p]) begin
         in_metric[p] = ($urandom_range(3) == 0) ? 'x : PM_W'($urandom);
-        in_llr[p]    = LLR_W'($urandom);
+        in_cost[p]     = COST_W'($urandom);
+        in_cost_bit[p] = $urandom_range(1);
       end
     end
-    for (int c = 0; c < CANDIDATES; c++) in_next_llr[c] = LLR_W'($urandom);
+    for (int c = 0; c < CANDIDATES; c++) begin
+      in_next_cost[c]     = COST_W'($urandom);
+      in_next_cost_bit[c] = $urandom_range(1);
+    end
 
     source = $urandom_range(SOURCES - 1);
     source_used[source]++;
@@ -181,12 +211,14 @@ module tb_sort;
       in_select[s] = (s == source);
       if (s == source) begin
         source_metric[s] = in_metric;
-        source_llr[s]    = in_llr;
+        source_cost[s]     = in_cost;
+        source_cost_bit[s] = in_cost_bit;
         source_active[s] = in_active;
       end else begin
         for (int p = 0; p < LIST_SIZE; p++) begin
           source_metric[s][p] = ($urandom_range(3) == 0) ? 'x : PM_W'($urandom);
-          source_llr[s][p]    = LLR_W'($urandom);
+          source_cost[s][p]     = COST_W'($urandom);
+          source_cost_bit[s][p] = $urandom_range(1);
           source_active[s][p] = $urandom_range(1);
         end
       end
@@ -194,7 +226,14 @@ module tb_sort;
 
     in_valid = 1'b1;
     in_frame = FRAME_W'($urandom_range(FRAMES - 1));
-    expected = reference(in_metric, in_llr, in_active, in_next_llr);
+    expected = reference(in_metric, in_cost, in_cost_bit, in_active, in_next_cost,
+                         in_next_cost_bit);
+    for (int p = 0; p < LIST_SIZE; p++) begin
+      if (in_active[p] && in_cost[p] > LLR_MAX) begin
+        wide++;
+        break;
+      end
+    end
     expected.frame = in_frame;
     expected.due = cycle + 2;
     pending.push_back(expected);
@@ -227,9 +266,11 @@ module tb_sort;
                      expected.bits[j], expected.metric[j]);
             errors++;
           end
-          if (expected.active[j] && out_next_llr[j] !== expected.next_llr[j]) begin
-            $display("FAIL cycle %0d: survivor %0d next LLR %0d, expected %0d", cycle, j,
-                     $signed(out_next_llr[j]), $signed(expected.next_llr[j]));
+          if (expected.active[j] && (out_next_cost[j] !== expected.next_cost[j] ||
+                                      out_next_cost_bit[j] !== expected.next_cost_bit[j])) begin
+            $display("FAIL cycle %0d: survivor %0d next cost %0d/%0d, expected %0d/%0d", cycle,
+                     j, out_next_cost[j], out_next_cost_bit[j], expected.next_cost[j],
+                     expected.next_cost_bit[j]);
             errors++;
           end
           if (expected.active[j] && expected.metric[j] == PM_MAX) saturated++;
@@ -251,12 +292,15 @@ module tb_sort;
     in_valid  = 1'b0;
     in_frame  = '0;
     in_metric = '0;
-    in_llr    = '0;
+    in_cost   = '0;
+    in_cost_bit = '0;
     in_active = '0;
-    in_next_llr = '0;
+    in_next_cost = '0;
+    in_next_cost_bit = '0;
     in_select = '0;
     source_metric = '0;
-    source_llr = '0;
+    source_cost = '0;
+    source_cost_bit = '0;
     source_active = '0;
     for (int s = 0; s < SOURCES; s++) source_used[s] = 0;
     repeat (3) @(posedge clk);
@@ -269,14 +313,17 @@ module tb_sort;
       if ($urandom_range(99) < gap_percent) begin
         in_valid      = 1'b0;
         in_metric     = 'x;
-        in_llr        = 'x;
-        in_next_llr   = 'x;
+        in_cost       = 'x;
+        in_cost_bit   = 'x;
+        in_next_cost  = 'x;
+        in_next_cost_bit = 'x;
         in_select     = '0;
         source_metric = 'x;
-        source_llr    = 'x;
+        source_cost   = 'x;
+        source_cost_bit = 'x;
         source_active = 'x;
       end else begin
-        drive_request(sent % 4);
+        drive_request(sent % 6);
         sent++;
       end
     end
@@ -286,13 +333,14 @@ module tb_sort;
 
     $display("tb_sort: %0d results checked, %0d with fewer than %0d paths, %0d saturated metrics",
              checked, partial, LIST_SIZE, saturated);
+    $display("tb_sort: %0d requests with costs above %0d", wide, LLR_MAX);
     for (int s = 0; s < SOURCES; s++) begin
       if (source_used[s] == 0) begin
         $display("FAIL tb_sort: no request through source %0d", s);
         $fatal(1);
       end
     end
-    if (checked != REQUESTS || saturated == 0 || partial == 0) begin
+    if (checked != REQUESTS || saturated == 0 || partial == 0 || wide == 0) begin
       $display("FAIL tb_sort: %0d of %0d results seen", checked, REQUESTS);
       $fatal(1);
     end

@@ -13,9 +13,11 @@ module tb_sort_chain;
   logic                                            in_frame;
   logic [   SOURCES-1:0]                           in_select;
   logic [   SOURCES-1:0][LIST_SIZE-1:0][ PM_W-1:0] in_metric;
-  logic [   SOURCES-1:0][LIST_SIZE-1:0][LLR_W-1:0] in_llr;
+  logic [   SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] in_cost;
+  logic [   SOURCES-1:0][LIST_SIZE-1:0]             in_cost_bit;
   logic [   SOURCES-1:0][LIST_SIZE-1:0]            in_active;
-  logic [CANDIDATES-1:0][    LLR_W-1:0]            in_next_llr;
+  logic [CANDIDATES-1:0][   COST_W-1:0]            in_next_cost;
+  logic [CANDIDATES-1:0]                           in_next_cost_bit;
 
   int                                              errors = 0;
   int                                              checked = 0;
@@ -28,7 +30,7 @@ module tb_sort_chain;
   sort_formal #(
       .LIST_SIZE(LIST_SIZE),
       .PM_W     (PM_W),
-      .LLR_W    (LLR_W),
+      .COST_W   (COST_W),
       .SOURCES  (SOURCES),
       .CHAIN    (1'b1)
   ) u_harness (
@@ -38,15 +40,17 @@ module tb_sort_chain;
       .in_frame   (in_frame),
       .in_select  (in_select),
       .in_metric  (in_metric),
-      .in_llr     (in_llr),
-      .in_active  (in_active),
-      .in_next_llr(in_next_llr)
+      .in_cost         (in_cost),
+      .in_cost_bit     (in_cost_bit),
+      .in_active       (in_active),
+      .in_next_cost    (in_next_cost),
+      .in_next_cost_bit(in_next_cost_bit)
   );
 
   sort_select_formal #(
       .LIST_SIZE(LIST_SIZE),
       .PM_W     (PM_W),
-      .LLR_W    (LLR_W)
+      .COST_W   (COST_W)
   ) u_select_harness (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -54,16 +58,20 @@ module tb_sort_chain;
       .in_frame   (in_frame),
       .in_select  (in_select),
       .in_metric  (in_metric),
-      .in_llr     (in_llr),
-      .in_active  (in_active),
-      .in_next_llr(in_next_llr)
+      .in_cost         (in_cost),
+      .in_cost_bit     (in_cost_bit),
+      .in_active       (in_active),
+      .in_next_cost    (in_next_cost),
+      .in_next_cost_bit(in_next_cost_bit)
   );
 
-  function automatic logic [LLR_W-1:0] random_llr(input int limit);
+  // A random leaf LLR in cost form: |l| charged to the choice its sign disagrees with
+  task automatic random_llr(input int limit, output logic [COST_W-1:0] cost, output logic cost_bit);
     int l;
     l = $urandom_range(2 * limit) - limit;
-    return LLR_W'(l);
-  endfunction
+    cost = COST_W'((l < 0) ? -l : l);
+    cost_bit = (l >= 0);
+  endtask
 
   // One frame request in one of several value mixes
   task automatic drive_frame(input int source, input int mix);
@@ -71,24 +79,38 @@ module tb_sort_chain;
       case (mix)
         0: begin
           in_metric[source][p] = PM_W'($urandom_range(PM_MAX));
-          in_llr[source][p]    = random_llr(LLR_MAX);
+          random_llr(LLR_MAX, in_cost[source][p], in_cost_bit[source][p]);
           in_active[source][p] = 1'b1;
         end
         1: begin
           in_metric[source][p] = PM_W'($urandom_range(3));
-          in_llr[source][p]    = random_llr(2);
+          random_llr(2, in_cost[source][p], in_cost_bit[source][p]);
           in_active[source][p] = (p < 4);
         end
         2: begin
           in_metric[source][p] =
               PM_W'($urandom_range(1) ? PM_MAX - $urandom_range(20) : $urandom_range(20));
-          in_llr[source][p] = $urandom_range(1) ? LLR_W'(LLR_MAX) : LLR_W'(-LLR_MAX);
+          in_cost[source][p] = LLR_MAX;
+          in_cost_bit[source][p] = $urandom_range(1);
+          in_active[source][p] = 1'b1;
+        end
+        3: begin
+          in_metric[source][p] = PM_W'($urandom_range(40));
+          random_llr(LLR_MAX, in_cost[source][p], in_cost_bit[source][p]);
+          in_active[source][p] = $urandom_range(1);
+        end
+        4: begin
+          // Node costs of the full width
+          in_metric[source][p] = PM_W'($urandom_range(PM_MAX));
+          in_cost[source][p] = COST_W'($urandom_range(COST_MAX));
+          in_cost_bit[source][p] = $urandom_range(1);
           in_active[source][p] = 1'b1;
         end
         default: begin
-          in_metric[source][p] = PM_W'($urandom_range(40));
-          in_llr[source][p]    = random_llr(LLR_MAX);
-          in_active[source][p] = $urandom_range(1);
+          in_metric[source][p] = PM_W'($urandom_range(1) ? PM_MAX - $urandom_range(3) : 0);
+          in_cost[source][p] = COST_W'($urandom_range(1) ? COST_MAX - $urandom_range(3) : 0);
+          in_cost_bit[source][p] = $urandom_range(1);
+          in_active[source][p] = $urandom_range(3) != 0;
         end
       endcase
     end
@@ -125,9 +147,11 @@ module tb_sort_chain;
     in_frame      = 1'b0;
     in_select     = '0;
     in_metric     = '0;
-    in_llr        = '0;
+    in_cost       = '0;
+    in_cost_bit   = '0;
     in_active     = '0;
-    in_next_llr   = '0;
+    in_next_cost  = '0;
+    in_next_cost_bit = '0;
     chain_history = '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -141,18 +165,22 @@ module tb_sort_chain;
       for (int s = 0; s < SOURCES; s++) begin
         for (int p = 0; p < LIST_SIZE; p++) begin
           in_metric[s][p] = ($urandom_range(3) == 0) ? 'x : PM_W'($urandom);
-          in_llr[s][p]    = LLR_W'($urandom);
-          in_active[s][p] = $urandom_range(1);
+          in_cost[s][p]     = COST_W'($urandom);
+          in_cost_bit[s][p] = $urandom_range(1);
+          in_active[s][p]   = $urandom_range(1);
         end
       end
-      for (int c = 0; c < CANDIDATES; c++) in_next_llr[c] = LLR_W'($urandom);
+      for (int c = 0; c < CANDIDATES; c++) begin
+        in_next_cost[c]     = COST_W'($urandom);
+        in_next_cost_bit[c] = $urandom_range(1);
+      end
 
       // A chained sort only follows a result, as in the engine
       if (u_harness.out_valid && $urandom_range(1)) begin
         source = 0;
       end else if ($urandom_range(9) < 7) begin
         source = 1 + $urandom_range(FRAMES - 1);
-        drive_frame(source, $urandom_range(3));
+        drive_frame(source, $urandom_range(5));
       end else begin
         source = -1;
       end
