@@ -389,6 +389,11 @@ module rsl_sc_engine
   logic [GROUPS-1:0]                               group_penalty_first;
   logic [GROUPS-1:0]                               group_penalty_last;
   logic [GROUPS-1:0][LIST_SIZE-1:0][PENALTY_W-1:0] group_penalty;
+  // Node rows and positive sums wait for the frames' fast-node logic
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [GROUPS-1:0]                               group_node_valid;
+  logic [GROUPS-1:0][LIST_SIZE-1:0][PENALTY_W-1:0] group_penalty_pos;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -421,6 +426,7 @@ module rsl_sc_engine
         .i_first        (fetch_first[group_frame[g]]),
         .i_last         (fetch_last[group_frame[g]]),
         .i_rate0        (fetch_rate0[group_frame[g]]),
+        .i_node         (1'b0),
         .i_low          (fetch_low[group_frame[g]]),
         .i_high         (fetch_high[group_frame[g]]),
         .o_valid        (group_valid[g]),
@@ -431,11 +437,13 @@ module rsl_sc_engine
         .o_write        (group_write[g]),
         .i_ps_bits      (group_ps_bits[g]),
         .o_data         (group_data[g]),
+        .o_node_valid   (group_node_valid[g]),
         .o_penalty_valid(group_penalty_valid[g]),
         .o_penalty_frame(group_penalty_frame[g]),
         .o_penalty_first(group_penalty_first[g]),
         .o_penalty_last (group_penalty_last[g]),
-        .o_penalty      (group_penalty[g])
+        .o_penalty      (group_penalty[g]),
+        .o_penalty_pos  (group_penalty_pos[g])
     );
 
     assign group_ps_bits[g] = ps_bits[group_out_frame[g]];

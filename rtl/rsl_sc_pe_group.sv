@@ -1,10 +1,11 @@
-// One min-sum PE group of every lane: fetch register, F/G and the rate-0 penalty sum.
+// One min-sum PE group of every lane: fetch register, F/G and the node row sums.
 //
 // A fetch of one row of a parent node is registered with its frame, and the
 // next cycle computes F or G on WIDTH pairs per lane and hands the row to the
-// frame's path memory. For a rate-0 node the row is not written. Instead the
-// magnitudes of its negative LLRs are summed per lane over two more cycles and
-// handed to the frame as a penalty.
+// frame's path memory. For a rate-0 or repetition node the row is not written.
+// Instead the magnitudes of its negative and of its positive LLRs are summed
+// per lane over two more cycles and handed to the frame. A row for the node
+// unit is not written either, and is shown to the node unit as it is computed.
 module rsl_sc_pe_group
   import rsl_pkg::FRAME_W, rsl_pkg::LLR_MAX, rsl_pkg::LLR_W, rsl_pkg::N_LOG_W;
 #(
@@ -28,6 +29,7 @@ module rsl_sc_pe_group
     input logic                                          i_first,
     input logic                                          i_last,
     input logic                                          i_rate0,
+    input logic                                          i_node,
     input logic [LIST_SIZE-1:0][ROW_LLRS-1:0][LLR_W-1:0] i_low,
     input logic [LIST_SIZE-1:0][ROW_LLRS-1:0][LLR_W-1:0] i_high,
 
@@ -41,12 +43,16 @@ module rsl_sc_pe_group
     input  logic [LIST_SIZE-1:0][ROW_LLRS-1:0]            i_ps_bits,
     output logic [LIST_SIZE-1:0][ROW_LLRS-1:0][LLR_W-1:0] o_data,
 
-    // Rate-0 penalty, two cycles after the compute
+    // Row for the node unit, in the compute cycle with o_data
+    output logic o_node_valid,
+
+    // Row sums, two cycles after the compute
     output logic                                o_penalty_valid,
     output logic [  FRAME_W-1:0]                o_penalty_frame,
     output logic                                o_penalty_first,
     output logic                                o_penalty_last,
-    output logic [LIST_SIZE-1:0][PENALTY_W-1:0] o_penalty
+    output logic [LIST_SIZE-1:0][PENALTY_W-1:0] o_penalty,
+    output logic [LIST_SIZE-1:0][PENALTY_W-1:0] o_penalty_pos
 );
 
   localparam int MAG_W = LLR_W - 1;
@@ -60,6 +66,7 @@ module rsl_sc_pe_group
   logic                                       first_r;
   logic                                       last_r;
   logic                                       rate0_r;
+  logic                                       node_r;
   logic [LIST_SIZE-1:0][WIDTH-1:0][LLR_W-1:0] low_r;
   logic [LIST_SIZE-1:0][WIDTH-1:0][LLR_W-1:0] high_r;
 
@@ -80,6 +87,7 @@ module rsl_sc_pe_group
       first_r       <= i_first;
       last_r        <= i_last;
       rate0_r       <= i_rate0;
+      node_r        <= i_node;
       for (int p = 0; p < LIST_SIZE; p++) begin
         for (int k = 0; k < WIDTH; k++) begin
           low_r[p][k]  <= i_low[p][k];
@@ -94,7 +102,8 @@ module rsl_sc_pe_group
   assign o_child_stage = child_stage_r;
   assign o_row         = row_r;
   assign o_first       = first_r;
-  assign o_write       = valid_r && !rate0_r;
+  assign o_write       = valid_r && !rate0_r && !node_r;
+  assign o_node_valid  = valid_r && node_r;
 
   // G for both values of the partial sum. The partial sums come from the
   // path memory late in the cycle, so only the final select waits for them.
@@ -150,12 +159,13 @@ module rsl_sc_pe_group
     end
   end
 
-  // Penalty: magnitudes of negative outputs, registered
+  // Magnitudes of negative and of positive outputs, registered
   logic                                       cost_valid_r;
   logic [  FRAME_W-1:0]                       cost_frame_r;
   logic                                       cost_first_r;
   logic                                       cost_last_r;
   logic [LIST_SIZE-1:0][WIDTH-1:0][MAG_W-1:0] cost_r;
+  logic [LIST_SIZE-1:0][WIDTH-1:0][MAG_W-1:0] cost_pos_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -172,20 +182,29 @@ module rsl_sc_pe_group
       cost_last_r  <= last_r;
       for (int p = 0; p < LIST_SIZE; p++) begin
         for (int k = 0; k < WIDTH; k++) begin
-          cost_r[p][k] <= o_data[p][k][LLR_W-1] ? MAG_W'(-o_data[p][k]) : '0;
+          cost_r[p][k]     <= o_data[p][k][LLR_W-1] ? MAG_W'(-o_data[p][k]) : '0;
+          cost_pos_r[p][k] <= o_data[p][k][LLR_W-1] ? '0 : o_data[p][k][MAG_W-1:0];
         end
       end
     end
   end
 
-  // Penalty sum over the row, as a balanced tree
+  // Sums over the row, as balanced trees
   logic [LIST_SIZE-1:0][2*WIDTH-1:0][PENALTY_W-1:0] row_sum;
+  logic [LIST_SIZE-1:0][2*WIDTH-1:0][PENALTY_W-1:0] row_sum_pos;
 
   always_comb begin
     row_sum = '0;
+    row_sum_pos = '0;
     for (int p = 0; p < LIST_SIZE; p++) begin
-      for (int k = 0; k < WIDTH; k++) row_sum[p][WIDTH+k] = PENALTY_W'(cost_r[p][k]);
-      for (int i = WIDTH - 1; i > 0; i--) row_sum[p][i] = row_sum[p][2*i] + row_sum[p][2*i+1];
+      for (int k = 0; k < WIDTH; k++) begin
+        row_sum[p][WIDTH+k]     = PENALTY_W'(cost_r[p][k]);
+        row_sum_pos[p][WIDTH+k] = PENALTY_W'(cost_pos_r[p][k]);
+      end
+      for (int i = WIDTH - 1; i > 0; i--) begin
+        row_sum[p][i]     = row_sum[p][2*i] + row_sum[p][2*i+1];
+        row_sum_pos[p][i] = row_sum_pos[p][2*i] + row_sum_pos[p][2*i+1];
+      end
     end
   end
 
@@ -202,8 +221,45 @@ module rsl_sc_pe_group
       o_penalty_frame <= cost_frame_r;
       o_penalty_first <= cost_first_r;
       o_penalty_last  <= cost_last_r;
-      for (int p = 0; p < LIST_SIZE; p++) o_penalty[p] <= row_sum[p][1];
+      for (int p = 0; p < LIST_SIZE; p++) begin
+        o_penalty[p]     <= row_sum[p][1];
+        o_penalty_pos[p] <= row_sum_pos[p][1];
+      end
     end
   end
+
+`ifndef SYNTHESIS
+  // Both row sums again, from the computed row of two cycles back
+  logic [LIST_SIZE-1:0][WIDTH-1:0][LLR_W-1:0] check_data_r;
+  logic [LIST_SIZE-1:0][WIDTH-1:0][LLR_W-1:0] check_data_rr;
+  logic [LIST_SIZE-1:0][PENALTY_W-1:0]        check_negative;
+  logic [LIST_SIZE-1:0][PENALTY_W-1:0]        check_positive;
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < LIST_SIZE; p++) check_data_r[p] <= o_data[p][WIDTH-1:0];
+    check_data_rr <= check_data_r;
+  end
+
+  always_comb begin
+    for (int p = 0; p < LIST_SIZE; p++) begin
+      check_negative[p] = '0;
+      check_positive[p] = '0;
+      for (int k = 0; k < WIDTH; k++) begin
+        if ($signed(check_data_rr[p][k]) < 0) begin
+          check_negative[p] = check_negative[p] + PENALTY_W'(-$signed(check_data_rr[p][k]));
+        end else begin
+          check_positive[p] = check_positive[p] + PENALTY_W'(check_data_rr[p][k]);
+        end
+      end
+    end
+  end
+
+  a_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> !(i_rate0 && i_node));
+
+  a_row_sums :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_penalty_valid |-> o_penalty == check_negative && o_penalty_pos == check_positive);
+`endif
 
 endmodule
