@@ -1,0 +1,2 @@
+rtl/rsl_pkg.sv
+rtl/rsl_sc_node.sv
