@@ -81,9 +81,10 @@ elab:
 	  $(foreach build,$(BUILDS), \
 	    --check "elab $(build)" "$(call REQUIRE,rtl/$(build).f) && $(call SYN_LINT,$(build),rtl/$(build).f,$(MACRO_MODELS))")
 
+# MUTANT_IDS runs only those rows, e.g. make mutants MUTANT_IDS="m401 m402"
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --out $(BUILD_DIR)/mutants/$(SIM) $(TEST_ARGS) \
-	  --compile '$(TEST_COMPILE)'
+	  --compile '$(TEST_COMPILE)' $(if $(MUTANT_IDS),--only '$(MUTANT_IDS)')
 
 # Appends new rows for UNITS, e.g. make mutants-draw UNITS="rsl_fifo" COUNT=2 SEED=1
 mutants-draw:

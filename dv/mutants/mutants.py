@@ -284,6 +284,13 @@ def run(args):
     runner = run_tests.Runner(args)
     selected = [row for row in rows if row["unit"] in units]
     skipped = len(rows) - len(selected)
+    if args.only:
+        wanted = set(args.only.split())
+        unknown = wanted - {row["id"] for row in rows}
+        if unknown:
+            raise SystemExit(f"no rows {' '.join(sorted(unknown))} in {TABLE.name}")
+        selected = [row for row in selected if row["id"] in wanted]
+        skipped = 0
 
     # Every catching test must pass on the unchanged RTL first
     def check(name):
@@ -370,6 +377,7 @@ def main():
     running.add_argument("--timeout", type=int, default=300)
     running.add_argument("--build-timeout", type=int, default=600)
     running.add_argument("--cwd", default=str(ROOT))
+    running.add_argument("--only", default="", help="mutant ids to run, all rows if empty")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
