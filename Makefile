@@ -178,7 +178,7 @@ model:
 	$(PYTHON) model/run_models.py --out $(BUILD_DIR)/murphi --timeout 300
 
 # SymbiYosys proofs at reduced sizes, every task in parallel
-FORMAL_PROOFS ?= sort seq path_mem
+FORMAL_PROOFS ?= sort seq path_mem node
 FORMAL_TIMEOUT ?= 1200
 formal:
 	$(PYTHON) formal/run_proofs.py --out $(BUILD_DIR)/formal --jobs $(JOBS) \
