@@ -548,17 +548,17 @@ module rsl_sc_engine
   // then each frame) and a one-hot select built from the sort requests alone,
   // which it applies after its comparators. A chained sort starts from the
   // sorter's own output flops, and its frame's chain flag is a flop too.
-  logic                                                   chain_request;
-  logic                                                   chain_select;
-  logic      [      FRAMES-1:0]                           frame_wins;
-  logic      [      FRAMES-1:0]                           frame_select;
-  logic      [SORT_SOURCES-1:0]                           sort_select;
-  logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0][ PM_W-1:0] sort_in_metric;
-  logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] sort_in_cost;
-  logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0]             sort_in_cost_bit;
-  logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0]             sort_in_active;
-  logic      [  CANDIDATES-1:0][   COST_W-1:0]             sort_in_next_cost;
-  logic      [  CANDIDATES-1:0]                            sort_in_next_cost_bit;
+  logic                                               chain_request;
+  logic                                               chain_select;
+  logic [      FRAMES-1:0]                            frame_wins;
+  logic [      FRAMES-1:0]                            frame_select;
+  logic [SORT_SOURCES-1:0]                            sort_select;
+  logic [SORT_SOURCES-1:0][LIST_SIZE-1:0][  PM_W-1:0] sort_in_metric;
+  logic [SORT_SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] sort_in_cost;
+  logic [SORT_SOURCES-1:0][LIST_SIZE-1:0]             sort_in_cost_bit;
+  logic [SORT_SOURCES-1:0][LIST_SIZE-1:0]             sort_in_active;
+  logic [  CANDIDATES-1:0][   COST_W-1:0]             sort_in_next_cost;
+  logic [  CANDIDATES-1:0]                            sort_in_next_cost_bit;
 
   for (genvar f = 0; f < FRAMES; f++) begin : g_sort_select
     assign frame_wins[f]   = req_sort[f] && (!req_sort[FRAMES-1-f] || first_frame_r == FRAME_W'(f));
@@ -618,8 +618,8 @@ module rsl_sc_engine
       .LIST_SIZE(LIST_SIZE),
       .SOURCES  (SORT_SOURCES)
   ) u_sort (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
       .i_valid        (sort_issue),
       .i_frame        (sort_frame),
       .i_select       (sort_select),

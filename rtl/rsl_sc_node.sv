@@ -22,20 +22,20 @@ module rsl_sc_node
     input logic i_rst_n,
 
     // Rows from the PE groups' compute stage
-    input logic [FRAMES-1:0]                                          i_load,
-    input logic [FRAMES-1:0][  N_LOG_W-1:0]                           i_stage,
-    input logic [FRAMES-1:0][LIST_SIZE-1:0][NODE_LLRS-1:0][LLR_W-1:0] i_row,
-    input logic [ FRAME_W-1:0]                                        i_older,
-    input logic [FRAMES-1:0]                                          i_flush,
+    input logic [ FRAMES-1:0]                                          i_load,
+    input logic [ FRAMES-1:0][  N_LOG_W-1:0]                           i_stage,
+    input logic [ FRAMES-1:0][LIST_SIZE-1:0][NODE_LLRS-1:0][LLR_W-1:0] i_row,
+    input logic [FRAME_W-1:0]                                          i_older,
+    input logic [ FRAMES-1:0]                                          i_flush,
 
     // Result
-    output logic                                             o_valid,
-    output logic [  FRAME_W-1:0]                             o_frame,
-    output logic [  N_LOG_W-1:0]                             o_stage,
-    output logic [LIST_SIZE-1:0][NODE_LLRS-1:0]              o_beta,
-    output logic [LIST_SIZE-1:0]                             o_parity,
-    output logic [LIST_SIZE-1:0][    T_MAX-1:0][POS_W-1:0]   o_position,
-    output logic [LIST_SIZE-1:0][    T_MAX-1:0][MAG_W-1:0]   o_magnitude
+    output logic                                           o_valid,
+    output logic [  FRAME_W-1:0]                           o_frame,
+    output logic [  N_LOG_W-1:0]                           o_stage,
+    output logic [LIST_SIZE-1:0][NODE_LLRS-1:0]            o_beta,
+    output logic [LIST_SIZE-1:0]                           o_parity,
+    output logic [LIST_SIZE-1:0][    T_MAX-1:0][POS_W-1:0] o_position,
+    output logic [LIST_SIZE-1:0][    T_MAX-1:0][MAG_W-1:0] o_magnitude
 );
 
   localparam int RANK_W = POS_W;
@@ -43,18 +43,18 @@ module rsl_sc_node
   typedef logic [LIST_SIZE-1:0][NODE_LLRS-1:0][LLR_W-1:0] row_t;
 
   // Input row of each frame
-  logic [FRAMES-1:0]                pending_r;
-  logic [FRAMES-1:0][N_LOG_W-1:0]   stage_r;
-  logic [FRAMES-1:0][NODE_LLRS-1:0] in_node_r;
-  row_t [FRAMES-1:0]                row_r;
+  logic [ FRAMES-1:0]                pending_r;
+  logic [ FRAMES-1:0][  N_LOG_W-1:0] stage_r;
+  logic [ FRAMES-1:0][NODE_LLRS-1:0] in_node_r;
+  row_t [ FRAMES-1:0]                row_r;
 
   // A row that already waited a cycle goes first, and of two new rows the
   // older frame's. The waiting flag keeps a frame that reloads at once from
   // holding the other one back.
-  logic [FRAMES-1:0]  waited_r;
-  logic               serve_valid;
-  logic [FRAME_W-1:0] serve_frame;
-  logic [FRAMES-1:0]  served;
+  logic [ FRAMES-1:0]                waited_r;
+  logic                              serve_valid;
+  logic [FRAME_W-1:0]                serve_frame;
+  logic [ FRAMES-1:0]                served;
 
   always_comb begin
     serve_valid = |pending_r;
@@ -97,12 +97,12 @@ module rsl_sc_node
   end
 
   // Rank stage
-  row_t                                              row;
-  logic [NODE_LLRS-1:0]                              in_node;
-  logic [LIST_SIZE-1:0][NODE_LLRS-1:0][ MAG_W-1:0]   magnitude;
-  logic [LIST_SIZE-1:0][NODE_LLRS-1:0]               beta;
-  logic [LIST_SIZE-1:0]                              parity;
-  logic [LIST_SIZE-1:0][NODE_LLRS-1:0][RANK_W-1:0]   rank;
+  row_t                                            row;
+  logic [NODE_LLRS-1:0]                            in_node;
+  logic [LIST_SIZE-1:0][NODE_LLRS-1:0][ MAG_W-1:0] magnitude;
+  logic [LIST_SIZE-1:0][NODE_LLRS-1:0]             beta;
+  logic [LIST_SIZE-1:0]                            parity;
+  logic [LIST_SIZE-1:0][NODE_LLRS-1:0][RANK_W-1:0] rank;
 
   assign row    = row_r[serve_frame];
   assign in_node = in_node_r[serve_frame];
@@ -127,11 +127,9 @@ module rsl_sc_node
         rank[p][i] = '0;
         for (int j = 0; j < NODE_LLRS; j++) begin
           if (j < i) begin
-            rank[p][i] = rank[p][i] +
-                RANK_W'(in_node[j] && magnitude[p][j] <= magnitude[p][i]);
+            rank[p][i] = rank[p][i] + RANK_W'(in_node[j] && magnitude[p][j] <= magnitude[p][i]);
           end else if (j > i) begin
-            rank[p][i] = rank[p][i] +
-                RANK_W'(in_node[j] && magnitude[p][j] < magnitude[p][i]);
+            rank[p][i] = rank[p][i] + RANK_W'(in_node[j] && magnitude[p][j] < magnitude[p][i]);
           end
         end
       end
@@ -158,7 +156,7 @@ module rsl_sc_node
   always_ff @(posedge i_clk) begin
     rank_frame_r     <= serve_frame;
     rank_stage_r     <= stage_r[serve_frame];
-    rank_in_node_r    <= in_node;
+    rank_in_node_r   <= in_node;
     rank_magnitude_r <= magnitude;
     rank_beta_r      <= beta;
     rank_parity_r    <= parity;
@@ -203,14 +201,14 @@ module rsl_sc_node
 
 `ifndef SYNTHESIS
   // Copy of the rank stage's inputs behind the current result
-  logic [NODE_LLRS-1:0]                            check_in_node_r;
-  logic [LIST_SIZE-1:0][NODE_LLRS-1:0][ MAG_W-1:0] check_magnitude_r;
-  logic [LIST_SIZE-1:0]                            check_ok;
-  int                                              node_size;
-  int                                              chosen;
+  logic [NODE_LLRS-1:0]                           check_in_node_r;
+  logic [LIST_SIZE-1:0][NODE_LLRS-1:0][MAG_W-1:0] check_magnitude_r;
+  logic [LIST_SIZE-1:0]                           check_ok;
+  int                                             node_size;
+  int                                             chosen;
 
   always_ff @(posedge i_clk) begin
-    check_in_node_r    <= rank_in_node_r;
+    check_in_node_r   <= rank_in_node_r;
     check_magnitude_r <= rank_magnitude_r;
   end
 

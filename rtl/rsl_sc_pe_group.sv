@@ -230,10 +230,10 @@ module rsl_sc_pe_group
 
 `ifndef SYNTHESIS
   // Both row sums again, from the computed row of two cycles back
-  logic [LIST_SIZE-1:0][WIDTH-1:0][LLR_W-1:0] check_data_r;
-  logic [LIST_SIZE-1:0][WIDTH-1:0][LLR_W-1:0] check_data_rr;
-  logic [LIST_SIZE-1:0][PENALTY_W-1:0]        check_negative;
-  logic [LIST_SIZE-1:0][PENALTY_W-1:0]        check_positive;
+  logic [LIST_SIZE-1:0][    WIDTH-1:0][LLR_W-1:0] check_data_r;
+  logic [LIST_SIZE-1:0][    WIDTH-1:0][LLR_W-1:0] check_data_rr;
+  logic [LIST_SIZE-1:0][PENALTY_W-1:0]            check_negative;
+  logic [LIST_SIZE-1:0][PENALTY_W-1:0]            check_positive;
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < LIST_SIZE; p++) check_data_r[p] <= o_data[p][WIDTH-1:0];

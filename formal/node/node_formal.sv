@@ -4,13 +4,13 @@ module node_formal #(
     parameter int LLR_W = 4,
     parameter int NODE_LLRS = 8
 ) (
-    input logic                                                           clk,
-    input logic                                                           rst_n,
-    input logic [rsl_pkg::FRAMES-1:0]                                     in_load,
-    input logic [rsl_pkg::FRAMES-1:0][rsl_pkg::N_LOG_W-1:0]               in_stage,
-    input logic [rsl_pkg::FRAMES-1:0][LIST_SIZE-1:0][NODE_LLRS-1:0][LLR_W-1:0] in_row,
-    input logic [rsl_pkg::FRAME_W-1:0]                                    in_older,
-    input logic [rsl_pkg::FRAMES-1:0]                                     in_flush
+    input logic                                                                        clk,
+    input logic                                                                        rst_n,
+    input logic [ rsl_pkg::FRAMES-1:0]                                                 in_load,
+    input logic [ rsl_pkg::FRAMES-1:0][rsl_pkg::N_LOG_W-1:0]                           in_stage,
+    input logic [ rsl_pkg::FRAMES-1:0][       LIST_SIZE-1:0][NODE_LLRS-1:0][LLR_W-1:0] in_row,
+    input logic [rsl_pkg::FRAME_W-1:0]                                                 in_older,
+    input logic [ rsl_pkg::FRAMES-1:0]                                                 in_flush
 );
 
   import rsl_pkg::FRAMES, rsl_pkg::FRAME_W, rsl_pkg::N_LOG_W;
@@ -61,9 +61,9 @@ module node_formal #(
   // Each frame's copy of its row, and the cycles since it was handed over. A
   // frame hands over its next row only once the last one came back or was
   // flushed, as the frames do.
-  logic [FRAMES-1:0]                                     busy_r;
-  logic [FRAMES-1:0][2:0]                                age_r;
-  logic [FRAMES-1:0][N_LOG_W-1:0]                        stage_r;
+  logic [FRAMES-1:0]                                          busy_r;
+  logic [FRAMES-1:0][          2:0]                           age_r;
+  logic [FRAMES-1:0][  N_LOG_W-1:0]                           stage_r;
   logic [FRAMES-1:0][LIST_SIZE-1:0][NODE_LLRS-1:0][LLR_W-1:0] row_r;
 
   for (genvar f = 0; f < FRAMES; f++) begin : g_frame
@@ -103,7 +103,7 @@ module node_formal #(
   end
 
   // Reference of the frame in the result
-  logic [N_LOG_W-1:0]                             expect_stage;
+  logic [  N_LOG_W-1:0]                           expect_stage;
   logic [LIST_SIZE-1:0][NODE_LLRS-1:0][LLR_W-1:0] expect_row;
   logic [NODE_LLRS-1:0]                           in_node;
   int                                             node_size;

@@ -11,9 +11,9 @@ module sort_reference #(
     input logic rst_n,
 
     // Request, all sources
-    input logic                                              in_valid,
-    input logic                                              in_frame,
-    input logic [   SOURCES-1:0]                             in_select,
+    input logic                                             in_valid,
+    input logic                                             in_frame,
+    input logic [   SOURCES-1:0]                            in_select,
     input logic [   SOURCES-1:0][LIST_SIZE-1:0][  PM_W-1:0] in_metric,
     input logic [   SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] in_cost,
     input logic [   SOURCES-1:0][LIST_SIZE-1:0]             in_cost_bit,
@@ -28,15 +28,15 @@ module sort_reference #(
     output logic [LIST_SIZE-1:0]             request_active,
 
     // Result of the request two cycles back
-    input  logic                              out_frame,
+    input  logic                             out_frame,
     input  logic [LIST_SIZE-1:0][PATH_W-1:0] out_parent,
-    input  logic [LIST_SIZE-1:0]              out_bit,
+    input  logic [LIST_SIZE-1:0]             out_bit,
     input  logic [LIST_SIZE-1:0][  PM_W-1:0] out_metric,
-    input  logic [LIST_SIZE-1:0]              out_active,
+    input  logic [LIST_SIZE-1:0]             out_active,
     input  logic [LIST_SIZE-1:0][COST_W-1:0] out_next_cost,
-    input  logic [LIST_SIZE-1:0]              out_next_cost_bit,
-    output logic                              valid_d2,
-    output logic                              sort_ok
+    input  logic [LIST_SIZE-1:0]             out_next_cost_bit,
+    output logic                             valid_d2,
+    output logic                             sort_ok
 );
 
   localparam int INDEX_W = PATH_W + 1;

@@ -21,12 +21,12 @@ module sort_select_formal #(
   localparam int PATH_W = $clog2(LIST_SIZE);
 
   // Sorter with the chained sort as source 0, as in the engine
-  logic                                           select_valid;
-  logic                                           select_frame;
-  logic [LIST_SIZE-1:0][   PATH_W-1:0]            select_parent;
-  logic [LIST_SIZE-1:0]                           select_bit;
-  logic [LIST_SIZE-1:0][     PM_W-1:0]            select_metric;
-  logic [LIST_SIZE-1:0]                           select_active;
+  logic                                            select_valid;
+  logic                                            select_frame;
+  logic [LIST_SIZE-1:0][   PATH_W-1:0]             select_parent;
+  logic [LIST_SIZE-1:0]                            select_bit;
+  logic [LIST_SIZE-1:0][     PM_W-1:0]             select_metric;
+  logic [LIST_SIZE-1:0]                            select_active;
   logic [LIST_SIZE-1:0][   COST_W-1:0]             select_next_cost;
   logic [LIST_SIZE-1:0]                            select_next_cost_bit;
   logic [  SOURCES-1:0][LIST_SIZE-1:0][  PM_W-1:0] source_metric;

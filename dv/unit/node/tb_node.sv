@@ -12,51 +12,51 @@ module tb_node;
   typedef logic [LIST_SIZE-1:0][NODE_LLRS-1:0][LLR_W-1:0] row_t;
 
   typedef struct {
-    int                                     frame;
-    int                                     stage;
-    int                                     due;
-    logic [LIST_SIZE-1:0][NODE_LLRS-1:0]    beta;
-    logic [LIST_SIZE-1:0]                   parity;
+    int                                         frame;
+    int                                         stage;
+    int                                         due;
+    logic [LIST_SIZE-1:0][NODE_LLRS-1:0]        beta;
+    logic [LIST_SIZE-1:0]                       parity;
     logic [LIST_SIZE-1:0][T_MAX-1:0][POS_W-1:0] position;
     logic [LIST_SIZE-1:0][T_MAX-1:0][MAG_W-1:0] magnitude;
   } expect_t;
 
-  logic clk = 1'b0;
-  logic rst_n = 1'b0;
-  int   cycle = 0;
-  int   errors = 0;
+  logic                                              clk = 1'b0;
+  logic                                              rst_n = 1'b0;
+  int                                                cycle = 0;
+  int                                                errors = 0;
 
-  logic [FRAMES-1:0]                 in_load;
-  logic [FRAMES-1:0][N_LOG_W-1:0]    in_stage;
-  row_t [FRAMES-1:0]                 in_row;
-  logic [FRAME_W-1:0]                in_older;
-  logic [FRAMES-1:0]                 in_flush;
-  logic                                                  out_valid;
-  logic [FRAME_W-1:0]                                    out_frame;
-  logic [N_LOG_W-1:0]                                    out_stage;
-  logic [LIST_SIZE-1:0][NODE_LLRS-1:0]                   out_beta;
-  logic [LIST_SIZE-1:0]                                  out_parity;
-  logic [LIST_SIZE-1:0][T_MAX-1:0][POS_W-1:0]            out_position;
-  logic [LIST_SIZE-1:0][T_MAX-1:0][MAG_W-1:0]            out_magnitude;
+  logic    [   FRAMES-1:0]                           in_load;
+  logic    [   FRAMES-1:0][  N_LOG_W-1:0]            in_stage;
+  row_t    [   FRAMES-1:0]                           in_row;
+  logic    [  FRAME_W-1:0]                           in_older;
+  logic    [   FRAMES-1:0]                           in_flush;
+  logic                                              out_valid;
+  logic    [  FRAME_W-1:0]                           out_frame;
+  logic    [  N_LOG_W-1:0]                           out_stage;
+  logic    [LIST_SIZE-1:0][NODE_LLRS-1:0]            out_beta;
+  logic    [LIST_SIZE-1:0]                           out_parity;
+  logic    [LIST_SIZE-1:0][    T_MAX-1:0][POS_W-1:0] out_position;
+  logic    [LIST_SIZE-1:0][    T_MAX-1:0][MAG_W-1:0] out_magnitude;
 
   // Model of the input rows and of the results in flight
-  bit      pending     [FRAMES];
-  bit      waited      [FRAMES];
-  row_t    model_row   [FRAMES];
-  int      model_stage [FRAMES];
-  expect_t in_flight   [$];
-  bit      serve_valid;
-  int      serve_frame;
+  bit                                                pending             [FRAMES];
+  bit                                                waited              [FRAMES];
+  row_t                                              model_row           [FRAMES];
+  int                                                model_stage         [FRAMES];
+  expect_t                                           in_flight           [     $];
+  bit                                                serve_valid;
+  int                                                serve_frame;
 
   // Counts of the cases the test must reach
-  int      checked = 0;
-  int      both_loads = 0;
-  int      back_to_back = 0;
-  int      flushed_pending = 0;
-  int      flushed_flight = 0;
-  int      size_count [3];
-  int      pinned_rows = 0;
-  int      zero_rows = 0;
+  int                                                checked = 0;
+  int                                                both_loads = 0;
+  int                                                back_to_back = 0;
+  int                                                flushed_pending = 0;
+  int                                                flushed_flight = 0;
+  int                                                size_count          [     3];
+  int                                                pinned_rows = 0;
+  int                                                zero_rows = 0;
 
   always #1 clk = ~clk;
 
@@ -200,16 +200,16 @@ module tb_node;
           end
           for (int p = 0; p < LIST_SIZE; p++) begin
             if (out_beta[p] !== expected.beta[p] || out_parity[p] !== expected.parity[p]) begin
-              $display("FAIL cycle %0d: lane %0d decisions %h parity %b, expected %h %b", cycle,
-                       p, out_beta[p], out_parity[p], expected.beta[p], expected.parity[p]);
+              $display("FAIL cycle %0d: lane %0d decisions %h parity %b, expected %h %b", cycle, p,
+                       out_beta[p], out_parity[p], expected.beta[p], expected.parity[p]);
               errors++;
             end
             for (int t = 0; t < T_MAX && t < size; t++) begin
               if (out_position[p][t] !== expected.position[p][t] ||
                   out_magnitude[p][t] !== expected.magnitude[p][t]) begin
                 $display("FAIL cycle %0d: lane %0d entry %0d is %0d/%0d, expected %0d/%0d", cycle,
-                         p, t, out_position[p][t], out_magnitude[p][t],
-                         expected.position[p][t], expected.magnitude[p][t]);
+                         p, t, out_position[p][t], out_magnitude[p][t], expected.position[p][t],
+                         expected.magnitude[p][t]);
                 errors++;
               end
             end
@@ -242,13 +242,13 @@ module tb_node;
       in_flush[f] = !idle && ($urandom_range(99) < flush_percent);
       if (in_load[f]) begin
         in_stage[f] = N_LOG_W'(FAST_STAGE_LO + $urandom_range(FAST_STAGE_HI - FAST_STAGE_LO));
-        in_row[f] = random_row(mix, in_stage[f]);
+        in_row[f]   = random_row(mix, in_stage[f]);
         if (pending[f]) back_to_back++;
         if (mix == 1) pinned_rows++;
         if (mix == 2 || mix == 4) zero_rows++;
       end else begin
         in_stage[f] = 'x;
-        in_row[f] = 'x;
+        in_row[f]   = 'x;
       end
     end
     if (&in_load) both_loads++;
@@ -283,8 +283,8 @@ module tb_node;
     end
     @(posedge clk);
 
-    $display("tb_node: %0d results checked (stage 2, 3, 4: %0d, %0d, %0d)", checked,
-             size_count[0], size_count[1], size_count[2]);
+    $display("tb_node: %0d results checked (stage 2, 3, 4: %0d, %0d, %0d)", checked, size_count[0],
+             size_count[1], size_count[2]);
     $display("tb_node: %0d cycles with both frames loading, %0d back-to-back loads", both_loads,
              back_to_back);
     $display("tb_node: %0d flushed rows waiting, %0d flushed results in flight", flushed_pending,

@@ -18,48 +18,48 @@ module tb_sort;
     int                               due;
   } expect_t;
 
-  logic                                               clk = 1'b0;
-  logic                                               rst_n = 1'b0;
-  int                                                 cycle = 0;
-  int                                                 errors = 0;
-  int                                                 checked = 0;
-  int                                                 saturated = 0;
-  int                                                 partial = 0;
-  int                                                 wide = 0;
+  logic                                                clk = 1'b0;
+  logic                                                rst_n = 1'b0;
+  int                                                  cycle = 0;
+  int                                                  errors = 0;
+  int                                                  checked = 0;
+  int                                                  saturated = 0;
+  int                                                  partial = 0;
+  int                                                  wide = 0;
 
-  logic                                               in_valid;
-  logic    [   FRAME_W-1:0]                           in_frame;
-  logic    [ LIST_SIZE-1:0][     PM_W-1:0]            in_metric;
-  logic    [ LIST_SIZE-1:0][   COST_W-1:0]            in_cost;
-  logic    [ LIST_SIZE-1:0]                           in_cost_bit;
-  logic    [ LIST_SIZE-1:0]                           in_active;
-  logic    [CANDIDATES-1:0][   COST_W-1:0]            in_next_cost;
-  logic    [CANDIDATES-1:0]                           in_next_cost_bit;
-  logic                                               out_valid;
-  logic    [   FRAME_W-1:0]                           out_frame;
-  logic    [ LIST_SIZE-1:0][   PATH_W-1:0]            out_parent;
-  logic    [ LIST_SIZE-1:0]                           out_bit;
-  logic    [ LIST_SIZE-1:0][     PM_W-1:0]            out_metric;
-  logic    [ LIST_SIZE-1:0]                           out_active;
-  logic    [ LIST_SIZE-1:0][   COST_W-1:0]            out_next_cost;
-  logic    [ LIST_SIZE-1:0]                           out_next_cost_bit;
-  expect_t                                            pending       [      $];
+  logic                                                in_valid;
+  logic    [   FRAME_W-1:0]                            in_frame;
+  logic    [ LIST_SIZE-1:0][     PM_W-1:0]             in_metric;
+  logic    [ LIST_SIZE-1:0][   COST_W-1:0]             in_cost;
+  logic    [ LIST_SIZE-1:0]                            in_cost_bit;
+  logic    [ LIST_SIZE-1:0]                            in_active;
+  logic    [CANDIDATES-1:0][   COST_W-1:0]             in_next_cost;
+  logic    [CANDIDATES-1:0]                            in_next_cost_bit;
+  logic                                                out_valid;
+  logic    [   FRAME_W-1:0]                            out_frame;
+  logic    [ LIST_SIZE-1:0][   PATH_W-1:0]             out_parent;
+  logic    [ LIST_SIZE-1:0]                            out_bit;
+  logic    [ LIST_SIZE-1:0][     PM_W-1:0]             out_metric;
+  logic    [ LIST_SIZE-1:0]                            out_active;
+  logic    [ LIST_SIZE-1:0][   COST_W-1:0]             out_next_cost;
+  logic    [ LIST_SIZE-1:0]                            out_next_cost_bit;
+  expect_t                                             pending           [      $];
 
   // The request goes to one source of the sorter, and the others carry garbage
-  logic    [   SOURCES-1:0]                           in_select;
-  logic    [   SOURCES-1:0][LIST_SIZE-1:0][ PM_W-1:0] source_metric;
+  logic    [   SOURCES-1:0]                            in_select;
+  logic    [   SOURCES-1:0][LIST_SIZE-1:0][  PM_W-1:0] source_metric;
   logic    [   SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] source_cost;
   logic    [   SOURCES-1:0][LIST_SIZE-1:0]             source_cost_bit;
-  logic    [   SOURCES-1:0][LIST_SIZE-1:0]            source_active;
-  int                                                 source_used   [SOURCES];
+  logic    [   SOURCES-1:0][LIST_SIZE-1:0]             source_active;
+  int                                                  source_used       [SOURCES];
 
   always #1 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
 
   rsl_metric_sort u_dut (
-      .i_clk     (clk),
-      .i_rst_n   (rst_n),
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
       .i_valid        (in_valid),
       .i_frame        (in_frame),
       .i_select       (in_select),
@@ -186,7 +186,8 @@ module tb_sort;
         default: begin
           // Values near 0 and near 2,046, with many ties
           in_metric[p] = PM_W'($urandom_range(1) ? PM_MAX - $urandom_range(2) : $urandom_range(2));
-          in_cost[p] = COST_W'($urandom_range(1) ? COST_MAX - $urandom_range(2) : $urandom_range(2));
+          in_cost[p] =
+              COST_W'($urandom_range(1) ? COST_MAX - $urandom_range(2) : $urandom_range(2));
           in_cost_bit[p] = $urandom_range(1);
         end
       endcase
@@ -195,7 +196,7 @@ module tb_sort;
     // Inactive paths carry garbage, which must not matter
     for (int p = 0; p < LIST_SIZE; p++) begin
       if (!in_active[p]) begin
-        in_metric[p] = ($urandom_range(3) == 0) ? 'x : PM_W'($urandom);
+        in_metric[p]   = ($urandom_range(3) == 0) ? 'x : PM_W'($urandom);
         in_cost[p]     = COST_W'($urandom);
         in_cost_bit[p] = $urandom_range(1);
       end
@@ -210,24 +211,24 @@ module tb_sort;
     for (int s = 0; s < SOURCES; s++) begin
       in_select[s] = (s == source);
       if (s == source) begin
-        source_metric[s] = in_metric;
+        source_metric[s]   = in_metric;
         source_cost[s]     = in_cost;
         source_cost_bit[s] = in_cost_bit;
-        source_active[s] = in_active;
+        source_active[s]   = in_active;
       end else begin
         for (int p = 0; p < LIST_SIZE; p++) begin
-          source_metric[s][p] = ($urandom_range(3) == 0) ? 'x : PM_W'($urandom);
+          source_metric[s][p]   = ($urandom_range(3) == 0) ? 'x : PM_W'($urandom);
           source_cost[s][p]     = COST_W'($urandom);
           source_cost_bit[s][p] = $urandom_range(1);
-          source_active[s][p] = $urandom_range(1);
+          source_active[s][p]   = $urandom_range(1);
         end
       end
     end
 
     in_valid = 1'b1;
     in_frame = FRAME_W'($urandom_range(FRAMES - 1));
-    expected = reference(in_metric, in_cost, in_cost_bit, in_active, in_next_cost,
-                         in_next_cost_bit);
+    expected =
+        reference(in_metric, in_cost, in_cost_bit, in_active, in_next_cost, in_next_cost_bit);
     for (int p = 0; p < LIST_SIZE; p++) begin
       if (in_active[p] && in_cost[p] > LLR_MAX) begin
         wide++;
@@ -235,7 +236,7 @@ module tb_sort;
       end
     end
     expected.frame = in_frame;
-    expected.due = cycle + 2;
+    expected.due   = cycle + 2;
     pending.push_back(expected);
   endtask
 
@@ -268,8 +269,8 @@ module tb_sort;
           end
           if (expected.active[j] && (out_next_cost[j] !== expected.next_cost[j] ||
                                       out_next_cost_bit[j] !== expected.next_cost_bit[j])) begin
-            $display("FAIL cycle %0d: survivor %0d next cost %0d/%0d, expected %0d/%0d", cycle,
-                     j, out_next_cost[j], out_next_cost_bit[j], expected.next_cost[j],
+            $display("FAIL cycle %0d: survivor %0d next cost %0d/%0d, expected %0d/%0d", cycle, j,
+                     out_next_cost[j], out_next_cost_bit[j], expected.next_cost[j],
                      expected.next_cost_bit[j]);
             errors++;
           end
@@ -289,10 +290,10 @@ module tb_sort;
     int sent;
     int gap_percent;
 
-    in_valid  = 1'b0;
-    in_frame  = '0;
+    in_valid = 1'b0;
+    in_frame = '0;
     in_metric = '0;
-    in_cost   = '0;
+    in_cost = '0;
     in_cost_bit = '0;
     in_active = '0;
     in_next_cost = '0;
@@ -311,17 +312,17 @@ module tb_sort;
       @(negedge clk);
       gap_percent = ((sent / 1000) % 2 == 0) ? 0 : 40;
       if ($urandom_range(99) < gap_percent) begin
-        in_valid      = 1'b0;
-        in_metric     = 'x;
-        in_cost       = 'x;
-        in_cost_bit   = 'x;
-        in_next_cost  = 'x;
+        in_valid         = 1'b0;
+        in_metric        = 'x;
+        in_cost          = 'x;
+        in_cost_bit      = 'x;
+        in_next_cost     = 'x;
         in_next_cost_bit = 'x;
-        in_select     = '0;
-        source_metric = 'x;
-        source_cost   = 'x;
-        source_cost_bit = 'x;
-        source_active = 'x;
+        in_select        = '0;
+        source_metric    = 'x;
+        source_cost      = 'x;
+        source_cost_bit  = 'x;
+        source_active    = 'x;
       end else begin
         drive_request(sent % 6);
         sent++;

@@ -7,23 +7,23 @@ module tb_sort_chain;
   localparam int CANDIDATES = 2 * LIST_SIZE;
   localparam int SOURCES = FRAMES + 1;
 
-  logic                                            clk = 1'b0;
-  logic                                            rst_n = 1'b0;
-  logic                                            in_valid;
-  logic                                            in_frame;
-  logic [   SOURCES-1:0]                           in_select;
-  logic [   SOURCES-1:0][LIST_SIZE-1:0][ PM_W-1:0] in_metric;
+  logic                                             clk = 1'b0;
+  logic                                             rst_n = 1'b0;
+  logic                                             in_valid;
+  logic                                             in_frame;
+  logic [   SOURCES-1:0]                            in_select;
+  logic [   SOURCES-1:0][LIST_SIZE-1:0][  PM_W-1:0] in_metric;
   logic [   SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] in_cost;
   logic [   SOURCES-1:0][LIST_SIZE-1:0]             in_cost_bit;
-  logic [   SOURCES-1:0][LIST_SIZE-1:0]            in_active;
-  logic [CANDIDATES-1:0][   COST_W-1:0]            in_next_cost;
-  logic [CANDIDATES-1:0]                           in_next_cost_bit;
+  logic [   SOURCES-1:0][LIST_SIZE-1:0]             in_active;
+  logic [CANDIDATES-1:0][   COST_W-1:0]             in_next_cost;
+  logic [CANDIDATES-1:0]                            in_next_cost_bit;
 
-  int                                              errors = 0;
-  int                                              checked = 0;
-  int                                              chained = 0;
-  int                                              chained_twice = 0;
-  logic [           3:0]                           chain_history;
+  int                                               errors = 0;
+  int                                               checked = 0;
+  int                                               chained = 0;
+  int                                               chained_twice = 0;
+  logic [           3:0]                            chain_history;
 
   always #1 clk = ~clk;
 
@@ -34,12 +34,12 @@ module tb_sort_chain;
       .SOURCES  (SOURCES),
       .CHAIN    (1'b1)
   ) u_harness (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (in_valid),
-      .in_frame   (in_frame),
-      .in_select  (in_select),
-      .in_metric  (in_metric),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (in_valid),
+      .in_frame        (in_frame),
+      .in_select       (in_select),
+      .in_metric       (in_metric),
       .in_cost         (in_cost),
       .in_cost_bit     (in_cost_bit),
       .in_active       (in_active),
@@ -52,12 +52,12 @@ module tb_sort_chain;
       .PM_W     (PM_W),
       .COST_W   (COST_W)
   ) u_select_harness (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (in_valid),
-      .in_frame   (in_frame),
-      .in_select  (in_select),
-      .in_metric  (in_metric),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (in_valid),
+      .in_frame        (in_frame),
+      .in_select       (in_select),
+      .in_metric       (in_metric),
       .in_cost         (in_cost),
       .in_cost_bit     (in_cost_bit),
       .in_active       (in_active),
@@ -143,16 +143,16 @@ module tb_sort_chain;
   always @(posedge clk) chain_history <= {chain_history[2:0], in_valid && in_select[0]};
 
   initial begin
-    in_valid      = 1'b0;
-    in_frame      = 1'b0;
-    in_select     = '0;
-    in_metric     = '0;
-    in_cost       = '0;
-    in_cost_bit   = '0;
-    in_active     = '0;
-    in_next_cost  = '0;
+    in_valid         = 1'b0;
+    in_frame         = 1'b0;
+    in_select        = '0;
+    in_metric        = '0;
+    in_cost          = '0;
+    in_cost_bit      = '0;
+    in_active        = '0;
+    in_next_cost     = '0;
     in_next_cost_bit = '0;
-    chain_history = '0;
+    chain_history    = '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -164,7 +164,7 @@ module tb_sort_chain;
       // Unselected sources and the unused chain inputs carry garbage
       for (int s = 0; s < SOURCES; s++) begin
         for (int p = 0; p < LIST_SIZE; p++) begin
-          in_metric[s][p] = ($urandom_range(3) == 0) ? 'x : PM_W'($urandom);
+          in_metric[s][p]   = ($urandom_range(3) == 0) ? 'x : PM_W'($urandom);
           in_cost[s][p]     = COST_W'($urandom);
           in_cost_bit[s][p] = $urandom_range(1);
           in_active[s][p]   = $urandom_range(1);
