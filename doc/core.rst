@@ -152,36 +152,9 @@ Path memory (``rsl_path_mem``)
 
 Metric sorter (``rsl_metric_sort``)
    Shared by both frames, one request a cycle, results two cycles later.
-
-   .. list-table::
-      :header-rows: 1
-
-      * - Port
-        - Dir
-        - Meaning
-      * - ``i_valid``, ``i_frame``, ``i_select[SOURCES]``
-        - in
-        - request, and its one-hot source (0 the chained sort, 1 + f
-          frame f)
-      * - ``i_metric[SOURCES][LIST_SIZE]`` (``PM_W``),
-          ``i_llr[SOURCES][LIST_SIZE]`` (``LLR_W``, signed),
-          ``i_active[SOURCES][LIST_SIZE]``
-        - in
-        - path metrics, the leaf LLR of each path, active paths, per source
-      * - ``i_next_llr[2 LIST_SIZE]`` (``LLR_W``, signed)
-        - in
-        - second-bit LLR of candidate 2p + b, carried for a chained sort
-      * - ``o_valid``, ``o_frame``
-        - out
-        - result, exactly two cycles after the request
-      * - ``o_parent[LIST_SIZE]`` (``PATH_W``), ``o_bit[LIST_SIZE]``,
-          ``o_metric[LIST_SIZE]`` (``PM_W``), ``o_active[LIST_SIZE]``
-        - out
-        - survivor j comes from path ``o_parent[j]`` with bit
-          ``o_bit[j]``, with its normalised metric
-      * - ``o_next_llr[LIST_SIZE]`` (``LLR_W``, signed)
-        - out
-        - second-bit LLR of survivor j, the chained sort's leaf LLR
+   It takes a cost per path and the choice that cost is charged to, and
+   carries each candidate's next cost for a chained sort. Its ports are in
+   the engine page (Sorter and node unit ports).
 
 CRC and early termination (``rsl_crc_et``)
    Per frame and path: a 24-bit accumulator, a 4-bit alive mask and the

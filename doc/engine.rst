@@ -53,6 +53,19 @@ leaf unit turns the two LLRs of a stage-1 node into the first bit's LLR
 (F) and the second bit's LLR for both values of the first bit (G with 0 and
 with 1). The first bit's decision later picks one of the two per path.
 
+Two fetch flags keep a computed row out of the path memory. With
+``i_rate0`` the row belongs to a rate-0 or repetition node. The group then
+sums, per lane and over the row, the magnitudes of the negative LLRs
+(``o_penalty``) and of the positive ones (``o_penalty_pos``), both in
+``PENALTY_W`` bits and both two cycles after the compute cycle with the same
+valid, frame, first-row and last-row flags. The frame adds up these row sums
+over every row of the node, so a repetition node can be decoded at any stage
+from 2 up, including the multi-row nodes of group A. With ``i_node`` the row
+belongs to a rate-1 or SPC node of child stage 2 to 4, which only groups B, C
+and D produce. The row is shown on ``o_data`` with ``o_node_valid`` and
+``o_frame`` in the compute cycle, and the node unit registers it there. The
+engine ties ``i_node`` low until the frames issue fast nodes.
+
 Schedule of one frame
 ---------------------
 
@@ -307,6 +320,123 @@ of setup and +56.2 ps of hold slack at the slow corner and +774.9 ps and
 +17.1 ps at the fast one. ``make equiv`` proves the routed netlist equal to
 the RTL at that size.
 
+Sorter and node unit ports
+--------------------------
+
+The sorter (``rsl_metric_sort``) sees a cost per path instead of an LLR.
+Candidate 2p + b has the value m(p) + c(p) when b equals the path's charged
+choice and m(p) otherwise. A leaf bit with LLR l costs the magnitude of l
+and charges b = 1 when l is 0 or more and b = 0 when l is negative, so
+l = 0 costs nothing. The engine makes this conversion in front of the sorter, and turns
+the carried cost of a chained sort back into the LLR that the frame keeps,
+so the frames' ports and standard decoding are unchanged. A node's cost can
+use all 10 bits. Every candidate value stays at or below 2,046, so the
+comparators are as wide as before. Results leave exactly two cycles after
+the request, one request a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_valid``, ``i_frame``, ``i_select[SOURCES]``
+     - in
+     - request and its one-hot source (0 the chained sort, 1 + f frame f)
+   * - ``i_metric[SOURCES][LIST_SIZE]`` (``PM_W``), ``i_active[SOURCES][LIST_SIZE]``
+     - in
+     - path metrics and active paths, per source
+   * - ``i_cost[SOURCES][LIST_SIZE]`` (``COST_W``, 10 bits), ``i_cost_bit[SOURCES][LIST_SIZE]``
+     - in
+     - cost of each path and the choice b it is charged to
+   * - ``i_next_cost[2 LIST_SIZE]`` (``COST_W``), ``i_next_cost_bit[2 LIST_SIZE]``
+     - in
+     - cost and charged choice of candidate 2p + b's next sort, sampled with
+       the request
+   * - ``o_valid``, ``o_frame``
+     - out
+     - result, two cycles after the request
+   * - ``o_parent[LIST_SIZE]``, ``o_bit[LIST_SIZE]``, ``o_metric[LIST_SIZE]``, ``o_active[LIST_SIZE]``
+     - out
+     - survivor j comes from path ``o_parent[j]`` with choice ``o_bit[j]``
+       and its normalised metric
+   * - ``o_next_cost[LIST_SIZE]``, ``o_next_cost_bit[LIST_SIZE]``
+     - out
+     - the next cost and charged choice of survivor j, which the chained
+       source uses as its costs
+
+The node unit (``rsl_sc_node``) serves both frames. Each frame has one input
+register for a node row of every lane (``NODE_LLRS`` LLRs, of which the first
+Nv = 2^stage count). A row shown in cycle C is registered at the end of C
+and normally enters the rank stage in C + 1. When both frames deliver a row
+in the same cycle, the older frame's (``i_older``) goes first and the other
+one a cycle later, and a row that has waited a cycle always goes before a
+new one. The rank stage forms per lane the hard decisions (an LLR of 0 or
+more decides 0), their parity over Nv and the rank of each position, that is
+the number of positions with a smaller magnitude or an equal one at a lower
+index. The select stage then picks the T_MAX = LIST_SIZE least reliable
+positions by rank. The result is shown for one cycle in C + 3, or C + 4
+after a wait. For example, if frame 1 is older and both frames show a row in
+cycle 100, frame 1's result comes in cycle 103 and frame 0's in cycle 104.
+
+A flush of frame f clears that frame's input row and its entries of both
+pipeline registers at the end of the flush cycle, so no result of the frame
+leaves after it. A result already on the outputs in the flush cycle itself
+is still shown there, and the frame ignores it. A frame must not load a new
+row while its previous one still waits, which an assertion checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_load[FRAMES]``, ``i_stage[FRAMES]`` (``N_LOG_W``)
+     - in
+     - frame f shows a node row of child stage 2 to 4 in this cycle
+   * - ``i_row[FRAMES][LIST_SIZE][NODE_LLRS]`` (``LLR_W``)
+     - in
+     - the row of every lane, from group B, C or D's compute stage.
+       Positions at or past Nv are ignored.
+   * - ``i_older`` (``FRAME_W``)
+     - in
+     - the frame that started first
+   * - ``i_flush[FRAMES]``
+     - in
+     - drop frame f's row and its work in the pipeline
+   * - ``o_valid``, ``o_frame``, ``o_stage``
+     - out
+     - result, three or four cycles after the row was shown
+   * - ``o_beta[LIST_SIZE][NODE_LLRS]``, ``o_parity[LIST_SIZE]``
+     - out
+     - hard decisions (1 for a negative LLR, 0 past Nv) and their parity
+   * - ``o_position[LIST_SIZE][T_MAX]`` (``NODE_POS_W``),
+       ``o_magnitude[LIST_SIZE][T_MAX]`` (``NODE_MAG_W``)
+     - out
+     - the least reliable positions in ascending magnitude, the lower
+       position first on ties, with their magnitudes
+
+A rate-1 node uses the first min(L − 1, Nv) entries and an SPC node the
+first min(L, Nv). When Nv is smaller than T_MAX (Nv = 4 at list 8), the
+entries from Nv on are don't-care. The unit shows them as zero.
+
+Both units were synthesized alone at the slow corner with the 2,604 ps
+clock. The node unit's worst path runs from ``i_older`` through the pick of
+the waiting row into the rank registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells (of them registers)
+     - Worst setup slack
+   * - ``make synth TOP=rsl_metric_sort``
+     - 9,874 (682)
+     - +498.0 ps
+   * - ``make synth TOP=rsl_sc_node``
+     - 31,321 (4,501)
+     - +101.1 ps
+
 Assertions
 ----------
 
@@ -357,5 +487,15 @@ Assertions
    * - ``rsl_sc_engine``
      - the outcome stays valid and unchanged while ``i_outcome_ready`` is low
        (unless an abort or a clear comes in that cycle)
+   * - ``rsl_sc_pe_group``
+     - both row sums equal the sums of the computed row's negative and
+       positive magnitudes, and no fetch is flagged both rate-0 and node
+   * - ``rsl_sc_node``
+     - the chosen entries lie inside the node, carry their positions'
+       magnitudes, rise in (magnitude, position) order, and no other
+       position of the node ranks before the last of them
+   * - ``rsl_sc_node``
+     - a frame loads only when its input register is free, a waiting row is
+       served in the next cycle, and no LLR inside the node is −128
    * - ``rsl_dec_core``
      - ``o_abort_busy`` is never high for more than 8 cycles in a row

@@ -69,7 +69,12 @@ Invariants
        (``formal/sort``). The select among the chained sort and the two
        frames is proved against a one-source sorter at list size 4 and at
        full size, and ``sort_chain_unit`` checks the chained sort with its
-       carried second-bit LLRs at full size.
+       carried next costs at full size.
+   * - The node unit picks the least reliable positions of each lane in
+       ascending magnitude, the lower position first on ties
+     - concurrent assertion in ``rsl_sc_node``, the node unit tests
+       (``node_unit``, ``node_unit_seed2``) against a behavioural sort, and a
+       proof at 3-bit magnitudes, 8 LLRs and list size 4 (``formal/node``)
    * - Path buffers are never double-allocated or leaked
      - concurrent assertions in ``rsl_path_mem``, and a proof of the same
        assertions at list size 4 and 4-bit LLRs (``formal/path_mem``)
@@ -80,7 +85,7 @@ Invariants
 Proofs
 ------
 
-Three units are proved with SymbiYosys, at reduced sizes except for one task
+Four units are proved with SymbiYosys, at reduced sizes except for one task
 of the sorter. ``make formal`` runs every task of ``formal/*/*.sby`` in
 parallel, prints a ``PASS`` or ``FAIL`` line per task with its mode and
 depth, and ends with ``N passed, N failed``. A task that ends undecided,
@@ -88,14 +93,11 @@ runs out of time (``FORMAL_TIMEOUT``, 1,200 s) or whose proof folder is
 missing counts as failed. Each proved property also stands as a concurrent
 assertion in the RTL, so it is checked in every simulation at full size.
 
-The times below are from one ``make formal JOBS=3`` on a shared 8-core
-machine with a load of 12 to 48, where the whole run took 583 s. With a job
-per task the wall time is close to that of the sorter's induction, the
-longest task. CI runs the proofs beside the simulations, which is why the
-time limit is twice the longest task seen here.
-The three select rows come from a later run of the same command at a load
-of 46 to 76, in which the whole run took 848 s and ``sort prove`` took
-808 s.
+The times below are from one ``make formal JOBS=2`` on a shared 8-core
+machine with a load of about 40 to 70, after the sorter took costs instead
+of LLRs and the node proof was added. The whole run took 620 s. CI runs the
+proofs beside the simulations, which is why the time limit is well above
+the longest task seen here.
 
 .. list-table::
    :header-rows: 1
@@ -105,31 +107,37 @@ of 46 to 76, in which the whole run took 848 s and ``sort prove`` took
      - Time
    * - ``sort prove``
      - smtbmc, Bitwuzla
-     - 544 s
+     - 316 s
    * - ``sort cover``
      - smtbmc, Bitwuzla
      - 3 s
    * - ``sort select_prove``
      - smtbmc, Bitwuzla
-     - 12 s
+     - 22 s
    * - ``sort select_cover``
      - smtbmc, Bitwuzla
-     - 7 s
+     - 9 s
    * - ``sort select_full``
      - smtbmc, Bitwuzla
-     - 154 s
+     - 128 s
+   * - ``node prove``
+     - smtbmc, Bitwuzla
+     - 266 s
+   * - ``node cover``
+     - smtbmc, Bitwuzla
+     - 6 s
    * - ``path_mem prove``
      - smtbmc, Bitwuzla
-     - 56 s
+     - 65 s
    * - ``path_mem cover``
      - smtbmc, Bitwuzla
-     - 38 s
+     - 48 s
    * - ``seq bmc``
      - ABC ``bmc3``
-     - 144 s
+     - 158 s
    * - ``seq cover``
      - smtbmc, Yices
-     - 89 s
+     - 96 s
 
 .. list-table::
    :header-rows: 1
@@ -142,7 +150,7 @@ of 46 to 76, in which the whole run took 848 s and ``sort prove`` took
      - list size 4, 6-bit metrics, one request source
      - k-induction, depth 6
      - the survivors are the four smallest candidates in rank order, each
-       with its candidate's second-bit LLR
+       with its candidate's next cost and charged choice (6-bit costs)
    * - ``formal/sort``, select tasks
      - list size 4 and 6-bit metrics, and full size (``select_full``),
        three request sources
@@ -150,6 +158,14 @@ of 46 to 76, in which the whole run took 848 s and ``sort prove`` took
      - the sorter's stage-1 flops and results equal those of a one-source
        sorter given the selected request, with the chained sort fed from
        the sorter's own outputs
+   * - ``formal/node``
+     - list size 4, 4-bit LLRs (3-bit magnitudes), 8 LLRs per row, both
+       frames
+     - k-induction, depth 6
+     - every result equals the sort of its frame's own row (hard decisions,
+       parity, the four least reliable positions of Nv = 4 or 8 with their
+       magnitudes), each frame's result comes within four cycles of its row,
+       and a frame has exactly one row or result in the unit while it waits
    * - ``formal/path_mem``
      - list size 4, 4-bit LLRs, all nine stages
      - k-induction, depth 4
@@ -164,12 +180,15 @@ of 46 to 76, in which the whole run took 848 s and ``sort prove`` took
 
 The select tasks run the sorter with three sources, wired as in the
 engine (the chained sort is source 0 and takes the survivors, their metrics
-and their second-bit LLRs from the sorter's own output flops), beside a
+and their next costs from the sorter's own output flops), beside a
 one-source sorter that is handed the selected request. They assert that
 after every request both hold the same stage-1 values, candidate flags,
-comparisons, second-bit LLRs and frame, and that their results are equal.
+comparisons, next costs and frame, and that their results are equal.
 The one-source proof then says that the result is the sort of the selected
-request, chained ones included, at list size 4. At full size only the
+request, chained ones included, at list size 4. Both harnesses take the
+selected request from one shared module (``formal/sort/sort_reference.sv``),
+which also holds the behavioural check of a result that the one-source proof
+and ``sort_chain_unit`` use. At full size only the
 select itself is proved. The stage-1 assertion reads the sorter's
 flops by name, which is what lets the induction close at depth 3. Note that
 these properties are concurrent assertions of the two harnesses, not of the
@@ -180,6 +199,15 @@ results. A direct proof of the three-source sorter against the sort itself
 also closed by induction at depth 3, but it took 1,218 s (325 s of
 processor time) on the loaded machine, over the time limit, so it is not a
 task.
+
+The node proof drives both frames' rows, stages, flushes and the older
+frame freely, under the rule that a frame hands over its next row only
+after its last result came back or was flushed, which is how the frames use
+the unit. The harness keeps each frame's own copy of its row and checks
+every result against it, so the serving order and the flushes are checked
+along with the selection. The third assertion reads the unit's valid
+registers by name. Without it the induction found an unreachable state
+with two results of one frame in flight.
 
 The path memory proof reads the assertions at the end of ``rsl_path_mem``
 themselves. Its harness drives every input freely under four rules of the
