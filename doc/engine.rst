@@ -294,9 +294,11 @@ every unit present: both frames with their path memories, all five PE
 groups, the leaf unit, the sorter with its chained source and the CRC unit.
 The pipeline depths do not change. N = 128 is the smallest size at which
 group A reads the path memory (parent stage 6) as well as the mother-code
-buffer, from which it fetches two rows per operation. At both sizes the worst
+buffer, from which it fetches two rows per operation. At full size the worst
 path runs from one frame's next operation through the unit arbitration into
-the other frame's partial sums. The test ``engine_reduced`` runs the engine
+the other frame's partial sums, and at the reduced size from a frame's
+operation stage through the arbitration into group A's operand registers.
+The test ``engine_reduced`` runs the engine
 testbench at this size on ``dv/tests/cases/engine/reduced.txt``, which the
 model decodes with a list of four. A few of those cases decode differently
 with a list of two or eight.
@@ -308,13 +310,16 @@ with a list of two or eight.
      - Cells (of them registers)
      - Worst setup slack, slow corner, 2,604 ps clock
    * - full size
-     - 562,840 (95,895)
-     - +9.7 ps
+     - 563,287 (95,919)
+     - +103.0 ps
    * - ``SYNTH_PARAMS="LIST_SIZE=4 LOG_N_MAX=7"``
-     - 151,310 (20,845)
-     - +269.3 ps
+     - 151,854 (20,857)
+     - +340.7 ps
 
-Laid out by ``make pnr`` at that size, the engine takes 200,871 cells with
+These are with the sorter's cost interface and the groups' positive sums,
+while the node unit is not yet in the engine. The layout below was made
+before those changes and has not been repeated. Laid out by ``make pnr``
+at that size, the engine takes 200,871 cells with
 its hold buffers, routes every net with no DRC violation, and has +577.9 ps
 of setup and +56.2 ps of hold slack at the slow corner and +774.9 ps and
 +17.1 ps at the fast one. ``make equiv`` proves the routed netlist equal to
