@@ -156,3 +156,221 @@ a CRC leaf are chosen, and reports ``nodci`` for every slot. Alive bits are
 only ever cleared and are inherited by survivors, so such a decode would end
 with ``nodci`` anyway. Records are therefore identical with and without early
 termination, except for the cycle count.
+
+Fast nodes
+----------
+
+In fast mode the decoder takes whole constituent nodes of the tree in one
+step instead of descending to their leaves. The list size, the leaf rules,
+the sort ranking, the CRC rules and the winner rule stay as above, but a
+fast node charges its paths differently from the leaves it replaces, so
+metrics and, for marginal candidates, outcomes differ from the standard
+decoder. Everything in this section applies to fast mode only.
+
+Mode
+~~~~
+
+``CTRL.FAST_NODES`` selects the mode. It is latched into a slot when the
+slot's ``slot_open`` is admitted, every decode of the slot runs in that mode
+(``dec_job_t.fast_nodes``), and the slot's result records and its
+``slot_done`` carry it. With the mode off, every record is bit for bit the
+record of the standard decoder except for the mode flag.
+
+Node types
+~~~~~~~~~~
+
+Every node of stages 2 to 8 gets one type from the frozen mask, where
+leaves at or above N count as frozen, as they do for the all-frozen flags.
+Node j of stage s covers leaves j 2^s to (j + 1) 2^s - 1 and sits at entry
+``frozen_node_offset(s) + j`` of ``code_tables_t.node_type``, computed with
+N_MAX = 512, so the map has 254 entries for every code.
+
+============  =====  ================================================
+Type          Value  Frozen leaves of the node
+============  =====  ================================================
+mixed         0      any pattern not listed below
+rate-0        1      all
+repetition    2      all but the last
+rate-1        3      none
+SPC           4      only the first
+============  =====  ================================================
+
+A node wholly at or above N is therefore rate-0, and a node of a stage
+above n, which holds N's leaves and padding, is rate-0 or mixed. Neither is
+ever visited. The root of a code of N = 512 is not in the map and is always
+descended.
+
+Traversal
+~~~~~~~~~
+
+The tree is walked as in the standard decoder, and each node of stage 2 or
+higher is looked up before it is descended:
+
+- a rate-0 or repetition node is decoded whole at every stage from 2 up
+- a rate-1 or SPC node is decoded whole at stages 2 to 4 (4, 8 or 16 LLRs)
+  and descended above stage 4 like a mixed node, so its children are looked
+  up in turn
+- a mixed node is descended
+
+A stage-1 node is decoded as two leaves exactly as in the standard decoder,
+whatever its leaves are. A rate-0 node keeps the rule of the section
+"Leaf decisions and path metrics". For example, the level-16 code (K = 164,
+E = 1,728, N = 512) breaks into 49 nodes in decoding order: 10 rate-0, 12
+repetition (the first of them with 128 LLRs), 12 SPC (seven of 4, three of
+8 and two of 16 LLRs), 7 rate-1 (two of 4, two of 8 and three of 16) and 8
+leaf pairs, with 119 sorts in all.
+
+In the rules below a node has Nv LLRs, α(p) is the vector of LLRs of active
+path p when the node is entered, as F and G produce it (8-bit, -127 to
++127), and L is the list size. The hard decision of an LLR is 0 when it is
+0 or more and 1 when it is negative, and β(p) is the vector of hard
+decisions. The least reliable positions i_1 to i_Nv of a path are its
+positions ordered by |α| from smallest to largest, with the lower position
+first on ties.
+
+Sorts inside a node
+~~~~~~~~~~~~~~~~~~~
+
+Every split of a node is one sort with the ranking of an information leaf.
+Active path q gives two candidates: 2q with value v = m(q) + c0(q) and
+2q + 1 with v = m(q) + c1(q), where c0 and c1 are the costs of the two
+choices given below. Values go up to 2,046 and are ranked before any
+saturation, by validity, then by v, then by candidate index. Survivor j
+becomes path j with metric min(1023, v - v0). While the list is not yet
+full, a sort keeps all 2A candidates of A active paths, so the list doubles
+with every split until it holds L paths. Every path state (LLR buffers,
+partial sums, history, CRC accumulator, alive bits and the node state
+below) follows the survivor map of each split.
+
+A node's own state per path is its current β, its entry ancestor e(q) (the
+path that entered the node and whose α and positions it uses) and, for an
+SPC node, whether i_1 is flipped. A survivor takes all three from its
+parent, and its choice then changes β as given for the node type.
+
+Repetition nodes
+~~~~~~~~~~~~~~~~
+
+For every active path the node's sums over all Nv LLRs are, in 16 bits:
+
+- s0(p), the sum of |α| over the negative LLRs, the cost of all leaves 0
+- s1(p), the sum of α over the positive LLRs, the cost of all leaves 1
+
+The common part min(s0, s1) is applied first, through the rate-0 update of
+the section "Leaf decisions and path metrics" (full precision inside,
+normalised by the smallest, saturating at 1,023). One sort follows, with
+c0 = min(s0 - min(s0, s1), 1023) and c1 = min(s1 - min(s0, s1), 1023), so
+the cheaper choice costs 0 and the other min(|s1 - s0|, 1023). Candidate
+2q + b sets every leaf of the node to b. The sums reach 16,256 for the
+128-LLR node of the level-16 code, and splitting them this way keeps both
+values within 2,046.
+
+Rate-1 nodes
+~~~~~~~~~~~~
+
+A rate-1 node makes T = min(L - 1, Nv) splits, t = 1 to T, one after the
+other. Every path starts with β(p) and e(p) = p. In split t, candidate 2q
+keeps β(q) at cost 0, and candidate 2q + 1 flips position i_t of its entry
+ancestor e(q) at cost |α_{i_t}| of that ancestor. With a list of eight that
+is 4 splits for a node of 4 LLRs and 7 for nodes of 8 and 16 LLRs.
+
+SPC nodes
+~~~~~~~~~
+
+For every active path the parity of β(p) is computed first. A path of odd
+parity flips position i_1 and is charged |α_{i_1}|, and a path of even
+parity is charged 0, both through the rate-0 update. Then with
+T = min(L, Nv) the node makes T - 1 splits, t = 2 to T. In split t,
+candidate 2q keeps β(q) at cost 0, and candidate 2q + 1 flips positions i_t
+and i_1 together (those of e(q)) at a cost of:
+
+- |α_{i_t}| + |α_{i_1}| when i_1 of path q agrees with its hard decision
+- |α_{i_t}| - |α_{i_1}| when it does not
+
+The cost is never negative and at most 254. Position i_t is never flipped
+before split t, and every path leaves the node with even parity.
+
+Partial sums, bits and CRC
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+At the node's end the β of each path is the node's partial sums, all b for
+a repetition node. The node's bits in the u domain are u = β G_Nv, the
+node's own polar transform (for Nv = 4, u = (β0 xor β1 xor β2 xor β3,
+β1 xor β3, β2 xor β3, β3)), and its information leaves are:
+
+- all Nv for a rate-1 node
+- 1 to Nv - 1 for an SPC node, whose u(0) is 0
+- the last for a repetition node, whose other u bits are 0
+
+After the node's last split, each final path takes the CRC accumulator,
+alive bits and history of its entry ancestor, as the survivor maps carry
+them, and then applies the node's information bits one by one in
+increasing leaf order with the rules of the section "CRC, RNTI and the
+winner". The information count of the decode is unchanged, and every
+information leaf is applied exactly once, by a leaf sort or by its node.
+
+Early termination and the winner
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With early termination enabled, a fast-mode decode stops once no active
+path is alive for any RNTI slot after the last information bit of a node
+is applied, or after the survivors of a CRC leaf as before. The record is
+the same as without early termination, except for the cycle count. The
+winner is chosen after the last node or leaf, by the rule of the section
+"CRC, RNTI and the winner".
+
+Example: an SPC node with odd parity
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Take a node of 4 LLRs with a list of eight and two active paths:
+
+====  ======  ==================  ========  =======================  ====
+Path  Metric  α                   β         i_1, i_2, i_3, i_4       Cost
+====  ======  ==================  ========  =======================  ====
+0     0       +5, -2, +7, +1      0 1 0 0   3, 1, 0, 2               1
+1     3       -4, -6, +3, +2      1 1 0 0   3, 2, 0, 1               0
+====  ======  ==================  ========  =======================  ====
+
+Path 0 has odd parity, so it flips position 3 (β = 0 1 0 1) and is charged
+1, and the rate-0 update leaves metrics 0 and 2. In split 2, path 0's i_1
+disagrees with its hard decision, so its flip costs |α_1| - |α_3| = 1,
+while path 1's flip costs |α_2| + |α_3| = 5. The candidates are 0, 1, 2
+and 7, all four survive, and the new paths are:
+
+====  =============  ========  ======  =============
+Path  From           β         Metric  i_1 flipped
+====  =============  ========  ======  =============
+0     path 0, keep   0 1 0 1   0       yes
+1     path 0, flip   0 0 0 0   1       no
+2     path 1, keep   1 1 0 0   2       no
+3     path 1, flip   1 1 1 1   7       yes
+====  =============  ========  ======  =============
+
+Split 3 gives eight paths with metrics 0, 1, 2, 4, 7, 7, 8 and 9, where the
+two candidates of value 7 (candidates 3 and 6) keep their index order. In
+split 4 the sixteen candidates are cut to the eight of values 0, 1, 2, 4,
+6, 7, 7 and 8, and the new path 4 is path 0 with positions 2 and 3
+flipped (β = 0 1 1 0, metric 6). Path 0 leaves the node with β = 0 1 0 1,
+so its information bits u(1) to u(3) are 0, 1 and 1.
+
+Example: a rate-1 node with two paths
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Take a node of 4 LLRs with a list of eight and two active paths, path 0 at
+metric 0 with α = (+6, -3, +1, +4) and path 1 at metric 2 with
+α = (-5, +2, +2, -7). Their hard decisions are 0 1 0 0 and 1 0 0 1, and
+their least reliable positions are 2, 1, 3, 0 and 1, 2, 0, 3 (the tie
+between positions 1 and 2 goes to position 1). With T = 4:
+
+=====  ====================================  ==============================
+Split  Candidates (value)                    Survivor metrics
+=====  ====================================  ==============================
+1      0, 1, 2, 4                            0, 1, 2, 4 (four paths)
+2      0, 3, 1, 4, 2, 4, 4, 6                0, 1, 2, 3, 4, 4, 4, 6
+3      keeps 0 to 4, flips from 4 to 11      0, 1, 2, 3, 4, 4, 4, 4
+4      keeps 0 to 4, flips from 6 to 11      0, 1, 2, 3, 4, 4, 4, 4
+=====  ====================================  ==============================
+
+In split 3 the candidates of value 4 are 2q + 1 of path 0 and the keeps of
+paths 4, 5 and 6, which rank in that index order. Split 4 keeps every path
+as it is. The winner of the list, if it passes the CRC, is path 0 with
+β = 0 1 0 0, whose u bits 1, 1, 0, 0 are applied to its CRC in that order.
