@@ -4,6 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
+from . import fast as nodes
 from .polar import DCI, DL_CRC, PBCH, PUNCTURING, REPETITION, downlink_code
 from .tables import CRC_POLY
 
@@ -113,11 +114,15 @@ class ListDecoder:
     With fixed=True the arithmetic, rate-0 nodes, metric normalisation and
     ranking follow the bit-exact decoding rules. With fixed=False the same
     traversal runs in float64 without saturation, every node is descended,
-    and exact=True switches to the exact LLR update and metric.
+    and exact=True switches to the exact LLR update and metric. With
+    fast=True rate-0, repetition, rate-1 and SPC nodes are decoded whole by
+    the fast-node rules, in fixed or floating point.
     """
 
-    def __init__(self, code, A, kind, rntis, list_size=LIST_SIZE, fixed=True, exact=False):
+    def __init__(self, code, A, kind, rntis, list_size=LIST_SIZE, fixed=True, exact=False, fast=False):
         self.code = code
+        self.fast = fast
+        self.types = nodes.node_types(code.frozen) if fast else None
         self.A = A
         self.kind = kind
         self.rntis = [0] if kind == PBCH else list(rntis)
@@ -189,9 +194,13 @@ class ListDecoder:
                                "metrics": self.metric[0, :self.active].copy()})
         return np.zeros(llr.shape, dtype=np.int8)
 
-    def info_leaf(self, leaf, llr):
-        batch, width = llr.shape
-        cost0, cost1 = self.costs(llr)
+    def sort(self, cost0, cost1):
+        """One sort of every active path with both choices, as for an information leaf.
+
+        Returns the survivors' parents and choices, with every path state
+        already moved to its survivor.
+        """
+        batch, width = cost0.shape
         values = np.stack([self.metric + cost0, self.metric + cost1], axis=2).reshape(batch, 2 * width)
         values = values.astype(np.float64)
         values[:, 2 * self.active:] = np.inf
@@ -212,7 +221,12 @@ class ListDecoder:
         self.permute(parents)
         self.metric = metric
         self.active = keep
+        self.last_values = values
+        return parents, bits
 
+    def apply_bit(self, leaf, bits, stop_leaf=None):
+        """Record the decided bit of an information leaf and run it through each path's CRC."""
+        keep = self.active
         position = self.position[leaf]
         original = self.code.order[position]
         self.history[:, :, position] = bits
@@ -226,15 +240,132 @@ class ListDecoder:
             self.alive &= expected == bits[:, :, None]
             self.alive[:, keep:, :] = False
             dead = ~self.alive[:, :keep, :].any(axis=(1, 2)) & (self.et_leaf < 0)
-            self.et_leaf[dead] = leaf
+            self.et_leaf[dead] = leaf if stop_leaf is None else stop_leaf
+        return original
+
+    def info_leaf(self, leaf, llr):
+        cost0, cost1 = self.costs(llr)
+        parents, bits = self.sort(cost0, cost1)
+        keep = self.active
+        original = self.apply_bit(leaf, bits)
         if self.trace is not None:
             self.trace.append({"event": "info", "leaf": leaf, "bit": int(original),
-                               "values": values[0].copy(),
+                               "values": self.last_values[0].copy(),
                                "parents": parents[0, :keep].copy(),
                                "bits": bits[0, :keep].copy(),
                                "metrics": self.metric[0, :keep].copy(),
                                "alive": self.alive[0, :keep].copy()})
         return bits[:, :, None]
+
+    # fast nodes
+
+    def rate0_node(self, stage, first, x):
+        cost = np.where(x < 0, -x, 0).sum(axis=2)
+        self.frozen_update(cost)
+        if self.trace is not None:
+            self.trace.append({"event": "rate0", "leaf": first, "stage": stage,
+                               "cost": cost[0].copy(), "metrics": self.metric[0, :self.active].copy()})
+        return np.zeros(x.shape, dtype=np.int8)
+
+    def node_bits(self, stage, first, beta, event, splits):
+        """Apply a fast node's information bits u = beta G in decoding order, and trace the node."""
+        width = 1 << stage
+        u = nodes.transform(beta)
+        for offset in range(width):
+            if not self.code.frozen[first + offset]:
+                self.apply_bit(first + offset, u[:, :, offset], stop_leaf=first + width - 1)
+        if self.trace is not None:
+            self.trace.append({"event": event, "leaf": first, "stage": stage, "splits": splits,
+                               "beta": beta[0, :self.active].copy(), "u": u[0, :self.active].copy(),
+                               "metrics": self.metric[0, :self.active].copy(),
+                               "alive": self.alive[0, :self.active].copy()})
+        return beta
+
+    def trace_split(self, splits, parents, bits):
+        if self.trace is not None:
+            splits.append({"values": self.last_values[0].copy(), "parents": parents[0, :self.active].copy(),
+                           "bits": bits[0, :self.active].copy(), "metrics": self.metric[0, :self.active].copy()})
+
+    def rep_node(self, stage, first, x):
+        s0 = np.where(x < 0, -x, 0).sum(axis=2)
+        s1 = np.where(x > 0, x, 0).sum(axis=2)
+        common = np.minimum(s0, s1)
+        self.frozen_update(common)
+        cost0, cost1 = s0 - common, s1 - common
+        if self.fixed:
+            cost0, cost1 = np.minimum(cost0, METRIC_MAX), np.minimum(cost1, METRIC_MAX)
+        parents, bits = self.sort(cost0, cost1)
+        splits = []
+        self.trace_split(splits, parents, bits)
+        beta = np.broadcast_to(bits[:, :, None], x.shape).astype(np.int8)
+        return self.node_bits(stage, first, beta, "rep", splits)
+
+    def ranked(self, x):
+        """Hard decisions, and each path's positions from least to most reliable with their magnitudes."""
+        hard = (x < 0).astype(np.int8)
+        magnitude = np.abs(x)
+        order = np.argsort(magnitude, axis=2, kind="stable")
+        return hard, order, np.take_along_axis(magnitude, order, axis=2)
+
+    def rate1_node(self, stage, first, x):
+        beta, order, magnitude = self.ranked(x)
+        batch, width, _ = x.shape
+        rows = np.arange(batch)[:, None]
+        entry = np.broadcast_to(np.arange(width), (batch, width)).copy()
+        splits = []
+        for t in range(min(self.list_size - 1, 1 << stage)):
+            position = np.take_along_axis(order[:, :, t], entry, axis=1)
+            penalty = np.take_along_axis(magnitude[:, :, t], entry, axis=1)
+            parents, bits = self.sort(np.zeros_like(penalty), penalty)
+            self.trace_split(splits, parents, bits)
+            beta = np.take_along_axis(beta, parents[:, :, None], axis=1)
+            entry = np.take_along_axis(entry, parents, axis=1)
+            position = np.take_along_axis(position, parents, axis=1)
+            beta[rows, np.arange(width)[None, :], position] ^= bits
+        return self.node_bits(stage, first, beta, "rate1", splits)
+
+    def spc_node(self, stage, first, x):
+        beta, order, magnitude = self.ranked(x)
+        batch, width, _ = x.shape
+        rows = np.arange(batch)[:, None]
+        lanes = np.arange(width)[None, :]
+        parity = (beta.sum(axis=2) % 2).astype(np.int8)
+        self.frozen_update(np.where(parity == 1, magnitude[:, :, 0], 0))
+        beta[rows, lanes, order[:, :, 0]] ^= parity
+        flipped = parity.copy()
+        entry = np.broadcast_to(np.arange(width), (batch, width)).copy()
+        splits = []
+        for t in range(1, min(self.list_size, 1 << stage)):
+            position = np.take_along_axis(order[:, :, t], entry, axis=1)
+            least = np.take_along_axis(order[:, :, 0], entry, axis=1)
+            magnitude_t = np.take_along_axis(magnitude[:, :, t], entry, axis=1)
+            magnitude_1 = np.take_along_axis(magnitude[:, :, 0], entry, axis=1)
+            penalty = np.where(flipped == 1, magnitude_t - magnitude_1, magnitude_t + magnitude_1)
+            parents, bits = self.sort(np.zeros_like(penalty), penalty)
+            self.trace_split(splits, parents, bits)
+            beta = np.take_along_axis(beta, parents[:, :, None], axis=1)
+            entry = np.take_along_axis(entry, parents, axis=1)
+            position = np.take_along_axis(position, parents, axis=1)
+            least = np.take_along_axis(least, parents, axis=1)
+            flipped = np.take_along_axis(flipped, parents, axis=1) ^ bits
+            beta[rows, lanes, position] ^= bits
+            beta[rows, lanes, least] ^= bits
+        return self.node_bits(stage, first, beta, "spc", splits)
+
+    def fast_node(self, stage, first, x):
+        """Decode a node whole when the fast rules take it, or return None to descend."""
+        if not nodes.NODE_STAGE_LO <= stage <= nodes.NODE_STAGE_HI:
+            return None
+        kind = nodes.node_type(self.types, stage, first)
+        if not nodes.decoded_fast(kind, stage):
+            return None
+        if kind == nodes.NODE_RATE0:
+            return self.rate0_node(stage, first, x)
+        if kind == nodes.NODE_REP:
+            return self.rep_node(stage, first, x)
+        if kind == nodes.NODE_RATE1:
+            return self.rate1_node(stage, first, x)
+        return self.spc_node(stage, first, x)
 
     def node(self, stage, first):
         width = 1 << stage
@@ -245,13 +376,12 @@ class ListDecoder:
             if self.code.frozen[first]:
                 return self.frozen_leaf(first, llr)[:, :, None]
             return self.info_leaf(first, llr)
-        if self.fixed and stage >= 2 and frozen_count == width:
-            cost = np.where(x < 0, -x, 0).sum(axis=2)
-            self.frozen_update(cost)
-            if self.trace is not None:
-                self.trace.append({"event": "rate0", "leaf": first, "stage": stage,
-                                   "cost": cost[0].copy(), "metrics": self.metric[0, :self.active].copy()})
-            return np.zeros(x.shape, dtype=np.int8)
+        if self.fast:
+            decided = self.fast_node(stage, first, x)
+            if decided is not None:
+                return decided
+        elif self.fixed and stage >= 2 and frozen_count == width:
+            return self.rate0_node(stage, first, x)
         half = width // 2
         self.alpha[stage - 1] = self.f(x[:, :, :half], x[:, :, half:])
         self.pending_g[stage] = True
@@ -307,26 +437,27 @@ class ListDecoder:
         return result
 
 
-def decode_batch(e, A, E, kind, rntis, et=False, fixed=True, exact=False, list_size=LIST_SIZE):
+def decode_batch(e, A, E, kind, rntis, et=False, fixed=True, exact=False, list_size=LIST_SIZE, fast=False):
     """Decode a batch of received sequences e (frames, E) of one code."""
     code = downlink_code(A, E)
     e = np.atleast_2d(np.asarray(e))
     if not code.usable:
         return code, None
     d = recover_fixed(e, code) if fixed else recover_float(e, code)
-    decoder = ListDecoder(code, A, kind, rntis, list_size=list_size, fixed=fixed, exact=exact)
+    decoder = ListDecoder(code, A, kind, rntis, list_size=list_size, fixed=fixed, exact=exact, fast=fast)
     result = decoder.run(d)
     if not et:
         result["et_leaf"] = np.full(e.shape[0], -1, dtype=np.int64)
     return code, result
 
 
-def decode(llrs, A, E, kind, rntis, et=False, trace=False):
+def decode(llrs, A, E, kind, rntis, et=False, trace=False, fast=False):
     """Bit-exact decode of one candidate.
 
     llrs holds e(0) to e(E-1) as they reach rate recovery (-31 to 31, or -62
-    to 62 for a linked decode), kind is DCI or PBCH, and rntis lists up to four
-    RNTI slots (ignored for PBCH).
+    to 62 for a linked decode), kind is DCI or PBCH, rntis lists up to four
+    RNTI slots (ignored for PBCH), and fast selects the fast-node mode
+    (CTRL.FAST_NODES of the decode's slot).
     """
     llrs = np.asarray(llrs, dtype=np.int64)
     if llrs.shape != (E,):
@@ -340,7 +471,7 @@ def decode(llrs, A, E, kind, rntis, et=False, trace=False):
     if not code.usable:
         outcome.error = True
         return outcome
-    decoder = ListDecoder(code, A, kind, rntis)
+    decoder = ListDecoder(code, A, kind, rntis, fast=fast)
     result = decoder.run(recover_fixed(llrs[None, :], code), trace=trace)
     outcome.ok_mask = int(result["ok_mask"][0])
     outcome.metric = int(result["metric"][0])

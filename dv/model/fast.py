@@ -98,3 +98,15 @@ def fast_walk(frozen, n):
 
     visit(n, 0)
     return order
+
+
+def transform(bits):
+    """x G_Nv over the last axis, which maps a node's u bits to its partial sums and back."""
+    x = np.array(bits, dtype=np.int8)
+    width = x.shape[-1]
+    half = 1
+    while half < width:
+        blocks = x.reshape(x.shape[:-1] + (width // (2 * half), 2, half))
+        blocks[..., 0, :] ^= blocks[..., 1, :]
+        half *= 2
+    return x

@@ -137,3 +137,153 @@ def reference_decode(e, A, E, kind, rntis):
     mask = sum(1 << slot for slot, alive in enumerate(paths[best]["alive"]) if alive)
     return {"ok_mask": mask, "metric": paths[best]["metric"], "winner": best,
             "payload": paths[best]["payload"]}
+
+
+def fast_type(code, stage, first):
+    """Type of a node from its leaves, or None for one the fast rules descend."""
+    leaves = [bool(code.frozen[i]) for i in range(first, first + (1 << stage))]
+    if all(leaves):
+        return "rate0"
+    if all(leaves[:-1]) and not leaves[-1]:
+        return "rep"
+    if stage > 4:
+        return None
+    if not any(leaves):
+        return "rate1"
+    if leaves[0] and not any(leaves[1:]):
+        return "spc"
+    return None
+
+
+def fast_nodes(code, stage, first):
+    if 2 <= stage <= 8:
+        kind = fast_type(code, stage, first)
+        if kind is not None:
+            return [(kind, stage, first)]
+    if stage == 0:
+        return [("leaf", 0, first)]
+    half = 1 << (stage - 1)
+    return fast_nodes(code, stage - 1, first) + fast_nodes(code, stage - 1, first + half)
+
+
+def reference_fast_decode(e, A, E, kind, rntis, list_size=8):
+    """The fast-node rules read path by path, with the standard leaf rules between the nodes."""
+    code = downlink_code(A, E)
+    rntis = [0] if kind == PBCH else list(rntis)
+    d = rate_recover(e, code)
+    position = {int(leaf): k for k, leaf in enumerate(code.info)}
+    paths = [{"u": np.zeros(code.N, dtype=np.int64), "metric": 0,
+              "payload": np.zeros(A, dtype=np.int64), "alive": [True] * len(rntis)}]
+
+    def normalise(costs):
+        totals = [path["metric"] + cost for path, cost in zip(paths, costs)]
+        low = min(totals)
+        for path, total in zip(paths, totals):
+            path["metric"] = min(1023, total - low)
+
+    def split(costs):
+        """One sort over (cost of choice 0, cost of choice 1) per path; returns (parent, choice, metric)."""
+        candidates = []
+        for index, (path, pair) in enumerate(zip(paths, costs)):
+            for bit in (0, 1):
+                candidates.append((path["metric"] + pair[bit], 2 * index + bit))
+        candidates.sort()
+        survivors = candidates[:list_size]
+        base = survivors[0][0]
+        return [(index // 2, index % 2, min(1023, value - base)) for value, index in survivors]
+
+    def copy(path, metric):
+        return {"u": path["u"].copy(), "metric": metric, "payload": path["payload"].copy(),
+                "alive": list(path["alive"]), "node": dict(path.get("node", {}))}
+
+    def apply(path, leaf, bit):
+        path["u"][leaf] = bit
+        original = int(code.order[position[leaf]])
+        if original < A:
+            path["payload"][original] = bit
+        else:
+            j = original - A
+            for slot, rnti in enumerate(rntis):
+                if expected_crc(path["payload"], A, kind, rnti)[j] != bit:
+                    path["alive"][slot] = False
+
+    for node, stage, first in fast_nodes(code, code.n, 0):
+        width = 1 << stage
+        if node == "leaf":
+            llrs = [node_llrs(d, p["u"], 0, first)[0] for p in paths]
+            if code.frozen[first]:
+                normalise([max(0, -x) for x in llrs])
+                continue
+            costs = [(max(0, -x), max(0, x)) for x in llrs]
+            new_paths = []
+            for parent, bit, metric in split(costs):
+                path = copy(paths[parent], metric)
+                apply(path, first, bit)
+                new_paths.append(path)
+            paths = new_paths
+            continue
+
+        alphas = [node_llrs(d, p["u"], stage, first) for p in paths]
+        if node == "rate0":
+            normalise([sum(-x for x in alpha if x < 0) for alpha in alphas])
+            continue
+        if node == "rep":
+            sums = [(sum(-x for x in alpha if x < 0), sum(x for x in alpha if x > 0)) for alpha in alphas]
+            normalise([min(pair) for pair in sums])
+            costs = [(min(1023, s0 - min(s0, s1)), min(1023, s1 - min(s0, s1))) for s0, s1 in sums]
+            paths = [copy(paths[parent], metric) | {"node": {"beta": [bit] * width}}
+                     for parent, bit, metric in split(costs)]
+        else:
+            for path, alpha in zip(paths, alphas):
+                ranked = sorted(range(width), key=lambda i: (abs(alpha[i]), i))
+                path["node"] = {"beta": [1 if x < 0 else 0 for x in alpha], "ranked": ranked,
+                                "magnitude": [abs(alpha[i]) for i in ranked], "flipped": False}
+            if node == "spc":
+                costs = []
+                for path in paths:
+                    state = path["node"]
+                    if sum(state["beta"]) % 2:
+                        state["beta"][state["ranked"][0]] ^= 1
+                        state["flipped"] = True
+                    costs.append(state["magnitude"][0] if state["flipped"] else 0)
+                normalise(costs)
+                splits = range(1, min(list_size, width))
+            else:
+                splits = range(min(list_size - 1, width))
+            for t in splits:
+                costs = []
+                for path in paths:
+                    state = path["node"]
+                    flip = state["magnitude"][t]
+                    if node == "spc":
+                        flip += -state["magnitude"][0] if state["flipped"] else state["magnitude"][0]
+                    costs.append((0, flip))
+                new_paths = []
+                for parent, bit, metric in split(costs):
+                    path = copy(paths[parent], metric)
+                    state = path["node"]
+                    state["beta"] = list(state["beta"])
+                    if bit:
+                        state["beta"][state["ranked"][t]] ^= 1
+                        if node == "spc":
+                            state["beta"][state["ranked"][0]] ^= 1
+                            state["flipped"] = not state["flipped"]
+                    new_paths.append(path)
+                paths = new_paths
+        for path in paths:
+            u = polar_transform(path["node"]["beta"])
+            for offset in range(width):
+                if not code.frozen[first + offset]:
+                    apply(path, first + offset, int(u[offset]))
+                else:
+                    assert u[offset] == 0
+
+    best = None
+    for index, path in enumerate(paths):
+        if any(path["alive"]) and (best is None or path["metric"] < paths[best]["metric"]):
+            best = index
+    if best is None:
+        return {"ok_mask": 0, "metric": 0, "winner": -1, "payload": np.zeros(A, dtype=np.int64)}
+    mask = sum(1 << slot for slot, alive in enumerate(paths[best]["alive"]) if alive)
+    return {"ok_mask": mask, "metric": paths[best]["metric"], "winner": best,
+            "payload": paths[best]["payload"]}
