@@ -1,4 +1,4 @@
-"""Frame error rate of the fixed-point decoder against the floating-point list-8 peer."""
+"""Frame error rate of the fixed-point decoder, in both modes, against the floating-point list-8 peer."""
 
 import argparse
 import sys
@@ -48,9 +48,19 @@ def frame_errors(result, payloads):
     return (result["ok_mask"] == 0) | (result["payload"] != payloads).any(axis=1)
 
 
-def run_point(A, E, esn0, frames, rng, exact):
-    """Errors of fixed, float and optionally exact-float decoding on the same frames."""
-    counts = np.zeros(3, dtype=np.int64)
+def same_outcome(first, second):
+    return (first["ok_mask"] == second["ok_mask"]) & (first["payload"] == second["payload"]).all(axis=1)
+
+
+def run_point(A, E, esn0, frames, rng, exact, agreement):
+    """Errors of each decoder on the same frames, and how often the float fast rules agree with float list-8.
+
+    counts holds the errors of the fixed decoder, the float peer, the fixed
+    decoder in fast mode, the exact-LLR float decoder and the float fast
+    rules, then the frames on which the float fast rules and the float peer
+    report the same outcome and payload.
+    """
+    counts = np.zeros(6, dtype=np.int64)
     done = 0
     while done < frames:
         size = min(BATCH, frames - done)
@@ -59,24 +69,32 @@ def run_point(A, E, esn0, frames, rng, exact):
         soft = qpsk_soft(bits, esn0, rng)
         _, fixed = decode_batch(quantise(soft), A, E, DCI, [RNTI])
         _, floating = decode_batch(soft, A, E, DCI, [RNTI], fixed=False)
+        _, quick = decode_batch(quantise(soft), A, E, DCI, [RNTI], fast=True)
         counts[0] += frame_errors(fixed, payloads).sum()
         counts[1] += frame_errors(floating, payloads).sum()
+        counts[2] += frame_errors(quick, payloads).sum()
         if exact:
             _, best = decode_batch(soft, A, E, DCI, [RNTI], fixed=False, exact=True)
-            counts[2] += frame_errors(best, payloads).sum()
+            counts[3] += frame_errors(best, payloads).sum()
+        if agreement:
+            _, quick_float = decode_batch(soft, A, E, DCI, [RNTI], fixed=False, fast=True)
+            counts[4] += frame_errors(quick_float, payloads).sum()
+            counts[5] += same_outcome(quick_float, floating).sum()
         done += size
     return counts
 
 
 def false_alarms(A, E, frames, rng):
-    alarms = np.zeros(2, dtype=np.int64)
+    """Noise-only candidates reported ok by the fixed decoder, the float peer and the fixed fast mode."""
+    alarms = np.zeros(3, dtype=np.int64)
     done = 0
     while done < frames:
         size = min(BATCH, frames - done)
         soft = qpsk_soft(np.zeros((size, E)), 0.0, rng, signal=False)
         _, fixed = decode_batch(quantise(soft), A, E, DCI, [RNTI])
         _, floating = decode_batch(soft, A, E, DCI, [RNTI], fixed=False)
-        alarms += [(fixed["ok_mask"] != 0).sum(), (floating["ok_mask"] != 0).sum()]
+        _, quick = decode_batch(quantise(soft), A, E, DCI, [RNTI], fast=True)
+        alarms += [(fixed["ok_mask"] != 0).sum(), (floating["ok_mask"] != 0).sum(), (quick["ok_mask"] != 0).sum()]
         done += size
     return alarms
 
@@ -86,6 +104,8 @@ def main(argv=None):
     parser.add_argument("--frames", type=int, default=2000, help="frames per Es/N0 point")
     parser.add_argument("--noise-frames", type=int, default=4000, help="noise-only candidates per level")
     parser.add_argument("--exact", action="store_true", help="also run the exact-LLR float decoder")
+    parser.add_argument("--agreement", action="store_true",
+                        help="also run the fast rules in float and count their agreement with float list-8")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--configs", default="4:39,8:57", help="level:A pairs")
     args = parser.parse_args(argv)
@@ -97,47 +117,60 @@ def main(argv=None):
     worst = 0.0
     complete = True
     gaps = []
+    names = {0: "fixed", 2: "fixed fast"}
     for level, A in chosen:
         E = 108 * level
         grid = CONFIGS[(level, A)]
-        rates = {0: [], 1: [], 2: []}
-        bounds = {0: ([], []), 1: ([], [])}
+        rates = {which: [] for which in range(5)}
+        bounds = {which: ([], []) for which in (0, 1, 2)}
+        agree = 0
         print(f"\nlevel {level}, A = {A}, E = {E}")
-        print("  Es/N0   fixed errors  float errors" + ("  exact errors" if args.exact else ""))
+        header = "  Es/N0   fixed errors  float errors  fast errors"
+        header += "  exact errors" if args.exact else ""
+        header += "  float fast errors  same as float" if args.agreement else ""
+        print(header)
         for esn0 in grid:
-            counts = run_point(A, E, esn0, args.frames, rng, args.exact)
-            line = f"  {esn0:5.2f}   {counts[0]:6d}        {counts[1]:6d}"
+            counts = run_point(A, E, esn0, args.frames, rng, args.exact, args.agreement)
+            line = f"  {esn0:5.2f}   {counts[0]:6d}        {counts[1]:6d}       {counts[2]:6d}"
             if args.exact:
-                line += f"        {counts[2]:6d}"
+                line += f"        {counts[3]:6d}"
+            if args.agreement:
+                line += f"             {counts[4]:6d}         {counts[5]:6d}"
+                agree += counts[5]
             print(line, flush=True)
-            for which in (0, 1, 2):
+            for which in range(5):
                 rates[which].append(counts[which] / args.frames)
-            for which in (0, 1):
+            for which in (0, 1, 2):
                 low, high = wilson(counts[which], args.frames)
                 bounds[which][0].append(low)
                 bounds[which][1].append(high)
-        fixed_db = crossing(grid, rates[0])
         float_db = crossing(grid, rates[1])
-        gap = fixed_db - float_db
-        # the lower rate bound crosses first, at the lower Es/N0
-        gap_low = crossing(grid, bounds[0][0]) - crossing(grid, bounds[1][1])
-        gap_high = crossing(grid, bounds[0][1]) - crossing(grid, bounds[1][0])
-        print(f"  FER 1e-2 at Es/N0 {fixed_db:.2f} dB fixed, {float_db:.2f} dB float: "
-              f"gap {gap:+.2f} dB (95 % range {gap_low:+.2f} to {gap_high:+.2f})")
+        for which in (0, 2):
+            mode_db = crossing(grid, rates[which])
+            gap = mode_db - float_db
+            # the lower rate bound crosses first, at the lower Es/N0
+            gap_low = crossing(grid, bounds[which][0]) - crossing(grid, bounds[1][1])
+            gap_high = crossing(grid, bounds[which][1]) - crossing(grid, bounds[1][0])
+            print(f"  FER 1e-2 at Es/N0 {mode_db:.2f} dB {names[which]}, {float_db:.2f} dB float: "
+                  f"gap {gap:+.2f} dB (95 % range {gap_low:+.2f} to {gap_high:+.2f})")
+            if np.isnan(gap):
+                complete = False
+            else:
+                worst = max(worst, gap)
+            gaps.append((names[which], level, A, gap))
         if args.exact:
-            exact_db = crossing(grid, rates[2])
-            print(f"  exact-LLR float list-8 at {exact_db:.2f} dB: gap {fixed_db - exact_db:+.2f} dB")
-        if np.isnan(gap):
-            complete = False
-        else:
-            worst = max(worst, gap)
-        gaps.append((level, A, gap))
+            exact_db = crossing(grid, rates[3])
+            print(f"  exact-LLR float list-8 at {exact_db:.2f} dB: gap {crossing(grid, rates[0]) - exact_db:+.2f} dB")
+        if args.agreement:
+            total = args.frames * len(grid)
+            print(f"  float fast rules at {crossing(grid, rates[4]):.2f} dB; same outcome and payload as "
+                  f"float list-8 in {agree} of {total} frames ({agree / total:.4f})")
 
     print()
     for level in sorted({level for level, _ in chosen}):
         A = min(a for lv, a in chosen if lv == level)
         alarms = false_alarms(A, 108 * level, args.noise_frames, rng)
-        for name, count in zip(("fixed", "float"), alarms):
+        for name, count in zip(("fixed", "float", "fixed fast"), alarms):
             high = wilson(count, args.noise_frames)[1]
             print(f"false alarms, level {level}, A = {A}, one RNTI, {name}: {count} of {args.noise_frames} "
                   f"(rate {count / args.noise_frames:.2e}, 95 % upper bound {high:.1e})")
@@ -145,12 +178,12 @@ def main(argv=None):
     if not complete:
         print("FER 1e-2 not bracketed by the Es/N0 grid")
 
-    # One check per configuration; a gap that cannot be measured fails
+    # One check per mode and configuration; a gap that cannot be measured fails
     failed = 0
-    for level, A, gap in gaps:
+    for name, level, A, gap in gaps:
         ok = not np.isnan(gap) and gap <= GAP_LIMIT_DB
         failed += not ok
-        print(f"{'PASS' if ok else 'FAIL'} gap level {level}, A = {A}: {gap:+.2f} dB, limit {GAP_LIMIT_DB} dB")
+        print(f"{'PASS' if ok else 'FAIL'} gap {name}, level {level}, A = {A}: {gap:+.2f} dB, limit {GAP_LIMIT_DB} dB")
     print(f"{len(gaps) - failed} passed, {failed} failed")
     return 1 if failed or not complete else 0
 
