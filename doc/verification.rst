@@ -521,6 +521,63 @@ C++ compilation of the Verilator builds of ``tb_top``, ``tb_core`` and
 ``top_slot48_et`` at one to two minutes. CI runs every build and test in
 parallel on eight cores, and the target has not yet been timed there.
 
+Fast-node cases
+---------------
+
+The fast-node mode has cases of its own, written by the same generators
+from the model's fast mode (``fast=True``). A case's flags field holds
+early termination in bit 0 and the mode in bit 1, and the testbenches put
+bit 1 into ``dec_job_t.fast_nodes``. The engine bench also types every node
+from the frozen mask itself and hands the map over in
+``code_tables_t.node_type``, while the core bench takes it from the
+constructor. Every standard case file is unchanged by this, byte for byte.
+
+The generators keep searching until the fast nodes of a set exercise every
+node type at every stage that a downlink code reaches (rate-0 at stages 2
+to 7, repetition at stages 2 to 8, rate-1 and SPC at stages 2 to 4, and up
+to stage 5 for the reduced build), a node entered while the list is not yet
+full, LLRs pinned at 127, LLRs of 0 from puncturing, tied magnitudes, odd
+and even SPC parity, a repetition cost cut to 1,023 and a metric at 1,023
+after a node. No downlink code visits a rate-0 node above stage 7.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+     - What it adds
+   * - ``engine_fast``
+     - ``engine/fast.txt``
+     - the basic codes clean and noisy, noise only, and the level-16 code's
+       128-LLR repetition node clean, noisy and pinned at 127
+   * - ``engine_fast_two_frames``
+     - ``engine/fast_two_frames.txt``
+     - pairs of decodes of one code loaded in the same cycle (``+pairs``),
+       so both frames can deliver a node row together, and two pairs that
+       put a standard decode beside a fast one
+   * - ``engine_fast_abort``
+     - ``engine/fast_abort.txt``
+     - short codes whose first node is a rate-1 or SPC node, with the 24
+       abort rounds stepped evenly through delays of 1 to 48 cycles after
+       loading (``+abort_from``), to land in the first split chain or its
+       CRC work
+   * - ``engine_fast_reduced``
+     - ``engine/fast_reduced.txt``
+     - the reduced build (list of four, N up to 128)
+   * - ``core_fast``
+     - ``core/fast.txt``
+     - fast decodes through the whole core, with standard decodes between
+       them so that the two frames hold decodes of different modes
+   * - ``core_fast_clear``
+     - ``core/fast.txt``
+     - the same, with the clear stepped from 150 to 450 cycles after the
+       last LLR beat of two level-16 decodes, every 15 cycles, and the
+       in-flight abort at 260 cycles
+
+The abort and clear delays were chosen from the plan's timing of a
+fast-mode decode, not measured, because the engine does not decode fast
+nodes yet. All six tests are in ``dv/known_issues.list`` until it does.
+
 UCI encoder
 -----------
 

@@ -193,7 +193,9 @@ module tb_core;
       header.rnti_valid[s] = (s < item.rnti_count);
       header.rnti[s] = (s < item.rnti_count) ? RNTI_W'(item.rnti[s]) : '0;
     end
+    // Case flags: early termination, fast-node mode
     header.early_term = item.early_term[0];
+    header.fast_nodes = item.early_term[1];
     return header;
   endfunction
 
@@ -466,6 +468,7 @@ module tb_core;
       int first_run;
       int second_run;
       int third_run;
+      int abort_wait;
 
       // Two long decodes back to back share the engine
       both_frames_busy = 1'b0;
@@ -478,8 +481,9 @@ module tb_core;
       end
 
       // Abort a decode in flight, then decode normally
+      if (!$value$plusargs("abort_wait=%d", abort_wait)) abort_wait = 200;
       send_case(long_case, 1'b1, 1'b0, 0, first_run);
-      repeat (200) @(negedge clk);
+      repeat (abort_wait) @(negedge clk);
       if (run_first[first_run] >= 0) begin
         $display("FAIL tb_core: decode %0d ended before its abort", first_run);
         errors++;
@@ -555,20 +559,29 @@ module tb_core;
                start_offset);
     end
 
-    // Clear with two decodes in flight, then decode normally
+    // Clear with two decodes in flight, then decode normally. clear_from and
+    // clear_to step the clear through a range of delays after the second header.
     if ($test$plusargs("clear") && long_case >= 0) begin
-      int first_run;
-      int second_run;
-      send_case(long_case, 1'b0, 1'b0, 0, first_run);
-      send_case(long_case, 1'b0, 1'b0, 0, second_run);
-      repeat (300) @(negedge clk);
-      if (run_first[first_run] >= 0 || run_first[second_run] >= 0) begin
-        $display("FAIL tb_core: a decode ended before the clear");
-        errors++;
+      int clear_from;
+      int clear_to;
+      int clear_step;
+      if (!$value$plusargs("clear_from=%d", clear_from)) clear_from = 300;
+      if (!$value$plusargs("clear_to=%d", clear_to)) clear_to = clear_from;
+      if (!$value$plusargs("clear_step=%d", clear_step)) clear_step = 1;
+      for (int delay = clear_from; delay <= clear_to; delay += clear_step) begin
+        int first_run;
+        int second_run;
+        send_case(long_case, 1'b0, 1'b0, 0, first_run);
+        send_case(long_case, 1'b0, 1'b0, 0, second_run);
+        repeat (delay) @(negedge clk);
+        if (run_first[first_run] >= 0 || run_first[second_run] >= 0) begin
+          $display("FAIL tb_core: a decode ended before the clear %0d cycles after its LLRs", delay);
+          errors++;
+        end
+        clear_core(16);
+        send_case(short_case, 1'b0, 1'b1, 0, run);
+        drain("clear");
       end
-      clear_core(16);
-      send_case(short_case, 1'b0, 1'b1, 0, run);
-      drain("clear");
     end
 
     for (int r = 0; r < runs; r++) begin

@@ -359,6 +359,10 @@ class ListDecoder:
         kind = nodes.node_type(self.types, stage, first)
         if not nodes.decoded_fast(kind, stage):
             return None
+        if self.trace is not None:
+            self.trace.append({"event": "entry", "leaf": first, "stage": stage, "type": kind,
+                               "active": self.active, "alpha": x[0, :self.active].copy(),
+                               "metrics": self.metric[0, :self.active].copy()})
         if kind == nodes.NODE_RATE0:
             return self.rate0_node(stage, first, x)
         if kind == nodes.NODE_REP:

@@ -110,3 +110,54 @@ def transform(bits):
         blocks[..., 0, :] ^= blocks[..., 1, :]
         half *= 2
     return x
+
+
+def node_coverage(trace, list_size):
+    """What the fast nodes of one traced decode exercise, as counts by name.
+
+    Names are (type name, stage) for every node decoded whole, and "not_full"
+    (a rate-1, SPC or repetition node entered with fewer than list_size
+    paths), "pinned" (a node whose LLRs all have magnitude 127), "zero" (a
+    rate-1 or SPC node with an LLR of 0), "spc_odd" and "spc_even" (parity of
+    an entering path), "tied" (a rate-1 or SPC path with two equal
+    magnitudes), "rep_capped" (a repetition cost cut to 1,023) and
+    "saturated" (a metric of 1,023 after a repetition, rate-1 or SPC node).
+    """
+    counts = {}
+
+    def hit(key):
+        counts[key] = counts.get(key, 0) + 1
+
+    entry = None
+    for event in trace:
+        if event["event"] == "entry":
+            entry = event
+            continue
+        if entry is None or event["leaf"] != entry["leaf"] or event.get("stage") != entry["stage"]:
+            continue
+        kind, stage, alpha = entry["type"], entry["stage"], np.asarray(entry["alpha"])
+        entry = None
+        hit((NODE_NAMES[kind], stage))
+        if kind != NODE_RATE0 and len(alpha) < list_size:
+            hit("not_full")
+        if (np.abs(alpha) == 127).all():
+            hit("pinned")
+        if kind in (NODE_RATE1, NODE_SPC):
+            if (alpha == 0).any():
+                hit("zero")
+            if any(len(set(np.abs(row).tolist())) < len(row) for row in alpha):
+                hit("tied")
+        if kind == NODE_SPC:
+            parity = (alpha < 0).sum(axis=1) % 2
+            if parity.any():
+                hit("spc_odd")
+            if not parity.all():
+                hit("spc_even")
+        if kind == NODE_REP:
+            s0 = np.where(alpha < 0, -alpha, 0).sum(axis=1)
+            s1 = np.where(alpha > 0, alpha, 0).sum(axis=1)
+            if (np.abs(s1 - s0) > 1023).any():
+                hit("rep_capped")
+        if kind != NODE_RATE0 and np.asarray(event["metrics"]).max(initial=0) >= 1023:
+            hit("saturated")
+    return counts

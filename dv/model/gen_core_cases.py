@@ -1,12 +1,14 @@
 """Write the decoder-core test cases (dv/tests/cases/core/<set>.txt) from the reference model."""
 
 import argparse
+import collections
 import pathlib
 
 import numpy as np
 
+from . import fast as nodes
 from .channel import llr_from_bits, qpsk_soft, quantise
-from .decoder import LLR_MAX, ListDecoder, decode, link_llrs
+from .decoder import LIST_SIZE, LLR_MAX, ListDecoder, decode, link_llrs
 from .polar import (DCI, PBCH, attach_crc, attach_crc_dci, downlink_code, encode_block, encode_dci,
                     encode_pbch)
 
@@ -38,9 +40,9 @@ def sweep_points():
     return sorted(set(points))
 
 
-def make_case(llrs, A, E, kind, rntis, et, linked):
+def make_case(llrs, A, E, kind, rntis, et, linked, fast=False):
     return {"A": A, "E": E, "kind": kind, "rntis": list(rntis) if kind == DCI else [0],
-            "et": int(et), "linked": int(linked), "llrs": np.asarray(llrs, dtype=np.int64)}
+            "et": int(et), "linked": int(linked), "llrs": np.asarray(llrs, dtype=np.int64), "fast": int(fast)}
 
 
 def pick_rntis(rng, true_rnti, count):
@@ -383,18 +385,113 @@ def chain_set(rng):
     return cases
 
 
+def fast_coverage(case):
+    outcome = decode(case["llrs"], case["A"], case["E"], case["kind"], case["rntis"], trace=True, fast=True)
+    return collections.Counter(nodes.node_coverage(outcome.trace, LIST_SIZE)), outcome
+
+
+def fast_set(rng):
+    """Fast-mode decodes over the sweep, at the waterfall and in the corners, with standard decodes
+    between them so that the two frames often hold decodes of different modes."""
+    cases = []
+
+    def add(llrs, A, E, kind, rntis, et, linked, fast=True):
+        cases.append(make_case(llrs, A, E, kind, rntis, et, linked, fast))
+
+    # The level-16 code first, so that the testbench's aborts and clears use it
+    A, E = 140, 1728
+    for style in ("pinned", "random", "linked"):
+        rnti = int(rng.integers(0, 0x10000))
+        bits = encode_dci(rng.integers(0, 2, A), rnti, E)
+        add(noiseless_llrs(rng, bits, style), A, E, DCI, [rnti], 0, style == "linked")
+    bits = encode_dci(rng.integers(0, 2, A), 0x4601, E)
+    add(link_llrs(llr_from_bits(bits, 31), llr_from_bits(bits, 31)), A, E, DCI, [0x4601], 1, 1)
+    for offset in (-1.0, 0.0, 1.0):
+        rnti = int(rng.integers(0, 0x10000))
+        bits = encode_dci(rng.integers(0, 2, A), rnti, E)
+        add(noisy_llrs(rng, bits, threshold_db(A, E) + offset, False), A, E, DCI, pick_rntis(rng, rnti, 4), 1, 0)
+
+    # Noiseless over every third point of the sweep, and PBCH
+    styles = ("pinned", "random", "linked")
+    for index, (A, E) in enumerate(sweep_points()[::3]):
+        style = styles[index % 3]
+        rnti = int(rng.integers(0, 0x10000))
+        bits = encode_dci(rng.integers(0, 2, A), rnti, E)
+        add(noiseless_llrs(rng, bits, style), A, E, DCI, pick_rntis(rng, rnti, int(rng.integers(1, 5))),
+            rng.integers(0, 2), style == "linked")
+    bits = encode_pbch(rng.integers(0, 2, PBCH_A), PBCH_E)
+    add(noiseless_llrs(rng, bits, "pinned"), PBCH_A, PBCH_E, PBCH, [0], 0, 0)
+    add(noisy_llrs(rng, bits, threshold_db(PBCH_A, PBCH_E), False), PBCH_A, PBCH_E, PBCH, [0], 1, 0)
+
+    # At the waterfall, with a standard decode of the same code after each
+    for A, E in NOISY_POINTS:
+        for offset, linked in ((-1.5, 0), (0.0, 1), (1.0, 0)):
+            rnti = int(rng.integers(0, 0x10000))
+            bits = encode_dci(rng.integers(0, 2, A), rnti, E)
+            llrs = noisy_llrs(rng, bits, threshold_db(A, E) + offset - (3.0 if linked else 0.0), linked)
+            rntis = pick_rntis(rng, rnti, int(rng.integers(1, 5)))
+            add(llrs, A, E, DCI, rntis, offset > 0, linked)
+        if E < 1728:
+            add(llrs, A, E, DCI, rntis, 0, linked, fast=False)
+
+    # Noise only, and punctured codes with LLRs of 0
+    for A, E in ((39, 216), (57, 432), (12, 108)):
+        rntis = pick_rntis(rng, int(rng.integers(0, 0x10000)), 2)
+        llrs = noisy_llrs(rng, np.zeros(E, dtype=np.int64), 0.0, False, signal=False)
+        add(llrs, A, E, DCI, rntis, 1, 0)
+        add(llrs, A, E, DCI, rntis, 0, 0)
+    for A, E in ((39, 140), (20, 70), (57, 200)):
+        rnti = int(rng.integers(0, 0x10000))
+        bits = encode_dci(rng.integers(0, 2, A), rnti, E)
+        add(noisy_llrs(rng, bits, threshold_db(A, E) + 1.0, False), A, E, DCI, [rnti], 0, 0)
+
+    # Metric saturation in a node, and decodes won by a path other than path 0
+    found = 0
+    while found < 2:
+        rnti = int(rng.integers(0, 0x10000))
+        bits = encode_dci(rng.integers(0, 2, 12), rnti, 1728)
+        llrs = link_llrs(llr_from_bits(bits, 31), llr_from_bits(bits, 31)) * np.where(rng.random(1728) < 0.3, -1, 1)
+        case = make_case(llrs, 12, 1728, DCI, [rnti], 0, 1, True)
+        if fast_coverage(case)[0]["saturated"]:
+            cases.append(case)
+            found += 1
+    found = 0
+    while found < 6:
+        A, E = ((39, 216), (57, 432), (100, 864), (24, 64))[found % 4]
+        rnti = int(rng.integers(0, 0x10000))
+        bits = encode_dci(rng.integers(0, 2, A), rnti, E)
+        case = make_case(noisy_llrs(rng, bits, threshold_db(A, E) - 1.0, False), A, E, DCI, [rnti], found % 2, 0, True)
+        if fast_coverage(case)[1].winner > 0:
+            cases.append(case)
+            found += 1
+
+    total = collections.Counter()
+    for case in cases:
+        if case["fast"] and downlink_code(case["A"], case["E"]).usable:
+            total += fast_coverage(case)[0]
+    required = {("rate0", s) for s in range(2, 8)} | {("rep", s) for s in range(2, 9)}
+    required |= {(name, s) for name in ("rate1", "spc") for s in range(2, 5)}
+    required |= {"not_full", "pinned", "zero", "spc_odd", "spc_even", "tied", "saturated"}
+    missing = sorted((key for key in required if not total[key]), key=str)
+    if missing:
+        raise RuntimeError(f"fast set: nothing exercises {missing}")
+    return cases
+
+
 SETS = {"noiseless": (noiseless_set, 1), "noisy": (noisy_set, 2), "corner": (corner_set, 3),
-        "chain": (chain_set, 4)}
+        "chain": (chain_set, 4), "fast": (fast_set, 5)}
 
 
 def expected(case):
-    return decode(case["llrs"], case["A"], case["E"], case["kind"], case["rntis"], et=bool(case["et"]))
+    return decode(case["llrs"], case["A"], case["E"], case["kind"], case["rntis"], et=bool(case["et"]),
+                  fast=bool(case.get("fast", 0)))
 
 
 def format_case(case, outcome):
     rntis = (case["rntis"] + [0, 0, 0, 0])[:4]
+    flags = case["et"] | case.get("fast", 0) << 1
     lines = [" ".join(str(v) for v in [case["A"], case["E"], case["kind"], len(case["rntis"]), *rntis,
-                                        case["et"], case["linked"]])]
+                                        flags, case["linked"]])]
     llrs = case["llrs"]
     for start in range(0, len(llrs), 36):
         lines.append(" ".join(str(int(v)) for v in llrs[start:start + 36]))
@@ -429,12 +526,12 @@ def read_set(path):
     for _ in range(next(values)):
         A, E, kind, slots = next(values), next(values), next(values), next(values)
         rntis = [next(values) for _ in range(4)][:slots]
-        et, linked = next(values), next(values)
+        flags, linked = next(values), next(values)
         llrs = np.array([next(values) for _ in range(E)], dtype=np.int64)
         record = {"ok_mask": next(values), "metric": next(values), "winner": next(values),
                   "et_leaf": next(values), "error": next(values),
                   "payload": np.array([next(values) for _ in range(A)])}
-        cases.append((make_case(llrs, A, E, kind, rntis, et, linked), record))
+        cases.append((make_case(llrs, A, E, kind, rntis, flags & 1, linked, flags >> 1 & 1), record))
     if next(values, None) is not None:
         raise ValueError(f"{path}: trailing tokens")
     return cases

@@ -17,9 +17,9 @@ def main():
 
     case, record = read_set(OUT_DIR / f"{args.set}.txt")[args.index]
     outcome = decode(case["llrs"], case["A"], case["E"], case["kind"], case["rntis"],
-                     et=bool(case["et"]), trace=True)
+                     et=bool(case["et"]), trace=True, fast=bool(case["fast"]))
     print(f"A {case['A']} E {case['E']} N {outcome.N} kind {case['kind']} "
-          f"rntis {[hex(r) for r in case['rntis']]} et {case['et']}")
+          f"rntis {[hex(r) for r in case['rntis']]} et {case['et']} fast {case['fast']}")
     np.set_printoptions(linewidth=200)
     for event in outcome.trace:
         if event["event"] == "info":
@@ -29,6 +29,13 @@ def main():
         elif event["event"] == "rate0":
             print(f"leaf {event['leaf']:3d} rate-0 stage {event['stage']} cost {event['cost'][:len(event['metrics'])]} "
                   f"metrics {event['metrics']}")
+        elif event["event"] in ("rep", "rate1", "spc"):
+            print(f"leaf {event['leaf']:3d} {event['event']} stage {event['stage']} "
+                  f"{len(event['splits'])} sorts metrics {event['metrics']}")
+            for split in event["splits"]:
+                print(f"    parents {split['parents']} bits {split['bits']} metrics {split['metrics']}")
+        elif event["event"] == "entry":
+            continue
         elif args.frozen:
             print(f"leaf {event['leaf']:3d} frozen metrics {event['metrics']}")
     print(f"ok_mask {outcome.ok_mask} metric {outcome.metric} winner {outcome.winner} et_leaf {outcome.et_leaf}")

@@ -25,7 +25,8 @@ def test_records_match_the_model(case_set):
         llrs = case["llrs"]
         limit = 62 if case["linked"] else 31
         assert np.abs(llrs).max() <= limit
-        outcome = decode(llrs, case["A"], case["E"], case["kind"], case["rntis"], et=bool(case["et"]))
+        outcome = decode(llrs, case["A"], case["E"], case["kind"], case["rntis"], et=bool(case["et"]),
+                         fast=bool(case["fast"]))
         assert outcome.ok_mask == record["ok_mask"]
         assert outcome.metric == record["metric"]
         assert outcome.winner == record["winner"]
@@ -76,3 +77,16 @@ def test_corner_coverage():
         rate0 |= (case["A"], case["E"]) == (39, 512) and max(costs) > 1023
         metric_ceiling |= any(event["metrics"].max(initial=0) == 1023 for event in outcome.trace)
     assert rate0 and metric_ceiling
+
+
+def test_fast_coverage():
+    cases = read_set(OUT_DIR / "fast.txt")
+    assert sum(c["fast"] for c, _ in cases) >= 60
+    assert any(not c["fast"] for c, _ in cases)
+    assert all(c["fast"] for c, _ in cases if c["E"] == 1728)
+    masks = [record["ok_mask"] for c, record in cases if c["fast"]]
+    assert any(masks) and not all(masks)
+    assert any(r["et_leaf"] >= 0 for c, r in cases if c["fast"])
+    assert any(r["winner"] > 0 and r["metric"] > 0 for c, r in cases if c["fast"])
+    for other in ("noiseless", "noisy", "corner", "chain"):
+        assert not any(c["fast"] for c, _ in read_set(OUT_DIR / f"{other}.txt"))

@@ -2,7 +2,8 @@
 
 Each case gives the engine what rate recovery and the code constructor would
 hand it (mother-code LLRs, frozen mask, information order, CRC initial term)
-and the outcome the decoding rules give for it.
+and the outcome the decoding rules give for it. The flags field holds early
+termination in bit 0 and the fast-node mode in bit 1.
 """
 
 import argparse
@@ -15,6 +16,7 @@ import numpy as np
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT / "dv"))
 
+from model import fast as nodes  # noqa: E402
 from model.channel import qpsk_soft, quantise  # noqa: E402
 from model.decoder import LIST_SIZE, ListDecoder, initial_term, recover_fixed  # noqa: E402
 from model.polar import (DCI, PBCH, attach_crc_dci, downlink_code, encode_dci, encode_pbch,  # noqa: E402
@@ -23,7 +25,7 @@ from model.polar import (DCI, PBCH, attach_crc_dci, downlink_code, encode_dci, e
 OUT_DIR = ROOT / "dv" / "tests" / "cases" / "engine"
 
 
-def make_case(rng, A, E, kind, esn0_db, et, signal=True, rnti_count=1, list_size=LIST_SIZE):
+def make_case(rng, A, E, kind, esn0_db, et, signal=True, rnti_count=1, list_size=LIST_SIZE, fast=False):
     rnti = int(rng.integers(0, 0x10000))
     payload = rng.integers(0, 2, A)
     bits = encode_pbch(payload, E) if kind == PBCH else encode_dci(payload, rnti, E)
@@ -38,7 +40,7 @@ def make_case(rng, A, E, kind, esn0_db, et, signal=True, rnti_count=1, list_size
         rntis = [0]
     code = downlink_code(A, E)
     d = recover_fixed(llrs[None, :], code)
-    decoder = ListDecoder(code, A, kind, rntis, list_size=list_size)
+    decoder = ListDecoder(code, A, kind, rntis, list_size=list_size, fast=fast)
     result = decoder.run(d)
     any_alive = bool(result["winner"][0] >= 0)
     return {
@@ -46,15 +48,16 @@ def make_case(rng, A, E, kind, esn0_db, et, signal=True, rnti_count=1, list_size
         "crc_init": initial_term(A, kind), "d": d[0], "frozen": code.frozen.astype(int),
         "order": code.order, "ok_mask": int(result["ok_mask"][0]),
         "metric": int(result["metric"][0]), "payload": result["payload"][0],
-        "early_stop": int(et and not any_alive),
+        "early_stop": int(et and not any_alive), "fast": int(fast),
     }
 
 
 def format_case(case):
     rnti_valid = (1 << len(case["rntis"])) - 1
     rntis = case["rntis"] + [0] * (4 - len(case["rntis"]))
+    flags = case["et"] | case.get("fast", 0) << 1
     lines = [" ".join(str(v) for v in (case["A"], case["E"], case["kind"], case["n"], case["K"],
-                                          rnti_valid, *rntis, case["et"], case["crc_init"]))]
+                                          rnti_valid, *rntis, flags, case["crc_init"]))]
     lines.append(" ".join(str(int(v)) for v in case["d"]))
     lines.append(" ".join(str(int(v)) for v in case["frozen"]))
     lines.append(" ".join(str(int(v)) for v in case["order"]))
@@ -319,8 +322,173 @@ def reduced_set(rng):
     return cases
 
 
+# Fast-node mode
+
+FAST_CODES = ((8, 32), (12, 108), (39, 108), (57, 216), (39, 432), (100, 864), (140, 1728), (20, 70),
+              (64, 128), (1, 25), (140, 300), (9, 300))
+LEVEL16 = (140, 1728)
+
+
+def fast_case(code, A, rntis, et, d, list_size=LIST_SIZE, kind=DCI):
+    """A fast-mode case from mother-code LLRs, with what its fast nodes exercise."""
+    decoder = ListDecoder(code, A, kind, rntis, list_size=list_size, fast=True)
+    result = decoder.run(np.asarray(d, dtype=np.int64)[None, :], trace=True)
+    any_alive = bool(result["winner"][0] >= 0)
+    case = {
+        "A": A, "E": code.E, "kind": kind, "n": code.n, "K": code.K, "rntis": rntis, "et": int(et),
+        "crc_init": initial_term(A, kind), "d": np.asarray(d), "frozen": code.frozen.astype(int),
+        "order": code.order, "ok_mask": int(result["ok_mask"][0]),
+        "metric": int(result["metric"][0]), "payload": result["payload"][0],
+        "early_stop": int(et and not any_alive), "fast": 1,
+    }
+    return case, collections.Counter(nodes.node_coverage(decoder.trace, list_size))
+
+
+def fast_noisy(rng, A, E, esn0_db, et=0, rnti_count=1, list_size=LIST_SIZE, signal=True):
+    code = downlink_code(A, E)
+    rnti = int(rng.integers(0, 0x10000))
+    bits = encode_dci(rng.integers(0, 2, A), rnti, E)
+    llrs = quantise(qpsk_soft(bits, esn0_db, rng, signal))
+    rntis = [rnti] + [int(v) for v in rng.integers(0, 0x10000, rnti_count - 1)]
+    return fast_case(code, A, rntis, et, recover_fixed(llrs[None, :], code)[0], list_size)
+
+
+def fast_pinned(rng, A, E, flip, strength=(LLR_PEAK, LLR_PEAK), list_size=LIST_SIZE):
+    rnti = int(rng.integers(0, 0x10000))
+    code, x = codeword(rng, A, E, rnti)
+    magnitude = rng.integers(strength[0], strength[1] + 1, code.N)
+    sign = np.where(x == 1, -1, 1) * np.where(rng.random(code.N) < flip, -1, 1)
+    return fast_case(code, A, [rnti], 0, sign * magnitude, list_size)
+
+
+def threshold(A, E):
+    return 10.0 * np.log10(2.0 * (A + 24) / E)
+
+
+def search(rng, name, make, want, tries):
+    """First case from make() whose coverage has every key of want."""
+    for _ in range(tries):
+        case, counts = make()
+        if all(counts[key] for key in want):
+            return case, counts
+    raise RuntimeError(f"{name}: no case with {want}")
+
+
+def fast_required(rate0_top, rep_top):
+    """Every node type at every stage the fast rules decode it at, and the corner cases.
+
+    No downlink code visits a rate-0 node above stage 7 (above stage 5 for N up
+    to 128) or a repetition node above stage 8 (5), so the tops are given.
+    """
+    keys = {("rate0", s) for s in range(2, rate0_top + 1)} | {("rep", s) for s in range(2, rep_top + 1)}
+    keys |= {(name, s) for name in ("rate1", "spc") for s in range(2, 5)}
+    return keys | {"not_full", "pinned", "zero", "spc_odd", "spc_even", "tied", "saturated"}
+
+
+def check_fast(name, stats, required):
+    total = sum(stats, collections.Counter())
+    missing = sorted((key for key in required if not total[key]), key=str)
+    if missing:
+        raise RuntimeError(f"{name}: nothing exercises {missing}")
+    print(f"{name}: " + ", ".join(f"{key} {total[key]}" for key in sorted(total, key=str)))
+
+
+def fast_set(rng):
+    """The basic codes in fast mode, clean and noisy, the level-16 code's 128-LLR repetition node clean,
+    noisy and pinned, punctured codes with LLRs of 0, pinned LLRs and metric saturation."""
+    cases, stats = [], []
+
+    def add(pair):
+        cases.append(pair[0])
+        stats.append(pair[1])
+
+    for A, E in FAST_CODES:
+        add(fast_noisy(rng, A, E, threshold(A, E) + 8.0))
+        add(fast_noisy(rng, A, E, threshold(A, E) + 1.0, rnti_count=int(rng.integers(1, 5))))
+    for A, E in ((39, 216), LEVEL16):
+        add(fast_noisy(rng, A, E, 0.0, et=1, rnti_count=2, signal=False))
+        add(fast_noisy(rng, A, E, 0.0, et=0, rnti_count=2, signal=False))
+
+    # The 128-LLR repetition node: pinned at 127 with and without wrong signs, and a cost cut to 1,023
+    add(fast_pinned(rng, *LEVEL16, 0.0))
+    add(fast_pinned(rng, *LEVEL16, 0.02))
+    add(search(rng, "fast rep_capped", lambda: fast_pinned(rng, *LEVEL16, 0.1, (100, LLR_PEAK)),
+               ("rep_capped", ("rep", 7)), 50))
+    add(fast_noisy(rng, *LEVEL16, threshold(*LEVEL16) + 0.5))
+
+    # Zero LLRs from puncturing, a saturated metric, and a stage-8 rate-0 node
+    add(search(rng, "fast zero", lambda: fast_noisy(rng, 39, 140, threshold(39, 140) + 2.0), ("zero",), 50))
+    add(search(rng, "fast zero", lambda: fast_noisy(rng, 20, 70, threshold(20, 70) + 2.0), ("zero",), 50))
+    add(search(rng, "fast saturated", lambda: fast_pinned(rng, 9, 1728, 0.02, (32, LLR_PEAK)),
+               ("saturated",), 100))
+    add(search(rng, "fast saturated", lambda: fast_pinned(rng, 12, 1728, 0.05, (32, LLR_PEAK)),
+               ("saturated",), 100))
+    for A, E in ((39, 216), (20, 70), (64, 128)):
+        add(fast_pinned(rng, A, E, 0.02))
+    if len(cases) > 64:
+        raise RuntimeError("fast set: more cases than the testbench holds")
+    check_fast("fast", stats, fast_required(7, 8))
+    return cases
+
+
+def fast_two_frames_set(rng):
+    """Pairs of decodes of one code, started together so that both frames reach the same nodes in the
+    same cycles. The last two pairs put a standard decode beside a fast one."""
+    cases, stats = [], []
+    for A, E in ((140, 1728), (57, 216), (20, 70), (64, 128), (39, 108), (100, 864)):
+        for _ in range(2):
+            case, counts = fast_noisy(rng, A, E, threshold(A, E) + 1.5)
+            cases.append(case)
+            stats.append(counts)
+    for A, E in ((57, 216), (140, 1728)):
+        cases.append(fast_noisy(rng, A, E, threshold(A, E) + 1.5)[0])
+        cases.append(make_case(rng, A, E, DCI, threshold(A, E) + 1.5, 0))
+    check_fast("fast_two_frames", stats, {("spc", 2), ("spc", 3), ("spc", 4), ("rate1", 2), ("rate1", 4)})
+    return cases
+
+
+def fast_abort_set(rng):
+    """Short codes whose first node is a rate-1 or SPC node a few tree operations from the root, so
+    that aborts early in a decode land in its split chain or in its CRC work."""
+    cases, stats = [], []
+    for A, E in ((8, 32), (1, 25), (12, 36), (20, 64), (40, 64), (16, 128)):
+        for offset in (8.0, 1.0):
+            case, counts = fast_noisy(rng, A, E, threshold(A, E) + offset)
+            cases.append(case)
+            stats.append(counts)
+    check_fast("fast_abort", stats, {("rate1", 4), ("spc", 2)})
+    return cases
+
+
+def fast_reduced_set(rng):
+    """Fast mode in the build with a list of four and mother codes up to N = 128."""
+    cases, stats = [], []
+
+    def add(pair):
+        cases.append(pair[0])
+        stats.append(pair[1])
+
+    for A, E in ((8, 32), (1, 25), (40, 64), (12, 108), (39, 108), (20, 70), (24, 96), (16, 128),
+                 (64, 128), (104, 128)):
+        add(fast_noisy(rng, A, E, threshold(A, E) + 8.0, list_size=REDUCED_LIST_SIZE))
+        add(fast_noisy(rng, A, E, threshold(A, E) + 1.0, rnti_count=int(rng.integers(1, 5)),
+                       list_size=REDUCED_LIST_SIZE))
+    for A, E in ((39, 108), (64, 128)):
+        add(fast_noisy(rng, A, E, 0.0, et=1, rnti_count=2, signal=False, list_size=REDUCED_LIST_SIZE))
+    for A, E in ((39, 108), (20, 70), (104, 128)):
+        add(fast_pinned(rng, A, E, 0.02, list_size=REDUCED_LIST_SIZE))
+    add(search(rng, "fast_reduced saturated",
+               lambda: fast_pinned(rng, 12, 108, 0.05, (32, LLR_PEAK), list_size=REDUCED_LIST_SIZE),
+               ("saturated",), 200))
+    if max(case["n"] for case in cases) > REDUCED_LOG_N_MAX:
+        raise RuntimeError("fast_reduced set: a code is larger than the reduced engine takes")
+    check_fast("fast_reduced", stats, fast_required(5, 5))
+    return cases
+
+
 SETS = {"basic": basic_set, "chain": chain_set, "saturate": saturate_set, "share": share_set,
-        "reduced": reduced_set}
+        "reduced": reduced_set, "fast": fast_set, "fast_two_frames": fast_two_frames_set,
+        "fast_abort": fast_abort_set, "fast_reduced": fast_reduced_set}
 
 
 def main():

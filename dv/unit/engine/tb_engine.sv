@@ -148,6 +148,27 @@ module tb_engine #(
     return flags;
   endfunction
 
+  // Fast-node types from the frozen mask, leaves at or above N frozen
+  function automatic node_type_e [FROZEN_NODES-1:0] node_types(input logic [N_MAX-1:0] frozen);
+    node_type_e [FROZEN_NODES-1:0] types;
+    for (int s = FROZEN_NODE_STAGE_LO; s <= FROZEN_NODE_STAGE_HI; s++) begin
+      for (int j = 0; j < (N_MAX >> s); j++) begin
+        int count;
+        int width;
+        width = 1 << s;
+        count = 0;
+        for (int i = 0; i < width; i++) count += int'(frozen[(j<<s)+i]);
+        if (count == width) types[frozen_node_offset(s)+j] = NODE_RATE0;
+        else if (count == 0) types[frozen_node_offset(s)+j] = NODE_RATE1;
+        else if (count == width - 1 && !frozen[(j<<s)+width-1])
+          types[frozen_node_offset(s)+j] = NODE_REP;
+        else if (count == 1 && frozen[j<<s]) types[frozen_node_offset(s)+j] = NODE_SPC;
+        else types[frozen_node_offset(s)+j] = NODE_MIXED;
+      end
+    end
+    return types;
+  endfunction
+
   task automatic load(input int b, input int c, input bit slot_ctx = 1'b0);
     code_tables_t t;
     dec_job_t     job;
@@ -159,6 +180,7 @@ module tb_engine #(
     t.crc_init = CRC_W'(case_crc_init[c]);
     t.frozen = case_frozen[c];
     t.frozen_node = node_flags(case_frozen[c]);
+    t.node_type = node_types(case_frozen[c]);
     for (int k = 0; k < case_k[c]; k++) t.info_index[k] = K_W'(case_order[c][k]);
     job = '0;
     job.tag = dec_tag_t'(c);
@@ -168,7 +190,9 @@ module tb_engine #(
     job.a = A_W'(case_a[c]);
     job.rnti_valid = RNTI_SLOTS'(case_rnti_valid[c]);
     for (int r = 0; r < RNTI_SLOTS; r++) job.rnti[r] = RNTI_W'(case_rnti[c][r]);
+    // Case flags: early termination, fast-node mode
     job.early_term = case_et[c][0];
+    job.fast_nodes = case_et[c][1];
     for (int i = 0; i < ENGINE_N_MAX; i++)
       mother_llr[b][i] = (i < (1 << case_n[c])) ? LLR_W'(case_llr[c][i]) : '0;
     mother_job[b] = job;
@@ -266,6 +290,27 @@ module tb_engine #(
              case_count, depth, busy_cycles, denied_cycles);
   endtask
 
+  // Cases two at a time, both loaded in one cycle, so both frames reach the same nodes together
+  task automatic run_pairs();
+    longint limit;
+    done_count = 0;
+    for (int c = 0; c + 1 < case_count; c += 2) begin
+      while (mother_full != '0 || tables_valid != '0 || frames_busy != '0) @(negedge i_clk);
+      finished[c]   = 1'b0;
+      finished[c+1] = 1'b0;
+      load(0, c);
+      load(1, c + 1);
+      limit = cycle + TIMEOUT;
+      while (!(finished[c] && finished[c+1]) && cycle < limit) @(negedge i_clk);
+      if (cycle >= limit) begin
+        $display("FAIL time-out in the pair of cases %0d and %0d", c, c + 1);
+        errors++;
+        return;
+      end
+    end
+    $display("%0d cases in pairs", done_count);
+  endtask
+
   // Two decodes, one per slot context, and an abort of one context at a random time
   task automatic abort_round(input int first, input int second, input int delay,
                              input bit slot_ctx);
@@ -320,9 +365,13 @@ module tb_engine #(
   initial begin
     string path;
     int    abort_delay;
+    int    abort_from;
+    int    delay;
     if (!$value$plusargs("cases=%s", path)) path = "dv/tests/cases/engine/basic.txt";
     // Latest abort after the start of a round, which short codes need lower
     if (!$value$plusargs("abort_delay=%d", abort_delay)) abort_delay = 700;
+    // With abort_from the 24 rounds step evenly from abort_from to abort_delay
+    if (!$value$plusargs("abort_from=%d", abort_from)) abort_from = 0;
     read_cases(path);
     mother_full  = '0;
     tables_valid = '0;
@@ -335,6 +384,7 @@ module tb_engine #(
     repeat (4) @(posedge i_clk);
     i_rst_n <= 1'b1;
     run(1);
+    if ($test$plusargs("pairs")) run_pairs();
     run(2);
     for (int round = 0; round < 24; round++) begin
       int first;
@@ -342,7 +392,9 @@ module tb_engine #(
       first  = $urandom_range(case_count - 1);
       second = $urandom_range(case_count - 1);
       if (second == first) second = (first + 1) % case_count;
-      abort_round(first, second, $urandom_range(1, abort_delay), 1'($urandom));
+      if (abort_from > 0) delay = abort_from + round * (abort_delay - abort_from) / 23;
+      else delay = $urandom_range(1, abort_delay);
+      abort_round(first, second, delay, 1'($urandom));
     end
     $display("%0d of 24 aborts hit a running decode", aborts_hit);
     if (aborts_hit < 12) begin
