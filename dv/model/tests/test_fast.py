@@ -212,3 +212,6 @@ def test_float_fast_rules_track_float_list_8():
     _, quick = decode_batch(soft, A, E, DCI, [0x4601], fixed=False, fast=True)
     same = (plain["ok_mask"] == quick["ok_mask"]) & (plain["payload"] == quick["payload"]).all(axis=1)
     assert same.mean() > 0.95
+    # With min-sum and the hard-decision metric these frames end with the very same list
+    assert np.allclose(plain["metrics"], quick["metrics"])
+    assert np.array_equal(plain["bits"], quick["bits"])
