@@ -262,7 +262,9 @@ c0 = min(s0 - min(s0, s1), 1023) and c1 = min(s1 - min(s0, s1), 1023), so
 the cheaper choice costs 0 and the other min(|s1 - s0|, 1023). Candidate
 2q + b sets every leaf of the node to b. The sums reach 16,256 for the
 128-LLR node of the level-16 code, and splitting them this way keeps both
-values within 2,046.
+values within 2,046. For example, a path of that node with s0 = 14,700 and
+s1 = 300 takes 300 through the rate-0 update, and in the sort its
+candidate 2q + 1 costs 0 and its candidate 2q costs 1,023.
 
 Rate-1 nodes
 ~~~~~~~~~~~~
