@@ -540,6 +540,13 @@ full, LLRs pinned at 127, LLRs of 0 from puncturing, tied magnitudes, odd
 and even SPC parity, a repetition cost cut to 1,023 and a metric at 1,023
 after a node. No downlink code visits a rate-0 node above stage 7.
 
+Fast and standard decoding agree on most decodes, so every fast set also
+holds noisy decodes whose fast-mode record (mask, metric or payload)
+differs from the standard one, found by decoding batches of frames near the
+waterfall in both modes. An engine or core that ignored the mode bit would
+fail those. The generators print how many records of each set the mode
+changes.
+
 .. list-table::
    :header-rows: 1
 
@@ -548,8 +555,12 @@ after a node. No downlink code visits a rate-0 node above stage 7.
      - What it adds
    * - ``engine_fast``
      - ``engine/fast.txt``
-     - the basic codes clean and noisy, noise only, and the level-16 code's
-       128-LLR repetition node clean, noisy and pinned at 127
+     - the basic codes clean and noisy, and noise only
+   * - ``engine_fast_corner``
+     - ``engine/fast_corner.txt``
+     - the level-16 code's 128-LLR repetition node clean, noisy, pinned at
+       127 and with its cost cut to 1,023, LLRs of 0 from puncturing,
+       pinned LLRs and metrics at 1,023
    * - ``engine_fast_two_frames``
      - ``engine/fast_two_frames.txt``
      - pairs of decodes of one code loaded in the same cycle (``+pairs``),
@@ -571,7 +582,7 @@ after a node. No downlink code visits a rate-0 node above stage 7.
    * - ``core_fast_clear``
      - ``core/fast.txt``
      - the same, with the clear stepped from 150 to 450 cycles after the
-       last LLR beat of two level-16 decodes, every 15 cycles, and the
+       last LLR beat of two level-16 decodes, every 30 cycles, and the
        in-flight abort at 260 cycles
 
 The abort and clear delays were chosen from the plan's timing of a

@@ -8,7 +8,7 @@ import numpy as np
 
 from . import fast as nodes
 from .channel import llr_from_bits, qpsk_soft, quantise
-from .decoder import LIST_SIZE, LLR_MAX, ListDecoder, decode, link_llrs
+from .decoder import LIST_SIZE, LLR_MAX, ListDecoder, decode, decode_batch, link_llrs
 from .polar import (DCI, PBCH, attach_crc, attach_crc_dci, downlink_code, encode_block, encode_dci,
                     encode_pbch)
 
@@ -390,6 +390,28 @@ def fast_coverage(case):
     return collections.Counter(nodes.node_coverage(outcome.trace, LIST_SIZE)), outcome
 
 
+def record_of(outcome):
+    return outcome.ok_mask, outcome.metric, tuple(outcome.payload)
+
+
+def mode_changes(rng, A, E, count, batch=200, tries=30):
+    """Noisy decodes whose fast-mode record differs from the standard one."""
+    found = []
+    for attempt in range(tries):
+        rnti = int(rng.integers(0, 0x10000))
+        bits = np.stack([encode_dci(rng.integers(0, 2, A), rnti, E) for _ in range(batch)])
+        llrs = quantise(qpsk_soft(bits, threshold_db(A, E) - 1.0 + (attempt % 3), rng))
+        _, standard = decode_batch(llrs, A, E, DCI, [rnti])
+        _, quick = decode_batch(llrs, A, E, DCI, [rnti], fast=True)
+        changed = ((standard["ok_mask"] != quick["ok_mask"]) | (standard["metric"] != quick["metric"])
+                   | (standard["payload"] != quick["payload"]).any(axis=1))
+        for frame in np.flatnonzero(changed)[:count - len(found)]:
+            found.append(make_case(llrs[frame], A, E, DCI, [rnti], 0, 0, True))
+        if len(found) == count:
+            return found
+    raise RuntimeError(f"no {count} decodes of A={A} E={E} that the mode changes")
+
+
 def fast_set(rng):
     """Fast-mode decodes over the sweep, at the waterfall and in the corners, with standard decodes
     between them so that the two frames often hold decodes of different modes."""
@@ -465,10 +487,22 @@ def fast_set(rng):
             cases.append(case)
             found += 1
 
+    # Decodes that the mode changes, so that a core that ignores it fails them
+    for A, E in ((8, 32), (39, 108), (20, 70), (57, 216), (140, 1728), (64, 128), (12, 108), (100, 864),
+                 (39, 432), (57, 864)):
+        cases += mode_changes(rng, A, E, 2 if E <= 216 else 1)
+
     total = collections.Counter()
+    differ = 0
     for case in cases:
         if case["fast"] and downlink_code(case["A"], case["E"]).usable:
-            total += fast_coverage(case)[0]
+            counts, outcome = fast_coverage(case)
+            total += counts
+            standard = decode(case["llrs"], case["A"], case["E"], case["kind"], case["rntis"])
+            differ += record_of(standard) != record_of(outcome)
+    print(f"fast: {differ} fast records differ from the standard decoder's")
+    if differ < 12:
+        raise RuntimeError("fast set: too few records that the mode changes")
     required = {("rate0", s) for s in range(2, 8)} | {("rep", s) for s in range(2, 9)}
     required |= {(name, s) for name in ("rate1", "spc") for s in range(2, 5)}
     required |= {"not_full", "pinned", "zero", "spc_odd", "spc_even", "tied", "saturated"}

@@ -365,6 +365,43 @@ def threshold(A, E):
     return 10.0 * np.log10(2.0 * (A + 24) / E)
 
 
+def outcome_of(result, frame):
+    return (int(result["ok_mask"][frame]), int(result["metric"][frame]), tuple(result["payload"][frame]))
+
+
+def differing(rng, A, E, count, list_size=LIST_SIZE, offsets=(0.0, 1.0, -1.0), batch=200, tries=30):
+    """Noisy decodes whose fast-mode record differs from the standard one, so that an engine that
+    ignores the mode fails them."""
+    code = downlink_code(A, E)
+    found = []
+    for attempt in range(tries):
+        rnti = int(rng.integers(0, 0x10000))
+        bits = np.stack([encode_dci(rng.integers(0, 2, A), rnti, E) for _ in range(batch)])
+        esn0 = threshold(A, E) + offsets[attempt % len(offsets)]
+        d = recover_fixed(quantise(qpsk_soft(bits, esn0, rng)), code)
+        standard = ListDecoder(code, A, DCI, [rnti], list_size=list_size).run(d)
+        quick = ListDecoder(code, A, DCI, [rnti], list_size=list_size, fast=True).run(d)
+        for frame in range(batch):
+            if outcome_of(standard, frame) != outcome_of(quick, frame):
+                found.append(fast_case(code, A, [rnti], 0, d[frame], list_size))
+                if len(found) == count:
+                    return found
+    raise RuntimeError(f"no {count} decodes of A={A} E={E} that the mode changes")
+
+
+def count_differing(cases, list_size=LIST_SIZE):
+    """Fast cases whose record the standard rules would not give."""
+    count = 0
+    for case in cases:
+        if not case.get("fast"):
+            continue
+        code = downlink_code(case["A"], case["E"])
+        result = ListDecoder(code, case["A"], case["kind"], case["rntis"], list_size=list_size).run(
+            np.asarray(case["d"])[None, :])
+        count += outcome_of(result, 0) != (case["ok_mask"], case["metric"], tuple(case["payload"]))
+    return count
+
+
 def search(rng, name, make, want, tries):
     """First case from make() whose coverage has every key of want."""
     for _ in range(tries):
@@ -394,40 +431,59 @@ def check_fast(name, stats, required):
 
 
 def fast_set(rng):
-    """The basic codes in fast mode, clean and noisy, the level-16 code's 128-LLR repetition node clean,
-    noisy and pinned, punctured codes with LLRs of 0, pinned LLRs and metric saturation."""
+    """The basic codes in fast mode, clean and noisy, noise only, and decodes that the mode changes."""
+    cases, stats = [], []
+    for A, E in FAST_CODES:
+        for pair in (fast_noisy(rng, A, E, threshold(A, E) + 8.0),
+                     fast_noisy(rng, A, E, threshold(A, E) + 1.0, rnti_count=int(rng.integers(1, 5)))):
+            cases.append(pair[0])
+            stats.append(pair[1])
+    for A, E in ((39, 216), LEVEL16):
+        for et in (1, 0):
+            pair = fast_noisy(rng, A, E, 0.0, et=et, rnti_count=2, signal=False)
+            cases.append(pair[0])
+            stats.append(pair[1])
+    for A, E in ((8, 32), (39, 108), (20, 70), (64, 128)):
+        for case, counts in differing(rng, A, E, 1):
+            cases.append(case)
+            stats.append(counts)
+    required = fast_required(7, 8) - {"pinned", "saturated"}
+    check_fast("fast", stats, required)
+    print(f"fast: {count_differing(cases)} of {len(cases)} records differ from the standard decoder's")
+    return cases
+
+
+def fast_corner_set(rng):
+    """The level-16 code's 128-LLR repetition node clean, noisy and pinned at 127, punctured codes with
+    LLRs of 0, pinned LLRs, metric saturation, and decodes that the mode changes."""
     cases, stats = [], []
 
     def add(pair):
         cases.append(pair[0])
         stats.append(pair[1])
 
-    for A, E in FAST_CODES:
-        add(fast_noisy(rng, A, E, threshold(A, E) + 8.0))
-        add(fast_noisy(rng, A, E, threshold(A, E) + 1.0, rnti_count=int(rng.integers(1, 5))))
-    for A, E in ((39, 216), LEVEL16):
-        add(fast_noisy(rng, A, E, 0.0, et=1, rnti_count=2, signal=False))
-        add(fast_noisy(rng, A, E, 0.0, et=0, rnti_count=2, signal=False))
-
-    # The 128-LLR repetition node: pinned at 127 with and without wrong signs, and a cost cut to 1,023
+    add(fast_noisy(rng, *LEVEL16, threshold(*LEVEL16) + 8.0))
+    add(fast_noisy(rng, *LEVEL16, threshold(*LEVEL16) + 0.5))
     add(fast_pinned(rng, *LEVEL16, 0.0))
     add(fast_pinned(rng, *LEVEL16, 0.02))
-    add(search(rng, "fast rep_capped", lambda: fast_pinned(rng, *LEVEL16, 0.1, (100, LLR_PEAK)),
+    add(search(rng, "fast_corner rep_capped", lambda: fast_pinned(rng, *LEVEL16, 0.1, (100, LLR_PEAK)),
                ("rep_capped", ("rep", 7)), 50))
-    add(fast_noisy(rng, *LEVEL16, threshold(*LEVEL16) + 0.5))
-
-    # Zero LLRs from puncturing, a saturated metric, and a stage-8 rate-0 node
-    add(search(rng, "fast zero", lambda: fast_noisy(rng, 39, 140, threshold(39, 140) + 2.0), ("zero",), 50))
-    add(search(rng, "fast zero", lambda: fast_noisy(rng, 20, 70, threshold(20, 70) + 2.0), ("zero",), 50))
-    add(search(rng, "fast saturated", lambda: fast_pinned(rng, 9, 1728, 0.02, (32, LLR_PEAK)),
+    add(search(rng, "fast_corner zero", lambda: fast_noisy(rng, 39, 140, threshold(39, 140) + 2.0),
+               ("zero",), 50))
+    add(search(rng, "fast_corner zero", lambda: fast_noisy(rng, 20, 70, threshold(20, 70) + 2.0),
+               ("zero",), 50))
+    add(search(rng, "fast_corner saturated", lambda: fast_pinned(rng, 9, 1728, 0.02, (32, LLR_PEAK)),
                ("saturated",), 100))
-    add(search(rng, "fast saturated", lambda: fast_pinned(rng, 12, 1728, 0.05, (32, LLR_PEAK)),
+    add(search(rng, "fast_corner saturated", lambda: fast_pinned(rng, 12, 1728, 0.05, (32, LLR_PEAK)),
                ("saturated",), 100))
     for A, E in ((39, 216), (20, 70), (64, 128)):
         add(fast_pinned(rng, A, E, 0.02))
-    if len(cases) > 64:
-        raise RuntimeError("fast set: more cases than the testbench holds")
-    check_fast("fast", stats, fast_required(7, 8))
+    for A, E in ((8, 32), (57, 216), (140, 1728), (12, 108), (100, 864), (64, 128)):
+        for pair in differing(rng, A, E, 1):
+            add(pair)
+    check_fast("fast_corner", stats, {("rep", 7), "pinned", "zero", "saturated", "rep_capped", "spc_odd",
+                                      "spc_even", "not_full"})
+    print(f"fast_corner: {count_differing(cases)} of {len(cases)} records differ from the standard decoder's")
     return cases
 
 
@@ -436,14 +492,14 @@ def fast_two_frames_set(rng):
     same cycles. The last two pairs put a standard decode beside a fast one."""
     cases, stats = [], []
     for A, E in ((140, 1728), (57, 216), (20, 70), (64, 128), (39, 108), (100, 864)):
-        for _ in range(2):
-            case, counts = fast_noisy(rng, A, E, threshold(A, E) + 1.5)
+        for case, counts in differing(rng, A, E, 2):
             cases.append(case)
             stats.append(counts)
     for A, E in ((57, 216), (140, 1728)):
         cases.append(fast_noisy(rng, A, E, threshold(A, E) + 1.5)[0])
         cases.append(make_case(rng, A, E, DCI, threshold(A, E) + 1.5, 0))
     check_fast("fast_two_frames", stats, {("spc", 2), ("spc", 3), ("spc", 4), ("rate1", 2), ("rate1", 4)})
+    print(f"fast_two_frames: {count_differing(cases)} of {len(cases)} records differ from the standard decoder's")
     return cases
 
 
@@ -452,11 +508,11 @@ def fast_abort_set(rng):
     that aborts early in a decode land in its split chain or in its CRC work."""
     cases, stats = [], []
     for A, E in ((8, 32), (1, 25), (12, 36), (20, 64), (40, 64), (16, 128)):
-        for offset in (8.0, 1.0):
-            case, counts = fast_noisy(rng, A, E, threshold(A, E) + offset)
+        for case, counts in [fast_noisy(rng, A, E, threshold(A, E) + 8.0)] + differing(rng, A, E, 1):
             cases.append(case)
             stats.append(counts)
     check_fast("fast_abort", stats, {("rate1", 4), ("spc", 2)})
+    print(f"fast_abort: {count_differing(cases)} of {len(cases)} records differ from the standard decoder's")
     return cases
 
 
@@ -480,14 +536,20 @@ def fast_reduced_set(rng):
     add(search(rng, "fast_reduced saturated",
                lambda: fast_pinned(rng, 12, 108, 0.05, (32, LLR_PEAK), list_size=REDUCED_LIST_SIZE),
                ("saturated",), 200))
+    for A, E in ((8, 32), (39, 108), (20, 70), (64, 128), (12, 108), (24, 96)):
+        for pair in differing(rng, A, E, 1, list_size=REDUCED_LIST_SIZE):
+            add(pair)
     if max(case["n"] for case in cases) > REDUCED_LOG_N_MAX:
         raise RuntimeError("fast_reduced set: a code is larger than the reduced engine takes")
     check_fast("fast_reduced", stats, fast_required(5, 5))
+    print(f"fast_reduced: {count_differing(cases, REDUCED_LIST_SIZE)} of {len(cases)} records differ "
+          "from the standard decoder's")
     return cases
 
 
 SETS = {"basic": basic_set, "chain": chain_set, "saturate": saturate_set, "share": share_set,
-        "reduced": reduced_set, "fast": fast_set, "fast_two_frames": fast_two_frames_set,
+        "reduced": reduced_set, "fast": fast_set, "fast_corner": fast_corner_set,
+        "fast_two_frames": fast_two_frames_set,
         "fast_abort": fast_abort_set, "fast_reduced": fast_reduced_set}
 
 
