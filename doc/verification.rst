@@ -556,6 +556,10 @@ changes.
    * - ``engine_fast``
      - ``engine/fast.txt``
      - the basic codes clean and noisy, and noise only
+   * - ``engine_fast_codes_standard``
+     - ``engine/fast_codes_standard.txt``
+     - the decodes of ``engine/fast.txt`` in the standard mode, with the
+       standard records
    * - ``engine_fast_corner``
      - ``engine/fast_corner.txt``
      - the level-16 code's 128-LLR repetition node clean, noisy, pinned at
@@ -587,7 +591,11 @@ changes.
 
 The abort and clear delays were chosen from the plan's timing of a
 fast-mode decode, not measured, because the engine does not decode fast
-nodes yet. All six tests are in ``dv/known_issues.list`` until it does.
+nodes yet. The fast tests are in ``dv/known_issues.list`` until it does.
+``engine_fast_codes_standard`` is listed there too. On the release engine,
+in its run with two decodes in flight, one decode (A = 1, E = 25) never
+gets an outcome, although the same decode finishes alone in 146 cycles.
+This has not been diagnosed.
 
 UCI encoder
 -----------

@@ -453,6 +453,19 @@ def fast_set(rng):
     return cases
 
 
+def fast_codes_standard_set(rng):
+    """The decodes of the fast set in the standard mode, with the standard outcomes."""
+    cases = []
+    for case in fast_set(rng):
+        code = downlink_code(case["A"], case["E"])
+        result = ListDecoder(code, case["A"], case["kind"], case["rntis"]).run(np.asarray(case["d"])[None, :])
+        standard = dict(case, fast=0, ok_mask=int(result["ok_mask"][0]), metric=int(result["metric"][0]),
+                        payload=result["payload"][0],
+                        early_stop=int(case["et"] and result["winner"][0] < 0))
+        cases.append(standard)
+    return cases
+
+
 def fast_corner_set(rng):
     """The level-16 code's 128-LLR repetition node clean, noisy and pinned at 127, punctured codes with
     LLRs of 0, pinned LLRs, metric saturation, and decodes that the mode changes."""
@@ -548,7 +561,8 @@ def fast_reduced_set(rng):
 
 
 SETS = {"basic": basic_set, "chain": chain_set, "saturate": saturate_set, "share": share_set,
-        "reduced": reduced_set, "fast": fast_set, "fast_corner": fast_corner_set,
+        "reduced": reduced_set, "fast": fast_set, "fast_codes_standard": fast_codes_standard_set,
+        "fast_corner": fast_corner_set,
         "fast_two_frames": fast_two_frames_set,
         "fast_abort": fast_abort_set, "fast_reduced": fast_reduced_set}
 
