@@ -85,19 +85,19 @@ module tb_gls_reset (
   );
   wire uplink_unknown = $isunknown({o_uplink_tdata, o_uplink_tuser});
 
-  function automatic void check_payload(input channel_e channel, input logic valid,
-                                        input bit unknown, input string bits);
-    if (valid !== 1'b1) return;
+  // Counts one payload check, and tells whether its failure is still to be shown
+  function automatic bit payload_fails(input channel_e channel, input logic valid,
+                                       input bit unknown);
+    if (valid !== 1'b1) return 1'b0;
     payload_checked[channel]++;
-    if (!unknown) return;
+    if (!unknown) return 1'b0;
     payload_unknown[channel]++;
-    if (payload_unknown[channel] <= SHOWN_MAX)
-      $error(
-          "FAIL gls: %s payload has unknown bits %0d cycles after reset: %s",
-          channel_name[channel],
-          checked,
-          bits
-      );
+    return payload_unknown[channel] <= SHOWN_MAX;
+  endfunction
+
+  function automatic void show_payload(input channel_e channel, input string bits);
+    $error("FAIL gls: %s payload has unknown bits %0d cycles after reset: %s",
+           channel_name[channel], checked, bits);
   endfunction
 
   // Sampled at the falling edge, after the outputs have settled
@@ -147,23 +147,28 @@ module tb_gls_reset (
       end
 
       // Payloads while their valid is high
-      check_payload(CHANNEL_AW, o_axi_awvalid, aw_unknown, $sformatf(
-                    "ID %b address %h length %h", o_axi_awid, o_axi_awaddr, o_axi_awlen));
-      check_payload(CHANNEL_W, o_axi_wvalid, w_unknown, $sformatf(
-                    "data %h strobes %h", o_axi_wdata, o_axi_wstrb));
-      check_payload(CHANNEL_AR, o_axi_arvalid, ar_unknown, $sformatf(
-                    "ID %b address %h length %h", o_axi_arid, o_axi_araddr, o_axi_arlen));
-      check_payload(CHANNEL_UPLINK, o_uplink_tvalid, uplink_unknown, $sformatf(
-                    "TDATA %h TUSER %h", o_uplink_tdata, o_uplink_tuser));
+      if (payload_fails(CHANNEL_AW, o_axi_awvalid, aw_unknown))
+        show_payload(CHANNEL_AW, $sformatf("ID %b address %h length %h", o_axi_awid, o_axi_awaddr,
+                                           o_axi_awlen));
+      if (payload_fails(CHANNEL_W, o_axi_wvalid, w_unknown))
+        show_payload(CHANNEL_W, $sformatf("data %h strobes %h", o_axi_wdata, o_axi_wstrb));
+      if (payload_fails(CHANNEL_AR, o_axi_arvalid, ar_unknown))
+        show_payload(CHANNEL_AR, $sformatf("ID %b address %h length %h", o_axi_arid, o_axi_araddr,
+                                           o_axi_arlen));
+      if (payload_fails(CHANNEL_UPLINK, o_uplink_tvalid, uplink_unknown))
+        show_payload(CHANNEL_UPLINK, $sformatf("TDATA %h TUSER %h", o_uplink_tdata,
+                                               o_uplink_tuser));
     end
   end
 
   // Read data is taken at the rising edge that ends the access, as the APB master does
   always @(posedge i_clk) begin
-    if (reset_seen && i_rst_n === 1'b1)
-      check_payload(CHANNEL_APB_READ,
-                    i_apb_psel && i_apb_penable && !i_apb_pwrite && o_apb_pready === 1'b1,
-                    $isunknown(o_apb_prdata), $sformatf("PRDATA %h", o_apb_prdata));
+    if (reset_seen && i_rst_n === 1'b1) begin
+      if (payload_fails(CHANNEL_APB_READ,
+                        i_apb_psel && i_apb_penable && !i_apb_pwrite && o_apb_pready === 1'b1,
+                        $isunknown(o_apb_prdata)))
+        show_payload(CHANNEL_APB_READ, $sformatf("PRDATA %h", o_apb_prdata));
+    end
   end
 
   final begin
