@@ -258,6 +258,11 @@ module tb_core;
   // Outcome check
   always @(posedge clk) begin
     if (rst_n && frames_busy == '1) both_frames_busy <= 1'b1;
+    if (rst_n && $isunknown({outcome_valid, job_ready, llr_ready, frames_busy})) begin
+      $display("FAIL cycle %0d: outcome valid %b, job ready %b, LLR ready %b, frames busy %b",
+               cycle, outcome_valid, job_ready, llr_ready, frames_busy);
+      errors++;
+    end
     if (rst_n && outcome_valid) begin
       int run;
       run = int'(outcome.tag) & ((1 << RUN_ID_W) - 1);
@@ -271,7 +276,7 @@ module tb_core;
     outcome_e status;
     logic [A_MAX-1:0] payload_mask;
     logic [A_MAX-1:0] expected_payload;
-    if (run >= runs || run_seen[run]) begin
+    if ($isunknown(outcome.tag) || run >= runs || run_seen[run]) begin
       $display("FAIL cycle %0d: outcome with unknown or repeated tag %h", cycle, outcome.tag);
       errors++;
       return;
@@ -310,7 +315,7 @@ module tb_core;
   dec_outcome_t held_outcome;
 
   always @(posedge clk) begin
-    if (rst_n && held_valid && (!outcome_valid || outcome !== held_outcome)) begin
+    if (rst_n && held_valid && (outcome_valid !== 1'b1 || outcome !== held_outcome)) begin
       $display("FAIL cycle %0d: outcome changed from tag %h to %h (valid %b) while stalled", cycle,
                held_outcome.tag, outcome.tag, outcome_valid);
       errors++;
@@ -384,14 +389,14 @@ module tb_core;
     clear = 1'b1;
     repeat (length) begin
       @(posedge clk);
-      if (job_ready || llr_ready) begin
+      if ((job_ready || llr_ready) !== 1'b0) begin
         $display("FAIL tb_core: ready asserted during a clear");
         errors++;
       end
       @(negedge clk);
     end
     clear = 1'b0;
-    if (frames_busy != '0) begin
+    if (frames_busy !== '0) begin
       $display("FAIL tb_core: frames %b still busy after %0d cycles of clear", frames_busy, length);
       errors++;
     end
@@ -516,7 +521,7 @@ module tb_core;
       send_case(short_case, 1'b0, 1'b1, 0, second_run);
       ready_percent = 0;
       while (!outcome_valid && cycle - run_accepted[first_run] < DECODE_WATCHDOG) @(negedge clk);
-      if ((int'(outcome.tag) & ((1 << RUN_ID_W) - 1)) != second_run) begin
+      if ($isunknown(outcome.tag) || (int'(outcome.tag) & ((1 << RUN_ID_W) - 1)) != second_run) begin
         $display("FAIL tb_core: the short decode was not presented first");
         errors++;
       end
@@ -542,7 +547,7 @@ module tb_core;
         send_case(short_case, 1'b1, 1'b0, 0, run);
         repeat (offset) @(negedge clk);
         abort_context(1'b1);
-        if (frames_busy != '0) begin
+        if (frames_busy !== '0) begin
           $display("FAIL tb_core: frames %b busy after an abort %0d cycles after the last beat",
                    frames_busy, offset);
           errors++;

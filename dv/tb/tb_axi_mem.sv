@@ -164,11 +164,13 @@ module tb_axi_mem (
                                       input logic [7:0] length, input logic [2:0] size,
                                       input logic [1:0] burst, input logic [3:0] cache,
                                       input logic [2:0] prot);
-    if (size != 3'd4) fail($sformatf("%s size %0d", name, size));
-    if (burst != 2'b01) fail($sformatf("%s burst type %0d", name, burst));
-    if (cache != 4'b0011) fail($sformatf("%s cache %b", name, cache));
-    if (prot != 3'b000) fail($sformatf("%s prot %b", name, prot));
-    if (address[3:0] != 4'h0) fail($sformatf("%s address %h not 16-byte aligned", name, address));
+    if ($isunknown({address, length}))
+      fail($sformatf("%s at %h with length %h has unknown bits", name, address, length));
+    if (size !== 3'd4) fail($sformatf("%s size %0d", name, size));
+    if (burst !== 2'b01) fail($sformatf("%s burst type %0d", name, burst));
+    if (cache !== 4'b0011) fail($sformatf("%s cache %b", name, cache));
+    if (prot !== 3'b000) fail($sformatf("%s prot %b", name, prot));
+    if (address[3:0] !== 4'h0) fail($sformatf("%s address %h not 16-byte aligned", name, address));
     if ((address[11:0] + 16 * (length + 1)) > 4096)
       fail($sformatf("%s at %h with %0d beats crosses 4 KB", name, address, length + 1));
   endfunction
@@ -178,11 +180,11 @@ module tb_axi_mem (
     job_end = i_job_base + 40'(i_job_size) * 32;
     check_burst("read", read.address, read.length, i_arsize, i_arburst, i_arcache, i_arprot);
     if (read.id == 2'd0) begin
-      if (read.length[0] != 1'b1 || read.length > 8'd7)
+      if (read.length[0] !== 1'b1 || read.length > 8'd7)
         fail($sformatf("job read of %0d beats", read.length + 1));
       if (read.address < i_job_base || read.address + 16 * (read.length + 1) > job_end)
         fail($sformatf("job read at %h outside the ring", read.address));
-      if (read.address[4:0] != 5'd0) fail($sformatf("job read at %h splits a descriptor", read.address));
+      if (read.address[4:0] !== 5'd0) fail($sformatf("job read at %h splits a descriptor", read.address));
       if (job_reads_open >= JOB_READS_MAX) fail("third job read outstanding");
     end else if (read.id == 2'd1) begin
       if (read.length > 8'd7) fail($sformatf("payload read of %0d beats", read.length + 1));
@@ -194,10 +196,10 @@ module tb_axi_mem (
   function automatic void check_write(input burst_t write);
     int entry;
     check_burst("write", write.address, write.length, i_awsize, i_awburst, i_awcache, i_awprot);
-    if (write.id != 2'd0) fail($sformatf("write ID %0d", write.id));
-    if (write.length != 8'd1) fail($sformatf("record write of %0d beats", write.length + 1));
+    if (write.id !== 2'd0) fail($sformatf("write ID %0d", write.id));
+    if (write.length !== 8'd1) fail($sformatf("record write of %0d beats", write.length + 1));
     if (write.address < i_res_base || write.address >= i_res_base + 40'(i_res_size) * 32 ||
-        write.address[4:0] != 5'd0) begin
+        write.address[4:0] !== 5'd0) begin
       fail($sformatf("write at %h is no result ring entry", write.address));
       return;
     end
@@ -217,11 +219,14 @@ module tb_axi_mem (
   logic [144:0] w_q;
   always @(posedge i_clk) begin
     if (i_rst_n) begin
-      if (aw_held && (!i_awvalid || {i_awid, i_awaddr, i_awlen, i_awsize} != aw_q))
+      if ($isunknown({i_awvalid, i_wvalid, i_arvalid, i_bready, i_rready}))
+        fail($sformatf("AWVALID %b WVALID %b ARVALID %b BREADY %b RREADY %b", i_awvalid, i_wvalid,
+                       i_arvalid, i_bready, i_rready));
+      if (aw_held && (i_awvalid !== 1'b1 || {i_awid, i_awaddr, i_awlen, i_awsize} !== aw_q))
         fail("write address changed before it was accepted");
-      if (w_held && (!i_wvalid || {i_wlast, i_wstrb, i_wdata} != w_q))
+      if (w_held && (i_wvalid !== 1'b1 || {i_wlast, i_wstrb, i_wdata} !== w_q))
         fail("write data changed before it was accepted");
-      if (ar_held && (!i_arvalid || {i_arid, i_araddr, i_arlen, i_arsize} != ar_q))
+      if (ar_held && (i_arvalid !== 1'b1 || {i_arid, i_araddr, i_arlen, i_arsize} !== ar_q))
         fail("read address changed before it was accepted");
     end
     aw_held <= i_rst_n && i_awvalid && !o_awready;
@@ -314,7 +319,7 @@ module tb_axi_mem (
         writes.push_back(write);
       end
       if (i_wvalid && o_wready) begin
-        if (i_wstrb != '1) fail($sformatf("write strobes %h", i_wstrb));
+        if (i_wstrb !== '1) fail($sformatf("write strobes %h", i_wstrb));
         write_beats.push_back({i_wlast, i_wdata});
       end
       if (writes.size() > 0 && write_beats.size() > int'(writes[0].length)) begin
@@ -325,7 +330,7 @@ module tb_axi_mem (
         for (int beat = 0; beat <= int'(writes[0].length); beat++) begin
           logic [128:0] item;
           item = write_beats.pop_front();
-          if (item[128] != (beat == int'(writes[0].length)))
+          if (item[128] !== (beat == int'(writes[0].length)))
             fail($sformatf("WLAST %b on beat %0d of %0d", item[128], beat, writes[0].length + 1));
           error |= in_error(1'b1, writes[0].address + 40'(16 * beat));
           if (beat < 2) response.data[128*beat+:128] = item[127:0];

@@ -291,8 +291,8 @@ module tb_top;
         if (seen_record[candidate][7:4] < 4) counts[seen_record[candidate][7:4]]++;
       end
     end
-    if (value[71:64] != 8'(counts[0]) || value[79:72] != 8'(counts[1]) ||
-        value[87:80] != 8'(counts[2]) || value[95:88] != 8'(counts[3]))
+    if (value[71:64] !== 8'(counts[0]) || value[79:72] !== 8'(counts[1]) ||
+        value[87:80] !== 8'(counts[2]) || value[95:88] !== 8'(counts[3]))
       fail($sformatf("slot_done %0d counts %0d/%0d/%0d/%0d, its records give %0d/%0d/%0d/%0d",
                      index, value[71:64], value[79:72], value[87:80], value[95:88], counts[0],
                      counts[1], counts[2], counts[3]));
@@ -313,7 +313,7 @@ module tb_top;
     if (published_at.exists(index) && longint'(cycles) > cycle - published_at[index])
       fail($sformatf("uci job %0d reports %0d cycles, but was published %0d cycles ago", index,
                      cycles, cycle - published_at[index]));
-    if (value[7:4] != 4'(STATUS_OK)) begin
+    if (value[7:4] !== 4'(STATUS_OK)) begin
       if (u_uplink.started(index))
         fail($sformatf("uci job %0d reported status %0d but sent %0d beats", index, value[7:4],
                        u_uplink.beats_taken(index)));
@@ -397,8 +397,8 @@ module tb_top;
   logic reset_seen = 1'b0;
   always @(posedge clk) begin
     if (reset_seen && !rst_n_q) begin
-      if (apb_pready || demod0_tready || demod1_tready || axi_awvalid || axi_wvalid ||
-          axi_arvalid || irq || uplink_tvalid)
+      if ((apb_pready || demod0_tready || demod1_tready || axi_awvalid || axi_wvalid ||
+           axi_arvalid || irq || uplink_tvalid) !== 1'b0)
         fail($sformatf("a port is active in reset: PREADY %b TREADY %b%b AWVALID %b WVALID %b ARVALID %b IRQ %b uplink TVALID %b",
                        apb_pready, demod0_tready, demod1_tready, axi_awvalid, axi_wvalid,
                        axi_arvalid, irq, uplink_tvalid));
@@ -439,8 +439,8 @@ module tb_top;
     logic [31:0] data;
     logic error;
     apb_read(address, data, error);
-    if (error) fail($sformatf("APB read of %h answered with PSLVERR", address));
-    else if ((data & mask) != (value & mask))
+    if (error !== 1'b0) fail($sformatf("APB read of %h answered with PSLVERR %b", address, error));
+    else if ((data & mask) !== (value & mask))
       fail($sformatf("register %h reads %h, expected %h under mask %h", address, data, value, mask));
   endtask
 
@@ -453,6 +453,10 @@ module tb_top;
     if (!consumer_on || soft_reset_running || cycle < next_service || res_size == 0) return;
     next_service = cycle + consume_period;
     apb_read(REG_RES_PROD, data, error);
+    if ($isunknown(data[15:0])) begin
+      fail($sformatf("RES_PROD reads %h", data));
+      return;
+    end
     completed = u_mem.records_done % int'(res_size);
     ahead = (completed - int'(data[15:0]) + int'(res_size)) % int'(res_size);
     if (ahead > 4)
@@ -528,7 +532,8 @@ module tb_top;
   // the last read that still saw SOFT_RESET set.
   longint stream_ready_cycles[$];
   always @(posedge clk)
-    if (soft_reset_running && (demod0_tready || demod1_tready)) stream_ready_cycles.push_back(cycle);
+    if (soft_reset_running && (demod0_tready || demod1_tready) !== 1'b0)
+      stream_ready_cycles.push_back(cycle);
 
   // With hold_cycles, the sink keeps TREADY low that long after the write,
   // which must keep the soft reset from completing while a packet is open.
@@ -550,7 +555,7 @@ module tb_top;
       while (cycle < started + hold_cycles) begin
         wait_cycles(8);
         apb_read(REG_CTRL, data, error);
-        if (!data[CTRL_SOFT_RESET]) begin
+        if (data[CTRL_SOFT_RESET] !== 1'b1) begin
           fail("soft reset completed while the uplink packet was stalled");
           break;
         end
@@ -560,10 +565,11 @@ module tb_top;
     do begin
       wait_cycles(2);
       apb_read(REG_CTRL, data, error);
-      if (data[CTRL_SOFT_RESET]) last_busy = cycle;
-    end while (data[CTRL_SOFT_RESET] && cycle < stop_at);
+      if (data[CTRL_SOFT_RESET] !== 1'b0) last_busy = cycle;
+    end while (data[CTRL_SOFT_RESET] !== 1'b0 && cycle < stop_at);
     finished_at = cycle;
-    if (data[CTRL_SOFT_RESET]) fail("soft reset never completed");
+    if (data[CTRL_SOFT_RESET] !== 1'b0)
+      fail($sformatf("soft reset never completed, SOFT_RESET reads %b", data[CTRL_SOFT_RESET]));
     foreach (stream_ready_cycles[i])
       if (stream_ready_cycles[i] > started + 2 && stream_ready_cycles[i] < last_busy - 1) begin
         fail($sformatf("demodulator TREADY high at cycle %0d during the soft reset",
@@ -686,7 +692,7 @@ module tb_top;
           logic error;
           address = 12'(read_hex());
           apb_read(address, data, error);
-          if (!error || data != 0) fail($sformatf("read of unmapped %h gave %h, PSLVERR %b", address, data, error));
+          if (error !== 1'b1 || data !== 0) fail($sformatf("read of unmapped %h gave %h, PSLVERR %b", address, data, error));
         end
         "writeerr": begin
           logic [11:0] address;
@@ -695,7 +701,7 @@ module tb_top;
           address = 12'(read_hex());
           data = 32'(read_hex());
           u_apb.access(1'b1, address, data, 4'hF, unused, error, timed_out);
-          if (timed_out || !error) fail($sformatf("write to unmapped %h not answered with PSLVERR", address));
+          if (timed_out || error !== 1'b1) fail($sformatf("write to unmapped %h not answered with PSLVERR", address));
         end
         "desc": begin
           int index;
@@ -738,8 +744,8 @@ module tb_top;
           do begin
             wait_cycles(16);
             apb_read(REG_JOB_CONS, data, error);
-          end while (int'(data[15:0]) != value && cycle < stop_at);
-          if (int'(data[15:0]) != value) fail($sformatf("JOB_CONS stays at %0d, expected %0d", data[15:0], value));
+          end while (data[15:0] !== 16'(value) && cycle < stop_at);
+          if (data[15:0] !== 16'(value)) fail($sformatf("JOB_CONS stays at %0d, expected %0d", data[15:0], value));
         end
         "waitreg": begin
           logic [11:0] address;
@@ -753,8 +759,8 @@ module tb_top;
           do begin
             wait_cycles(16);
             apb_read(address, data, error);
-          end while ((data & mask) != (value & mask) && cycle < stop_at);
-          if ((data & mask) != (value & mask))
+          end while ((data & mask) !== (value & mask) && cycle < stop_at);
+          if ((data & mask) !== (value & mask))
             fail($sformatf("register %h stays at %h, waited for %h under mask %h", address, data,
                            value, mask));
         end
@@ -931,13 +937,13 @@ module tb_top;
           mask = 32'(read_hex());
           apb_read(12'h010, enable, error);
           apb_read(12'h00C, status, error);
-          if ((status & mask) != mask) fail($sformatf("IRQ_STATUS %h lacks bits %h", status, mask));
-          if (|(status & enable) && !irq) fail("o_irq low with an enabled status bit set");
+          if ((status & mask) !== mask) fail($sformatf("IRQ_STATUS %h lacks bits %h", status, mask));
+          if (|(status & enable) && irq !== 1'b1) fail("o_irq low with an enabled status bit set");
           apb_write(12'h00C, status);
           wait_cycles(2);
           apb_read(12'h00C, status, error);
-          if ((status & mask) != 0) fail($sformatf("IRQ_STATUS %h after clearing", status));
-          if (!(|(status & enable)) && irq) fail("o_irq high with no enabled status bit set");
+          if ((status & mask) !== 0) fail($sformatf("IRQ_STATUS %h after clearing", status));
+          if (!(|(status & enable)) && irq !== 1'b0) fail("o_irq high with no enabled status bit set");
         end
         "norecords": begin
           int count, records_before;

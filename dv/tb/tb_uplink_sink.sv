@@ -103,7 +103,7 @@ module tb_uplink_sink (
         current_tag = expect_tag.pop_front();
         current_count = expect_count.pop_front();
         current_bits = expect_bits.pop_front();
-        if (i_tuser[7:0] != current_tag) begin
+        if (i_tuser[7:0] !== current_tag) begin
           fail($sformatf("job %0d has tag %0d, expected %0d", current, i_tuser[7:0], current_tag));
           current_tag = i_tuser[7:0];
         end
@@ -111,7 +111,7 @@ module tb_uplink_sink (
       first_at[current] = cycle;
       presented_at[current] = current_presented;
       idle_before[current] = (previous_last < 0) ? -1 : current_presented - previous_last - 1;
-    end else if (i_tuser[7:0] != current_tag && current >= 0) begin
+    end else if (i_tuser[7:0] !== current_tag && current >= 0) begin
       fail($sformatf(
            "job %0d with tag %0d has a beat of tag %0d", current, current_tag, i_tuser[7:0]));
     end
@@ -122,17 +122,17 @@ module tb_uplink_sink (
     if (current >= 0 && beat == last_beat + 1) begin
       fail($sformatf("job %0d runs past its %0d beats", current, last_beat + 1));
     end else if (current >= 0 && beat <= last_beat) begin
-      if (int'(i_tuser[11:8]) != valid)
+      if (i_tuser[11:8] !== 4'(valid))
         fail($sformatf(
              "job %0d beat %0d has %0d valid bits, not %0d", current, beat, i_tuser[11:8], valid));
-      if (i_tlast != (beat == last_beat))
+      if (i_tlast !== (beat == last_beat))
         fail($sformatf("job %0d beat %0d of %0d has TLAST %b", current, beat, last_beat + 1, i_tlast
              ));
 
       // Unused bits of the last beat are 0, as in the expected bits. Only the
       // first wrong beat of a packet is shown.
       wanted = current_bits[8*beat+:8];
-      if (i_tdata != wanted) begin
+      if (i_tdata !== wanted) begin
         if (wrong_beats == 0)
           fail($sformatf("job %0d beat %0d is %h, expected %h", current, beat, i_tdata, wanted));
         wrong_beats++;

@@ -491,6 +491,10 @@ module tb_crc;
       end
     end
 
+    if ($isunknown(out_valid)) begin
+      $display("FAIL cycle %0d: final result valid unknown", cycle);
+      errors++;
+    end
     if (out_valid) begin
       final_expect_t expected;
       if (finals.size() == 0 || finals[0].due != cycle) begin
@@ -499,7 +503,7 @@ module tb_crc;
       end else begin
         expected = finals.pop_front();
         finals_seen++;
-        if (out_frame != FRAME_W'(expected.frame) || out_ok_mask !== expected.ok_mask ||
+        if (out_frame !== FRAME_W'(expected.frame) || out_ok_mask !== expected.ok_mask ||
             out_metric !== expected.metric || out_payload !== expected.payload ||
             out_winner_valid !== expected.winner_valid ||
             (expected.winner_valid && out_winner !== expected.winner)) begin
@@ -516,7 +520,7 @@ module tb_crc;
         if (expected.winner_valid) winners_seen++;
         if (expected.must_pass != '0) begin
           passes_checked++;
-          if (!out_winner_valid) begin
+          if (out_winner_valid !== 1'b1) begin
             $display("FAIL cycle %0d: the true codeword did not pass", cycle);
             errors++;
           end

@@ -212,23 +212,29 @@ module tb_engine #(
   end
 
   always @(posedge i_clk) begin
+    if (i_rst_n && $isunknown(outcome_valid)) begin
+      $display("FAIL outcome valid unknown");
+      errors++;
+    end
     if (i_rst_n && outcome_valid && outcome_ready) begin
       int c;
       c = case_of(outcome.tag);
-      if (aborted[c]) begin
+      if ($isunknown(outcome.tag)) begin
+        $display("FAIL outcome tag %h", outcome.tag);
+        errors++;
+      end else if (aborted[c]) begin
         $display("FAIL outcome for aborted case %0d", c);
         errors++;
-      end else if (outcome.status == OUTCOME_ERROR ||
-          outcome.ok_mask != RNTI_SLOTS'(case_ok_mask[c]) ||
-          outcome.metric != PM_W'(case_metric[c]) ||
-          outcome.early_stop != case_early[c][0] ||
-          outcome.payload != case_payload[c] ||
-          outcome.status != ((case_ok_mask[c] != 0) ? OUTCOME_OK : OUTCOME_NODCI)) begin
+      end else if (outcome.ok_mask !== RNTI_SLOTS'(case_ok_mask[c]) ||
+          outcome.metric !== PM_W'(case_metric[c]) ||
+          outcome.early_stop !== case_early[c][0] ||
+          outcome.payload !== case_payload[c] ||
+          outcome.status !== ((case_ok_mask[c] != 0) ? OUTCOME_OK : OUTCOME_NODCI)) begin
         $display(
             "FAIL case %0d (A=%0d E=%0d): ok %h metric %0d stop %0d, expected ok %h metric %0d stop %0d%s",
             c, case_a[c], case_e[c], outcome.ok_mask, outcome.metric, outcome.early_stop,
             case_ok_mask[c], case_metric[c], case_early[c],
-            (outcome.payload != case_payload[c]) ? ", payload differs" : "");
+            (outcome.payload !== case_payload[c]) ? ", payload differs" : "");
         errors++;
       end else begin
         $display("case %0d A=%0d E=%0d N=%0d: %0d engine cycles", c, case_a[c], case_e[c],

@@ -350,8 +350,8 @@ module tb_gather;
 
   // Captured output of the gather
   dec_job_t headers[$];
-  int beats_out[$];
-  int lasts_out[$];
+  integer beats_out[$];
+  logic lasts_out[$];
   int first_beat_cycle;
   int last_beat_cycle;
 
@@ -360,7 +360,7 @@ module tb_gather;
     if (llr_valid && llr_ready) begin
       if (beats_out.size() == 0) first_beat_cycle = cycle;
       last_beat_cycle = cycle;
-      for (int i = 0; i < GATHER_LLRS; i++) beats_out.push_back(int'($signed(llr[i])));
+      for (int i = 0; i < GATHER_LLRS; i++) beats_out.push_back($signed(llr[i]));
       lasts_out.push_back(llr_last);
     end
   end
@@ -447,13 +447,13 @@ module tb_gather;
       return;
     end
     for (int b = 0; b < beats; b++) begin
-      if (lasts_out[b] != (b == beats - 1)) fail($sformatf("gather: LAST wrong on beat %0d", b));
+      if (lasts_out[b] !== (b == beats - 1)) fail($sformatf("gather: LAST wrong on beat %0d", b));
     end
     for (int k = 0; k < effective_e; k++) begin
       int expected;
       expected = widen(model_data[base+k/UNIT_LLRS][k%UNIT_LLRS]);
       if (link) expected += widen(model_data[link_base+k/UNIT_LLRS][k%UNIT_LLRS]);
-      if (beats_out[k] != expected) begin
+      if (beats_out[k] !== expected) begin
         fail($sformatf(
              "gather %0d+%0d link %0b/%0d E %0d: LLR %0d is %0d, expected %0d",
              base,
@@ -865,7 +865,7 @@ module tb_gather;
     clear = 1'b1;
     repeat (3) @(negedge clk);
     #0.2;
-    if (tready != 2'b00) fail("TREADY high during clear");
+    if (tready !== 2'b00) fail("TREADY high during clear");
     clear = 1'b0;
     for (int u = 0; u < LLR_UNITS; u++) model_valid[u] = 1'b0;
     for (int r = 0; r < REGIONS; r++) model_held[r] = 1'b0;
@@ -891,7 +891,7 @@ module tb_gather;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
     #0.2;
-    if (tready != 2'b00) fail("TREADY high in the first cycle after reset");
+    if (tready !== 2'b00) fail("TREADY high in the first cycle after reset");
     for (int u = 0; u < LLR_UNITS; u++) model_valid[u] = 1'b0;
     for (int r = 0; r < REGIONS; r++) model_held[r] = 1'b0;
     packet(1, 0, 0, 70);

@@ -129,6 +129,9 @@ module tb_gather_stream;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if ($isunknown({write, store_start, complete, drop, lock_valid}))
+        fail($sformatf("write %b start %b complete %b drop %b lock %b", write, store_start, complete,
+                       drop, lock_valid));
       writes    <= writes + int'(write);
       starts    <= starts + int'(store_start);
       completes <= completes + int'(complete);
@@ -143,7 +146,7 @@ module tb_gather_stream;
         begin
       go <= 1'b0;
       stalled <= stalled + 1;
-      if (!lock_valid || lock_unit != UNIT_W'(STORED_UNIT)) begin
+      if (lock_valid !== 1'b1 || lock_unit !== UNIT_W'(STORED_UNIT)) begin
         fail($sformatf("unit %0d not locked while its last beat waits (lock %0b unit %0d)",
                        STORED_UNIT, lock_valid, lock_unit));
       end
@@ -156,7 +159,7 @@ module tb_gather_stream;
 
   // A packet that fails the check never holds its unit
   always @(negedge clk) begin
-    if (rst_n && lock_valid && lock_unit == UNIT_W'(FAILING_UNIT)) begin
+    if (rst_n && lock_valid === 1'b1 && (lock_unit === UNIT_W'(FAILING_UNIT) || $isunknown(lock_unit))) begin
       fail($sformatf("unit %0d locked by a packet that failed the check", FAILING_UNIT));
     end
   end
@@ -180,7 +183,7 @@ module tb_gather_stream;
     if (starts != 1) fail($sformatf("%0d stores started, expected 1", starts));
     if (completes != 1) fail($sformatf("%0d units completed, expected 1", completes));
     if (drops != 1) fail($sformatf("%0d packets dropped, expected 1", drops));
-    if (lock_valid) fail("a unit is still locked after both packets");
+    if (lock_valid !== 1'b0) fail("a unit is still locked after both packets");
     if (errors == 0) $display("PASS tb_gather_stream");
     $finish;
   end

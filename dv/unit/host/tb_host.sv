@@ -251,13 +251,13 @@ module tb_host;
     logic [APB_DATA_W-1:0] unused;
     logic error;
     apb(1'b1, addr, data, strobe, unused, error);
-    if (error) fail($sformatf("write of %03h gave PSLVERR", addr));
+    if (error !== 1'b0) fail($sformatf("write of %03h gave PSLVERR %b", addr, error));
   endtask
 
   task automatic reg_read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data);
     logic error;
     apb(1'b0, addr, '0, '0, data, error);
-    if (error) fail($sformatf("read of %03h gave PSLVERR", addr));
+    if (error !== 1'b0) fail($sformatf("read of %03h gave PSLVERR %b", addr, error));
   endtask
 
   task automatic reg_expect(input logic [APB_ADDR_W-1:0] addr,
@@ -282,6 +282,7 @@ module tb_host;
     if (desc_valid && desc_ready) begin
       taken_desc.push_back(desc);
       taken_expected.push_back((desc_index < JOB_SIZE) ? ring_content[desc_index] : 'x);
+      if ($isunknown(desc_index)) fail($sformatf("descriptor index %h", desc_index));
       taken_index.push_back(int'(desc_index));
     end
   end
@@ -310,11 +311,12 @@ module tb_host;
     if (rst_n && arvalid && arready && arid == AXI_ID_JOB) begin
       int beats;
       int first;
+      if ($isunknown({arlen, araddr})) fail($sformatf("job burst at %h, length %h", araddr, arlen));
       beats = int'(arlen) + 1;
       first = int'((araddr - job_ring_base) / 32);
       if (beats % 2 != 0 || beats < 2 || beats > 8)
         fail($sformatf("job burst of %0d beats", beats));
-      if (araddr < job_ring_base || araddr[4:0] != 0 || first + beats / 2 > job_ring_size) begin
+      if (araddr < job_ring_base || araddr[4:0] !== 0 || first + beats / 2 > job_ring_size) begin
         fail($sformatf("job burst at %h, %0d beats, outside the ring", araddr, beats));
       end
       job_bursts_first.push_back(first);
@@ -426,7 +428,7 @@ module tb_host;
 
   // Payload reads of the encoder model
   logic [AXI_DATA_W-1:0] pay_beats[$];
-  bit pay_errors[$];
+  logic pay_errors[$];
   int pay_lasts = 0;
   int pay_ready_percent = 60;
 
@@ -482,7 +484,7 @@ module tb_host;
       if (pay_beats[b] !== u_mem.read_word(addr + AXI_ADDR_W'(16 * b))) begin
         fail($sformatf("payload beat %0d differs", b));
       end
-      if (pay_errors[b] != (b == error_beat)) fail($sformatf("payload error flag on beat %0d", b));
+      if (pay_errors[b] !== (b == error_beat)) fail($sformatf("payload error flag on beat %0d", b));
     end
     if (error_beat >= 0) u_mem.read_error.delete((addr + AXI_ADDR_W'(16 * error_beat)) >> 4);
   endtask
@@ -601,12 +603,12 @@ module tb_host;
     rst_n   = 1'b1;
     penable = 1'b1;
     #0.2;
-    if (pready || arvalid || awvalid || wvalid || irq || rready || bready) begin
+    if ((pready || arvalid || awvalid || wvalid || irq || rready || bready) !== 1'b0) begin
       fail("a port is active in the first cycle after reset");
     end
     @(negedge clk);
     #0.2;
-    if (!pready || prdata !== 32'h5253_4c01 || pslverr) fail("first access after reset");
+    if (pready !== 1'b1 || prdata !== 32'h5253_4c01 || pslverr !== 1'b0) fail("first access after reset");
     @(posedge clk);
     #0.2;
     psel = 1'b0;
@@ -616,9 +618,9 @@ module tb_host;
     foreach (registers[i]) reg_expect(registers[i].addr, registers[i].reset_value, "reset");
     foreach (unmapped[i]) begin
       apb(1'b0, unmapped[i], '0, '0, data, error);
-      if (!error || data !== 0) fail($sformatf("read of unmapped %03h", unmapped[i]));
+      if (error !== 1'b1 || data !== 0) fail($sformatf("read of unmapped %03h", unmapped[i]));
       apb(1'b1, unmapped[i], '1, 4'hf, data, error);
-      if (!error) fail($sformatf("write of unmapped %03h without PSLVERR", unmapped[i]));
+      if (error !== 1'b1) fail($sformatf("write of unmapped %03h without PSLVERR", unmapped[i]));
     end
     foreach (registers[i])
     reg_expect(registers[i].addr, registers[i].reset_value, "after unmapped");
@@ -676,7 +678,7 @@ module tb_host;
     reg_expect(REG_CTRL, 32'h3);
     reg_write(REG_CTRL, 0, 4'b0000);
     reg_expect(REG_CTRL, 32'h3, "strobes off");
-    if (!early_term) fail("early_term output low with CTRL.EARLY_TERM set");
+    if (early_term !== 1'b1) fail("early_term output low with CTRL.EARLY_TERM set");
 
     // Configuration is frozen while enabled, producer indices are not
     reg_write(REG_JOB_BASE_LO, 0);
@@ -721,7 +723,7 @@ module tb_host;
     end
     for (int r = 0; r < REGIONS; r++) begin
       reg_expect(REG_REGION0 + 12'(4 * r), 32'(r * 40) | (32'(10 + r) << 16));
-      if (region_base[r] != UNIT_W'(r * 40) || region_count[r] != UNIT_W'(10 + r)) begin
+      if (region_base[r] !== UNIT_W'(r * 40) || region_count[r] !== UNIT_W'(10 + r)) begin
         fail($sformatf("region %0d outputs", r));
       end
     end
@@ -732,7 +734,7 @@ module tb_host;
     reg_expect(REG_ERR_CAUSE, 32'h08);
     reg_expect(REG_IRQ_STATUS, 32'h04);
     wait_cycles(1);
-    if (!irq) fail("irq low with an enabled status bit");
+    if (irq !== 1'b1) fail("irq low with an enabled status bit");
     reg_write(REG_ERR_CAUSE, 32'h08, 4'b0000);
     reg_expect(REG_ERR_CAUSE, 32'h08, "W1C with strobes off");
     reg_write(REG_ERR_CAUSE, 32'h08);
@@ -853,7 +855,7 @@ module tb_host;
       reg_expect(REG_STATUS, 32'h4, "after a read error");
       reg_expect(REG_ERR_CAUSE, 32'h1, "after a read error");
       reg_expect(REG_IRQ_STATUS, 32'h4, "after a read error");
-      if (!job_halted || !irq) fail("job_halted or irq low after a read error");
+      if (job_halted !== 1'b1 || irq !== 1'b1) fail("job_halted or irq low after a read error");
       while (taken_desc.size() > 0) begin
         if (taken_index[taken_desc.size()-1] >= failed_first &&
             taken_index[taken_desc.size()-1] < failed_first + 4) begin
@@ -969,14 +971,14 @@ module tb_host;
       pay_request(40'h00_0000_3000, 1);
       post_descriptors(4);
       wait_cycles(20);
-      if (!u_dut.u_job_reader.ar_valid_r) fail("setup: no job burst waits behind the payload");
+      if (u_dut.u_job_reader.ar_valid_r !== 1'b1) fail("setup: no job burst waits behind the payload");
       bursts = u_mem.ar_count[0];
       u_mem.hold_read_data = 1'b0;
       wait_cycles(40);
       begin
         logic [APB_DATA_W-1:0] status;
         reg_read(REG_STATUS, status);
-        if (!status[2]) fail("JOB_HALTED low after the failed burst");
+        if (status[2] !== 1'b1) fail("JOB_HALTED low after the failed burst");
       end
       u_mem.stall = 1'b0;
       wait_cycles(100);
@@ -994,7 +996,7 @@ module tb_host;
       pay_request(40'h00_0000_3000, 1);
       post_descriptors(4);
       wait_cycles(20);
-      if (!u_dut.u_job_reader.ar_valid_r) fail("setup: no job burst waits behind the payload");
+      if (u_dut.u_job_reader.ar_valid_r !== 1'b1) fail("setup: no job burst waits behind the payload");
       bursts = u_mem.ar_count[0];
       fork
         soft_reset(1 << CTRL_ENABLE);
@@ -1048,12 +1050,12 @@ module tb_host;
       writes_before = u_mem.aw_count;
       reg_expect(REG_CTRL, 32'h7, "during soft reset");
       reg_expect(REG_STATUS, 32'h3, "during soft reset");
-      if (!clear) fail("clear low during soft reset");
+      if (clear !== 1'b1) fail("clear low during soft reset");
       clear_cycles = 0;
       repeat (300) begin
         @(negedge clk);
-        if (desc_valid) fail("descriptor offered during soft reset");
-        if (!clear) fail("soft reset finished while the uplink was busy");
+        if (desc_valid !== 1'b0) fail("descriptor offered during soft reset");
+        if (clear !== 1'b1) fail("soft reset finished while the uplink was busy");
       end
       uplink_busy = 1'b0;
       while (clear && clear_cycles < 2000) begin

@@ -97,10 +97,11 @@ module tb_host_axi_mem
   // Request checks and capture
   always @(posedge clk) begin
     if (rst_n && arvalid && arready) begin
-      if (arsize != 3'b100 || arburst != 2'b01 || arcache != 4'b0011 || arprot != 3'b000) begin
+      if (arsize !== 3'b100 || arburst !== 2'b01 || arcache !== 4'b0011 || arprot !== 3'b000) begin
         fail($sformatf("AR attributes %0d %0d %0d %0d", arsize, arburst, arcache, arprot));
       end
-      if (araddr[3:0] != 0) fail("AR address not beat aligned");
+      if ($isunknown({araddr, arlen, arid})) fail("AR address, length or ID unknown");
+      if (araddr[3:0] !== 0) fail("AR address not beat aligned");
       if ({1'b0, araddr[11:0]} + 13'((int'(arlen) + 1) * 16) > 13'd4096) begin
         fail($sformatf("AR at %h, %0d beats, crosses 4 KB", araddr, arlen + 1));
       end
@@ -110,8 +111,8 @@ module tb_host_axi_mem
       if (reads_outstanding[0] > max_job_reads) max_job_reads = reads_outstanding[0];
     end
     if (rst_n && awvalid && awready) begin
-      if (awsize != 3'b100 || awburst != 2'b01 || awcache != 4'b0011 || awprot != 3'b000 ||
-          awlen != 8'd1 || awid != AXI_ID_RESULT) begin
+      if (awsize !== 3'b100 || awburst !== 2'b01 || awcache !== 4'b0011 || awprot !== 3'b000 ||
+          awlen !== 8'd1 || awid !== AXI_ID_RESULT || $isunknown(awaddr)) begin
         fail("AW attributes");
       end
       write_addr_queue.push_back('{awid, awaddr, 2});
@@ -120,8 +121,8 @@ module tb_host_axi_mem
       if (writes_outstanding > max_writes) max_writes = writes_outstanding;
     end
     if (rst_n && wvalid && wready) begin
-      if (wstrb != '1) fail("WSTRB not all ones");
-      if (wlast != (write_data_queue.size() % 2 == 1)) fail("WLAST on the wrong beat");
+      if (wstrb !== '1) fail("WSTRB not all ones");
+      if (wlast !== (write_data_queue.size() % 2 == 1)) fail("WLAST on the wrong beat");
       write_data_queue.push_back(wdata);
     end
     if (rst_n && write_addr_queue.size() > 0 && write_data_queue.size() >= 2) begin

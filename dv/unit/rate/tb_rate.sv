@@ -272,10 +272,14 @@ module tb_rate;
       end
 
       // Full flags
+      if ($isunknown({buffer_full, buffer_older})) begin
+        $error("full flags %b, older buffer %b", buffer_full, buffer_older);
+        errors++;
+      end
       for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
         if (grace[buffer] > 0) begin
           grace[buffer]--;
-          if (grace[buffer] == 0 && buffer_full[buffer]) begin
+          if (grace[buffer] == 0 && buffer_full[buffer] !== 1'b0) begin
             $error("buffer %0d still full after its release or abort", buffer);
             errors++;
           end
@@ -301,7 +305,7 @@ module tb_rate;
 
       // Engine order
       if (full == '1 && grace[0] == 0 && grace[1] == 0) begin
-        if (buffer_older != ((fill_sequence[0] < fill_sequence[1]) ? 1'b0 : 1'b1)) begin
+        if (buffer_older !== ((fill_sequence[0] < fill_sequence[1]) ? 1'b0 : 1'b1)) begin
           $error("older buffer %0d, but buffer %0d was filled first", buffer_older,
                  (fill_sequence[0] < fill_sequence[1]) ? 0 : 1);
           errors++;
@@ -458,7 +462,7 @@ module tb_rate;
     abort_valid <= 1'b0;
     clear <= 1'b0;
     repeat (4) @(posedge clk);
-    if (buffer_full != '0) begin
+    if (buffer_full !== '0) begin
       $error("buffers %b still full at the end", buffer_full);
       errors++;
     end

@@ -880,7 +880,7 @@ module tb_seq #(
         truth_t best;
         bit all_finished;
         longint expiry;
-        if (!admitted.exists(int'(r.ring_index))) begin
+        if ($isunknown(r.ring_index) || !admitted.exists(int'(r.ring_index))) begin
           fail($sformatf("result for ring index %0d that was never admitted", r.ring_index));
           return;
         end
@@ -894,15 +894,15 @@ module tb_seq #(
           return;
         end
         admitted[int'(r.ring_index)].recorded = 1;
-        if (r.tag != a.tag) fail($sformatf("ring %0d tag %0h, expected %0h", a.ring, r.tag, a.tag));
+        if (r.tag !== a.tag) fail($sformatf("ring %0d tag %0h, expected %0h", a.ring, r.tag, a.tag));
         if (a.slot_id >= 0) begin
           if (slots[a.slot_id].done)
             fail($sformatf("ring %0d recorded after its slot_done", a.ring));
-          if (r.slot != 16'(slots[a.slot_id].slot_number))
+          if (r.slot !== 16'(slots[a.slot_id].slot_number))
             fail($sformatf("ring %0d slot %0d", a.ring, r.slot));
           expiry = slots[a.slot_id].expiry_cycle;
         end else begin
-          if (r.slot != 0) fail($sformatf("ring %0d outside a slot has slot %0d", a.ring, r.slot));
+          if (r.slot !== 0) fail($sformatf("ring %0d outside a slot has slot %0d", a.ring, r.slot));
           expiry = 64'h7FFF_FFFF_FFFF;
         end
 
@@ -918,7 +918,7 @@ module tb_seq #(
           expected_status = ok ? STATUS_OK : STATUS_NODCI;
         end
 
-        if (r.status != expected_status) begin
+        if (r.status !== expected_status) begin
           fail($sformatf(
                "ring %0d status %0d, expected %0d (finish %0d %0d, expiry %0d, now %0d)",
                a.ring,
@@ -933,8 +933,8 @@ module tb_seq #(
           logic [A_MAX-1:0] mask;
           mask = '0;
           for (int k = 0; k < a.a[size]; k++) mask[k] = 1'b1;
-          if ((r.rnti != a.rnti[slot]) || (int'(r.a) != a.a[size]) || (r.metric != best.metric) ||
-              (r.payload != PAYLOAD_FIELD_W'(best.payload & mask))) begin
+          if ((r.rnti !== a.rnti[slot]) || (r.a !== 8'(a.a[size])) || (r.metric !== best.metric) ||
+              (r.payload !== PAYLOAD_FIELD_W'(best.payload & mask))) begin
             fail($sformatf(
                  "ring %0d ok record rnti %0h A %0d metric %0d, expected %0h %0d %0d",
                  a.ring,
@@ -947,8 +947,8 @@ module tb_seq #(
                  ));
           end
         end else if (a.kind != DESC_UCI && a.kind != 0 && a.kind < 6) begin
-          if ((r.rnti != a.rnti[0]) || (int'(r.a) != (a.a[0] & 8'hFF)) || (r.metric != 0) ||
-              (r.payload != 0)) begin
+          if ((r.rnti !== a.rnti[0]) || (r.a !== 8'(a.a[0])) || (r.metric !== 0) ||
+              (r.payload !== 0)) begin
             fail($sformatf(
                  "ring %0d record without ok carries rnti %0h A %0d metric %0d",
                  a.ring,
@@ -960,7 +960,7 @@ module tb_seq #(
         end
 
         if ((expected_status == STATUS_OK || expected_status == STATUS_NODCI) &&
-            (r.cycles == 0 || int'(r.cycles) > cycle - a.admit_cycle)) begin
+            ($isunknown(r.cycles) || r.cycles == 0 || int'(r.cycles) > cycle - a.admit_cycle)) begin
           fail($sformatf(
                "ring %0d cycles %0d outside (0, %0d]", a.ring, r.cycles, cycle - a.admit_cycle));
         end
@@ -989,11 +989,11 @@ module tb_seq #(
                 ));
           end
         end
-        if ((sd.ring_index != 16'(slots[id].close_ring)) || (sd.tag != slots[id].close_tag)) begin
+        if ((sd.ring_index !== 16'(slots[id].close_ring)) || (sd.tag !== slots[id].close_tag)) begin
           fail($sformatf("slot_done of slot %0d ring %0d tag %0h", sd.slot, sd.ring_index, sd.tag));
         end
-        if ((int'(sd.ok_count) != slots[id].counts[0]) || (int'(sd.nodci_count) != slots[id].counts[1]) ||
-            (int'(sd.late_count) != slots[id].counts[2]) || (int'(sd.error_count) != slots[id].counts[3])) begin
+        if ((sd.ok_count !== 8'(slots[id].counts[0])) || (sd.nodci_count !== 8'(slots[id].counts[1])) ||
+            (sd.late_count !== 8'(slots[id].counts[2])) || (sd.error_count !== 8'(slots[id].counts[3]))) begin
           fail($sformatf(
                "slot_done of slot %0d counts %0d %0d %0d %0d, expected %0d %0d %0d %0d",
                sd.slot,
@@ -1012,7 +1012,7 @@ module tb_seq #(
 
       REC_UCI_DONE: begin
         admitted_t a;
-        if (!admitted.exists(int'(ud.ring_index))) begin
+        if ($isunknown(ud.ring_index) || !admitted.exists(int'(ud.ring_index))) begin
           fail($sformatf("uci_done for ring %0d never admitted", ud.ring_index));
           return;
         end
@@ -1020,8 +1020,8 @@ module tb_seq #(
         if (a.recorded) fail($sformatf("second uci_done for ring %0d", ud.ring_index));
         admitted[int'(ud.ring_index)].recorded = 1;
         if (ud.status == STATUS_ERROR) uci_errors++;
-        if ((a.kind != DESC_UCI) || (ud.tag != a.tag) ||
-            (ud.status != (a.error ? STATUS_ERROR : STATUS_OK))) begin
+        if ((a.kind != DESC_UCI) || (ud.tag !== a.tag) ||
+            (ud.status !== (a.error ? STATUS_ERROR : STATUS_OK))) begin
           fail($sformatf("uci_done ring %0d status %0d tag %0h", ud.ring_index, ud.status, ud.tag));
         end
       end
@@ -1293,6 +1293,11 @@ module tb_seq #(
     forever begin
       @(negedge clk);
 
+      if ($isunknown({desc_ready, claim_valid, release_valid, range_valid, job_valid, abort_valid,
+                      outcome_ready, stage_valid, uci_valid, count_decode, count_shared, count_late,
+                      bad_desc, busy, stage_ready, uci_done_ready, rec_valid, handoff_valid}))
+        fail("a valid, ready or count output is unknown");
+
       // Soft reset under traffic: everything not yet answered is dropped
       clear = (cycle <= clear_until);
       if (mode == "clear" && !clear && cycle > 500 && (cycle == first_clear || $urandom_range(
@@ -1316,7 +1321,7 @@ module tb_seq #(
         for (int u = 0; u < LLR_UNITS; u++) unit_valid_cycle[u] = -1;
       end
       if (clear_until == cycle - 1) begin
-        if (busy || entries_used != 0 || open_slots != 0) begin
+        if (busy !== 1'b0 || entries_used !== 0 || open_slots !== 0) begin
           fail($sformatf(
                "after a soft reset busy %0b, %0d entries, %0d open slots",
                busy,
@@ -1625,7 +1630,7 @@ module tb_seq #(
         if (uci_expected.size() == 0) begin
           fail("uci job that was never admitted");
         end else begin
-          if (int'(uci.ring_index) != (uci_expected[0] & 16'hFFFF)) begin
+          if (uci.ring_index !== 16'(uci_expected[0])) begin
             fail($sformatf("uci job ring %0d, expected %0d", uci.ring_index, uci_expected[0]));
           end
           void'(uci_expected.pop_front());

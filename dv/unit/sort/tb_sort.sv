@@ -202,6 +202,10 @@ module tb_sort;
 
   // Output check
   always @(posedge clk) begin
+    if (rst_n && $isunknown(out_valid)) begin
+      $display("FAIL cycle %0d: result valid unknown", cycle);
+      errors++;
+    end
     if (rst_n && out_valid) begin
       expect_t expected;
       if (pending.size() == 0) begin
@@ -213,7 +217,7 @@ module tb_sort;
           $display("FAIL cycle %0d: result due at cycle %0d", cycle, expected.due);
           errors++;
         end
-        if (out_frame != expected.frame || out_active !== expected.active) begin
+        if (out_frame !== expected.frame || out_active !== expected.active) begin
           $display("FAIL cycle %0d: frame %0d active %b, expected frame %0d active %b", cycle,
                    out_frame, out_active, expected.frame, expected.active);
           errors++;

@@ -86,7 +86,9 @@ module tb_uci_pay_mem
     end else begin
       if (req_valid && req_ready) begin
         requests++;
-        if (!payloads.exists(req_addr)) begin
+        if ($isunknown({req_addr, req_beats})) begin
+          fail($sformatf("read of %h beats at 0x%h", req_beats, req_addr));
+        end else if (!payloads.exists(req_addr)) begin
           fail($sformatf("read of unknown address 0x%0h", req_addr));
         end else if (int'(req_beats) != (payload_bits[req_addr] + AXI_DATA_W - 1) / AXI_DATA_W) begin
           fail($sformatf(

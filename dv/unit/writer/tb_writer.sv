@@ -291,11 +291,11 @@ module tb_writer;
   // Records and hand-offs seen after the clock edge
   task automatic observe();
     if (handoff_due) begin
-      if (!handoff_valid) begin
+      if (handoff_valid !== 1'b1) begin
         fail("no hand-off the cycle after a record was taken");
       end else if (handoff_expected.frees &&
-                   (!handoff.frees_entry || handoff.ends_slot ||
-                    int'(handoff.entry) != handoff_expected.entry)) begin
+                   (handoff.frees_entry !== 1'b1 || handoff.ends_slot !== 1'b0 ||
+                    $isunknown(handoff.entry) || int'(handoff.entry) != handoff_expected.entry)) begin
         fail($sformatf(
              "hand-off of entry %0d expected, got frees %0b entry %0d ends %0b",
              handoff_expected.entry,
@@ -304,12 +304,12 @@ module tb_writer;
              handoff.ends_slot
              ));
       end else if (handoff_expected.ends &&
-                   (!handoff.ends_slot || handoff.frees_entry ||
-                    handoff.slot_ctx != handoff_expected.ctx)) begin
+                   (handoff.ends_slot !== 1'b1 || handoff.frees_entry !== 1'b0 ||
+                    handoff.slot_ctx !== handoff_expected.ctx)) begin
         fail($sformatf("slot_done hand-off of context %0d expected", handoff_expected.ctx));
       end
       if (handoff_valid && handoff.frees_entry) staged[int'(handoff.entry)].held = 0;
-    end else if (handoff_valid) begin
+    end else if (handoff_valid !== 1'b0) begin
       fail("hand-off with no record taken before it");
     end
     handoff_due = 0;
@@ -329,7 +329,7 @@ module tb_writer;
           low = expected.started ? saturated(longint'(TIME_W'(expected.taken - expected.start))) :
               '0;
           high = expected.started ? saturated(longint'(TIME_W'(time_now - expected.start))) : '0;
-          if (got.cycles < low || got.cycles > high) begin
+          if ($isunknown(got.cycles) || got.cycles < low || got.cycles > high) begin
             fail($sformatf(
                  "record %0d cycles %0d outside [%0d, %0d]", records, got.cycles, low, high));
           end
