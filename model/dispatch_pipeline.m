@@ -89,7 +89,7 @@ type
     next_admit: 0..JOBS;
     aborted: array [job_t] of boolean;
     finished: array [job_t] of boolean;
-    expiry_used: boolean;
+    expired: array [context_t] of boolean;
     abort_request: array [context_t] of boolean;
     in_flight: array [context_t] of flight_count_t;
 
@@ -191,6 +191,16 @@ begin
   return count;
 end;
 
+-- Bit k of an expiry input is the expiry of context k
+function expires(mask: 0..3; c: context_t): boolean;
+begin
+  if c = 0 then
+    return mask % 2 = 1;
+  else
+    return mask >= 2;
+  endif;
+end;
+
 procedure reset_state(var s: state_t);
 begin
   undefine s;
@@ -200,8 +210,8 @@ begin
     s.aborted[j] := false;
     s.finished[j] := false;
   endfor;
-  s.expiry_used := false;
   for c: context_t do
+    s.expired[c] := false;
     s.abort_request[c] := false;
     s.in_flight[c] := 0;
   endfor;
@@ -325,17 +335,17 @@ begin
   reset_state(st);
 end;
 
--- One clock cycle. Inputs: expiry of a slot (0 none, 1 + context), outcome ready,
+-- One clock cycle. Inputs: expiry of each slot context (a bit each), outcome ready,
 -- the older frame's use of group A, each frame's progress, rate recovery and
 -- constructor finishing, the writer's intake and the host taking a record.
-ruleset expire: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
+ruleset expire: 0..3; outcome_ready: boolean; older_uses_group_a: boolean;
         advance0: boolean; advance1: boolean; recovery_done: boolean; tables_done: boolean;
         stage_ready: boolean; record_ready: boolean do
   -- An input that cannot matter in this state is held false, which only removes repeats.
-  -- A slot expires at most once a run, and never once its slot_done has been sent, because
-  -- its deadline counter stops then.
+  -- Each context expires at most once a run, and never once its slot_done has been sent,
+  -- because its deadline counter stops then. Both can expire in one cycle.
   rule "cycle"
-    (forall k: context_t do expire = k + 1 -> (!st.expiry_used & !st.done_sent[k]) endforall) &
+    (forall k: context_t do expires(expire, k) -> (!st.expired[k] & !st.done_sent[k]) endforall) &
     (!outcome_ready | st.outcome_valid) &
     (!older_uses_group_a | st.frames[st.older].state = FRAME_MIDDLE) &
     (!advance0 | st.frames[0].state = FRAME_MIDDLE | st.frames[0].state = FRAME_REST) &
@@ -398,16 +408,17 @@ ruleset expire: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
 
     -- Expiry, after the outcome, which still counts in this cycle. Every decode of the slot
     -- not yet finished is dropped, and the abort is sent from the next cycle on.
-    if expire > 0 then
-      c := expire - 1;
-      nxt.expiry_used := true;
-      nxt.abort_request[c] := true;
-      for k: job_t do
-        if job_context(k) = c & !nxt.finished[k] then
-          nxt.aborted[k] := true;
-        endif;
-      endfor;
-    endif;
+    for x: context_t do
+      if expires(expire, x) then
+        nxt.expired[x] := true;
+        nxt.abort_request[x] := true;
+        for k: job_t do
+          if job_context(k) = x & !nxt.finished[k] then
+            nxt.aborted[k] := true;
+          endif;
+        endfor;
+      endif;
+    endfor;
 
     -- Frames, the older one wins group A
     group_a_busy := false;
@@ -547,8 +558,8 @@ ruleset expire: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
         nxt.gather_started := false;
         nxt.job_valid := false;
         undefine nxt.job_register;
-      elsif EXPIRY_DROPS_JOB & expire > 0 then
-        if job_context(now.job_register) = expire - 1 then
+      elsif EXPIRY_DROPS_JOB then
+        if expires(expire, job_context(now.job_register)) then
           nxt.job_valid := false;
           undefine nxt.job_register;
         endif;
@@ -707,7 +718,7 @@ ruleset expire: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
         -- With SLOT_DONE_AFTER_ABORT, an expired slot's slot_done waits until its abort was sent
         for k: context_t do
           if !nxt.stage.valid & now.slot_completes[k] = 2 & !now.done_sent[k] &
-             (!SLOT_DONE_AFTER_ABORT | (!now.abort_request[k] & expire != k + 1)) then
+             (!SLOT_DONE_AFTER_ABORT | (!now.abort_request[k] & !expires(expire, k))) then
             nxt.stage.valid := true;
             nxt.stage.command := COMMAND_SLOT_DONE;
             nxt.stage.context := k;
@@ -787,16 +798,13 @@ ruleset expire: 0..2; outcome_ready: boolean; older_uses_group_a: boolean;
     endif;
 
     -- Candidates of an expiring slot whose decode had not finished complete as late
-    if expire > 0 then
-      c := expire - 1;
-      for k: entry_t do
-        if nxt.entries[k].state = ENTRY_BUSY then
-          if job_context(nxt.entries[k].job) = c then
-            nxt.entries[k].finished := true;
-          endif;
+    for k: entry_t do
+      if nxt.entries[k].state = ENTRY_BUSY then
+        if expires(expire, job_context(nxt.entries[k].job)) then
+          nxt.entries[k].finished := true;
         endif;
-      endfor;
-    endif;
+      endif;
+    endfor;
 
     st := nxt;
   end;
