@@ -1206,19 +1206,8 @@ class Soak:
                | int(cause != 0) << 2 | int(sm.REC_UCI_DONE in kinds) << 3)
         case.step("irq", hex_of(irq, 32))
 
-    def tag_slot_done(self):
-        """slot_done carries the tag of the descriptor that closed its slot."""
-        model = self.case.model
-        for index, expect in model.expects.items():
-            if expect.kind != sm.REC_SLOT_DONE:
-                continue
-            tag = sm.get(model.ring[index], 8, 8)
-            expect.alternatives = [(value | tag << 8, mask | sm.field_mask(sm.F_TAG))
-                                   for value, mask in expect.alternatives]
-
     def close_epoch(self, ending):
         case = self.case
-        self.tag_slot_done()
         self.count("epochs")
         if ending == "soft":
             case.soft_reset(mid_traffic=True)
@@ -2025,21 +2014,15 @@ def pbch_mix():
             case.head.append(f"# slot {candidate.slot.number:04x} ring {candidate.ring_index} {kind}: {status}")
 
     def tighten():
-        # The model leaves these open, and the interface fixes them: the tag
-        # and status of slot_done, and RNTI 0, A 32 and cycles 0 for a PBCH
-        # that ends late without a decode start
+        # The model leaves the cycles of a late record open, and the interface
+        # gives 0 for a PBCH that ends late without a decode start
         model = case.model
-        for index, expect in model.expects.items():
-            if expect.kind == sm.REC_SLOT_DONE:
-                tag = sm.get(model.ring[index], 8, 8)
-                expect.alternatives = [(value | tag << 8, mask | sm.field_mask(sm.F_TAG, sm.F_STATUS))
-                                       for value, mask in expect.alternatives]
         for candidate in model.candidates:
             started = any(item.started for item in candidate.decodes)
             if candidate.kind == sm.DESC_PBCH and candidate.record and candidate.record[0] == sm.LATE \
                     and not started:
                 expect = model.expects[candidate.ring_index]
-                expect.alternatives = [(value | sm.PBCH_A << 64, sm.ALL_BITS) for value, _ in expect.alternatives]
+                expect.alternatives = [(value, sm.ALL_BITS) for value, _ in expect.alternatives]
 
     def send(tag, packets):
         for region, unit, units in packets:

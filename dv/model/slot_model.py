@@ -201,6 +201,7 @@ class Candidate:
     kind: int
     sizes: list
     rntis: list
+    rnti0: int = 0
     decodes: list = field(default_factory=list)
     error: bool = False
     record: object = None
@@ -413,14 +414,16 @@ class SlotModel:
     def descriptor_fields(self, value, kind):
         if kind == DESC_PBCH:
             return {"region": get(value, 16, 3), "unit": get(value, 24, 8), "al": PBCH_UNITS,
-                    "rnti_count": 1, "E": PBCH_E, "sizes": [PBCH_A], "link": None, "rntis": [0]}
+                    "rnti_count": 1, "E": PBCH_E, "sizes": [PBCH_A], "link": None, "rntis": [0],
+                    "rnti0": 0}
         count = get(value, 40, 3)
         link = (get(value, 81, 3), get(value, 88, 8)) if get(value, 80, 1) else None
         A0, A1 = get(value, 64, 8), get(value, 72, 8)
         sizes = [A0] + ([A1] if A1 and A1 != A0 else [])
         return {"region": get(value, 16, 3), "unit": get(value, 24, 8), "al": get(value, 32, 5),
                 "rnti_count": count, "E": get(value, 48, 11), "sizes": sizes, "link": link,
-                "rntis": [get(value, 128 + 16 * slot, 16) for slot in range(min(count, 4))]}
+                "rntis": [get(value, 128 + 16 * slot, 16) for slot in range(min(count, 4))],
+                "rnti0": get(value, 128, 16)}
 
     def bad_candidate(self, fields, kind, slot):
         al = fields["al"]
@@ -446,12 +449,13 @@ class SlotModel:
 
     def admit_candidate(self, index, value, kind, tag):
         slot = self.current
-        if slot is None:
-            self.error_record(index, tag, None)
-            return
         fields = self.descriptor_fields(value, kind)
+        if slot is None:
+            self.error_record(index, tag, None, fields)
+            return
         candidate = Candidate(ring_index=index, tag=tag, slot=slot, kind=kind,
-                              sizes=fields["sizes"], rntis=fields["rntis"])
+                              sizes=fields["sizes"], rntis=fields["rntis"],
+                              rnti0=fields["rnti0"])
         slot.candidates.append(candidate)
         self.candidates.append(candidate)
         self.entries += 1
@@ -596,17 +600,14 @@ class SlotModel:
             value = put(value, 72, 10, item.outcome.metric)
             for k, bit in enumerate(item.outcome.payload):
                 value |= int(bit) << (112 + k)
-        elif status == NODCI:
-            value = put(value, 48, 16, candidate.rntis[0] if candidate.kind == DESC_DCI else 0)
+        else:
+            # RNTI slot 0 and A0 as the descriptor gives them, also when they are malformed
+            value = put(value, 48, 16, candidate.rnti0)
             value = put(value, 64, 8, candidate.sizes[0])
         return value
 
     def result_mask(self, status):
-        mask = ALL_BITS & ~field_mask(F_CYCLES)
-        if status in (LATE, ERROR):
-            # The specification names no RNTI or size for these
-            mask &= ~field_mask(F_RNTI, F_A)
-        return mask
+        return ALL_BITS & ~field_mask(F_CYCLES)
 
     def complete(self, candidate):
         finished = [item for item in candidate.decodes if item.outcome is not None]
@@ -644,10 +645,16 @@ class SlotModel:
         self.completion.append(candidate.ring_index)
         self.add_expect(expect)
 
-    def error_record(self, index, tag, slot):
+    def error_record(self, index, tag, slot, fields=None):
         value = put(put(put(put(0, 0, 4, REC_RESULT), 4, 4, ERROR), 8, 8, tag), 32, 16, index % self.ring_size)
+        mask = ALL_BITS
+        if fields is None:
+            # A descriptor of unknown kind has no RNTI or size to report
+            mask &= ~field_mask(F_RNTI, F_A)
+        else:
+            value = put(put(value, 48, 16, fields["rnti0"]), 64, 8, fields["sizes"][0])
         expect = Expect(ring_index=index, kind=REC_RESULT)
-        expect.add(value, self.result_mask(ERROR) | field_mask(F_CYCLES))
+        expect.add(value, mask)
         self.completion.append(index)
         self.add_expect(expect)
 
@@ -663,11 +670,12 @@ class SlotModel:
             for candidate in slot.candidates:
                 counts[candidate.record[0]] += 1
             value = put(0, 0, 4, REC_SLOT_DONE)
+            value = put(value, 8, 8, get(self.ring[slot.close_index], 8, 8))
             value = put(value, 16, 16, slot.number)
             value = put(value, 32, 16, slot.close_index % self.ring_size)
             for status, count in enumerate(counts):
                 value = put(value, 64 + 8 * status, 8, count)
-            mask = field_mask(F_KIND, F_SLOT, F_RING_INDEX)
+            mask = field_mask(F_KIND, F_STATUS, F_TAG, F_SLOT, F_RING_INDEX)
             if not slot.race:
                 mask |= field_mask(F_COUNTS)
             expect = Expect(ring_index=slot.close_index, kind=REC_SLOT_DONE,

@@ -160,6 +160,42 @@ def test_candidate_outside_slot_is_uncounted_error():
     assert 1 not in model.expects
 
 
+def test_late_and_error_records_carry_rnti_and_a0(rng):
+    model = fresh()
+    run(model, [sm.dci_desc(1, 0, 0, 1, [45], [0x1234]),
+                sm.slot_open_desc(6, 4, 1, tag=0x61),
+                sm.dci_desc(2, 0, 0, 1, [39, 57], [RNTI + 1, RNTI]),
+                sm.pbch_desc(3, 0, 8),
+                sm.slot_close_desc(6, tag=0x62),
+                sm.slot_open_desc(7, sm.DEADLINE_NEVER, 2),
+                sm.dci_desc(4, 1, 0, 3, [20], [0x2222]),
+                sm.dci_desc(5, 1, 0, 1, [30], [0x3333], rnti_count=0),
+                sm.slot_close_desc(7),
+                0xF])
+    expected = {0: (sm.ERROR, 0x1234, 45), 2: (sm.LATE, RNTI + 1, 39), 3: (sm.LATE, 0, 32),
+                6: (sm.ERROR, 0x2222, 20), 7: (sm.ERROR, 0x3333, 30)}
+    for index, (status, rnti, size) in expected.items():
+        value, mask = record(model, index)
+        assert (field(value, sm.F_STATUS), field(value, sm.F_RNTI), field(value, sm.F_A)) == \
+            (status, rnti, size)
+        assert mask & sm.field_mask(sm.F_RNTI, sm.F_A, sm.F_METRIC, sm.F_PAYLOAD) == \
+            sm.field_mask(sm.F_RNTI, sm.F_A, sm.F_METRIC, sm.F_PAYLOAD)
+    # A descriptor of unknown kind has no RNTI or size to check
+    assert record(model, 9)[1] & sm.field_mask(sm.F_RNTI, sm.F_A) == 0
+    done, mask = record(model, 4)
+    assert (field(done, sm.F_TAG), field(done, sm.F_STATUS)) == (0x62, 0)
+    assert mask & sm.field_mask(sm.F_TAG, sm.F_STATUS) == sm.field_mask(sm.F_TAG, sm.F_STATUS)
+
+
+def test_slot_done_of_a_slot_closed_by_open_has_the_open_tag():
+    model = fresh()
+    run(model, [sm.slot_open_desc(6, sm.DEADLINE_NEVER, 1, tag=0x11),
+                sm.slot_open_desc(7, sm.DEADLINE_NEVER, 2, tag=0x12),
+                sm.slot_close_desc(7, tag=0x13)])
+    assert field(record(model, 1)[0], sm.F_TAG) == 0x12
+    assert field(record(model, 2)[0], sm.F_TAG) == 0x13
+
+
 def test_region_reuse_waits_and_drops_stale_packets(rng):
     model = fresh()
     old = unit_llrs(encode_dci(rng.integers(0, 2, 39), RNTI, 108), 1, rng)
