@@ -18,8 +18,9 @@ TABLE = HERE / "mutants.tsv"
 UNITS = HERE / "units.list"
 EQUIVALENT = HERE / "equivalent.list"
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
-TABLE_NOTE = ("# Deliberate test bugs, drawn by mutants.py. Each is applied to a copy of rtl/\n"
-              "# and never to the product.\n")
+TABLE_NOTE = ("# Deliberate test bugs, drawn by mutants.py, and from m201 on written by hand to\n"
+              "# leave a field unknown or wrong. Each is applied to a copy of rtl/ and never to\n"
+              "# the product.\n")
 
 spec = importlib.util.spec_from_file_location("run_tests", ROOT / "dv" / "run_tests.py")
 run_tests = importlib.util.module_from_spec(spec)
@@ -284,6 +285,13 @@ def run(args):
     runner = run_tests.Runner(args)
     selected = [row for row in rows if row["unit"] in units]
     skipped = len(rows) - len(selected)
+    if args.only:
+        wanted = set(args.only.split())
+        unknown = wanted - {row["id"] for row in rows}
+        if unknown:
+            raise SystemExit(f"no mutant {' '.join(sorted(unknown))} in {TABLE.name}")
+        selected = [row for row in selected if row["id"] in wanted]
+        skipped = 0
 
     # Every catching test must pass on the unchanged RTL first
     def check(name):
@@ -370,6 +378,7 @@ def main():
     running.add_argument("--timeout", type=int, default=300)
     running.add_argument("--build-timeout", type=int, default=600)
     running.add_argument("--cwd", default=str(ROOT))
+    running.add_argument("--only", default="", help="space-separated mutant ids to run alone")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
