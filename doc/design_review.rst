@@ -430,9 +430,11 @@ valid), and no field of the interface that is cut short.
        long stretches and fail on the previous RTL.
    * - P3
      - An outcome that waits at the core's port while the previous outcome's
-       merges go out (``o_outcome_ready`` low, ``rsl_seq_table.sv`` line 751)
-       is discarded if its slot expires before it is taken, because expiry
-       clears the running mark (lines 577 to 585). The interface says an
+       merges go out (``o_outcome_ready`` of ``rsl_seq_table`` low while
+       ``rsl_seq_merge`` holds the previous outcome, ``merge_held``) is
+       discarded if its slot expires before it is taken, because expiry
+       moves every running decode of the slot from ``DEC_RUNNING`` to
+       ``DEC_DONE`` in the table's decode state (``state_nxt``). The interface says an
        outcome that reaches the sequencer in the cycle of expiry or earlier
        counts. Either the interface should say "is accepted", or a waiting
        outcome should count.
@@ -687,3 +689,74 @@ and the test or run that covers it. C5 closes P6 and C7 follows up P2.
      - low
      - Both are reset.
      - the tests of C2
+
+Code review of release 1.0
+--------------------------
+
+Release 1.0 was read once more as a whole, with the testbenches, models and
+documents in scope. The rows below are the findings in the testbenches,
+models and documents. Rows of the other findings of this review are kept with
+their own changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - About 160 checks compared a design value with ``!=`` inside an
+       ``if``. An unknown bit makes such a comparison unknown, the ``if`` is
+       not taken and the check passes, for example a register read or
+       ``waitreg`` of ``tb_top``, its ``slot_done`` count check, or a value
+       cast to ``int`` before the compare, which turns unknown bits into 0.
+     - medium
+     - Every check of a design value compares with ``!==`` or tests
+       ``$isunknown`` first (135 comparisons, 2 equality tests and 24
+       unknown tests in ``tb_top``, its bus models, ``tb_core`` and the unit
+       benches). The bus models and benches also fail on an unknown valid or
+       ready, and captured outputs stay four-state. Comparisons of the
+       testbench's own values are unchanged.
+     - mutant m202 (the writer's slot counts without reset,
+       ``top_review_expiry_job``), which the previous benches let pass, and
+       m201 (``CNT_SHARED`` without reset, ``top_dedup_rnti``) and m203 (an
+       uplink byte read from an unwritten queue word, ``top_uci_mix``), which
+       an RTL assertion and the uplink sink caught before
+   * - G2
+     - ``tb_gls_reset`` formatted four messages with ``$sformatf`` in every
+       cycle, also with the valid low.
+     - low
+     - A message is formatted only for a payload check that fails.
+     - ``make gls`` not run again. The bench was bound to the RTL of
+       ``rsl_top`` in one ``top_level16`` run, which passed with every
+       payload known.
+   * - G3
+     - The slot model left the RNTI and A of ``late`` and ``error`` records
+       unchecked, and the tag and status of ``slot_done`` were checked only
+       in the soak and ``top_pbch_mix``.
+     - medium
+     - The model gives every field that the interface defines, RNTI slot 0
+       and A0 of the descriptor for ``late`` and ``error``, and the tag of
+       the closing descriptor and status 0 for ``slot_done``. Only an
+       ``error`` for a descriptor of unknown kind leaves RNTI and A open,
+       since the interface names none. The top-level cases are generated
+       again.
+     - ``test_slot_model.py``, the top-level tests, mutant m204 (RNTI 0 in
+       every admission record, ``top_bad_descriptors``), which the previous
+       cases let pass
+   * - G4
+     - The dispatch model expired a slot at most once a run, so an abort
+       never waited behind the other context's abort.
+     - low
+     - Each slot context can expire once a run, both in one run and both in
+       one cycle.
+     - ``make model`` (``dispatch_pipeline``)
+   * - G5
+     - Row P3 cited line numbers of ``rsl_seq_table`` from before its
+       split.
+     - cosmetic
+     - P3 names the modules and signals.
+     - none needed

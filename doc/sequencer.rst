@@ -448,11 +448,11 @@ model``) before the RTL was written.
      - no error
    * - ``dispatch_pipeline``
      - 4 jobs in 2 slot contexts, 2 table entries, the job register, 2
-       mother buffers, 2 frames, top-stage G of 2 reads, at most one
-       expiry per run with its abort, the writer with its token queue,
-       record register and hand-off
-     - 132,003
-     - 79 to 102 s on 8 threads, shared with other runs
+       mother buffers, 2 frames, top-stage G of 2 reads, each context
+       expiring at most once a run with its abort, the writer with its token
+       queue, record register and hand-off
+     - 281,680
+     - 116 s on 8 threads, shared with other runs
      - no error and no deadlock
 
 The slot model is a message model. Firmware writes one descriptor at a time
@@ -582,11 +582,11 @@ completions. Its admission sees a freed entry in the next cycle, where the
 table's registered free pick takes one cycle more, and it sends one staging
 command a cycle with completes first. Contexts are not reused within a run,
 so the region released at a ``slot_done`` hand-off is only checked against
-later decodes of the same run. It has one expiry per run, so an abort
-never waits for the other context's abort to finish and ``slot_done`` is
-never held by that wait. The slot model checks records that wait for the
-host only with one candidate per slot (``slot_protocol_host``). Both models
-leave timing to the testbenches.
+later decodes of the same run. Both contexts can expire in one run, also in
+the same cycle, so an abort can wait for the other context's abort and a
+``slot_done`` can be held by that wait. The slot model checks records that
+wait for the host only with one candidate per slot (``slot_protocol_host``).
+Both models leave timing to the testbenches.
 
 The rules are constants at the top of each model. Setting
 ``OPEN_WAITS_FOR_ABORT``, ``RELEASE_AFTER_LAST_READ`` or

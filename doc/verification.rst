@@ -53,6 +53,21 @@ test``) and in Verilator (``make test SIM=verilator``). A test that fails
 stays in ``dv/tests.list``. It is also listed with its reason in
 ``dv/known_issues.list``, which keeps it from failing CI.
 
+Most tests start from unknown register values, so a check must fail when a
+design value has unknown bits. A plain ``!=`` inside an ``if`` does not,
+because the comparison is unknown and the ``if`` is not taken. We therefore
+compare design values with ``!==`` (or ``===`` where equality passes), test
+``$isunknown`` before a value is cast to ``int`` or used as an index, and
+keep captured outputs in four-state variables. The bus models and benches
+also fail on an unknown valid or ready. Three deliberate test bugs of
+``dv/mutants/mutants.tsv`` leave a value unknown after reset: m201 a
+register read field (``top_dedup_rnti``), m202 the counts of a ``slot_done``
+record (``top_review_expiry_job``) and m203 an uplink byte
+(``top_uci_mix``). The benches before this rule let m202 pass. They caught
+m201 only through the RTL's own read-data assertion (``a_known_read`` in
+``rsl_host_regs``), which the gate-level test does not have, and m203
+through the uplink sink, which already tested ``$isunknown``.
+
 Invariants
 ----------
 
@@ -76,6 +91,37 @@ Invariants
    * - Each admitted candidate reports exactly once, within a bound
      - top-level record checker by ring index, sequencer assertions, and a
        bounded proof at a table of four entries (``formal/seq``)
+
+Model checking
+--------------
+
+``make model`` runs the Murphi models of the sequencer page (Model
+checking) with rumur, each within five minutes. The figures below are from
+one run on this machine while other jobs kept it loaded (a load average of
+up to about 45), so the times are long.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Time
+     - Result
+   * - ``dispatch_pipeline``, each context expiring once a run
+     - 281,680
+     - 116 s
+     - no error and no deadlock
+   * - ``slot_protocol``
+     - over 2,060,000 when stopped
+     - over the 300 s limit
+     - stopped, no error found before the limit
+   * - ``slot_protocol_host``
+     - 138,447
+     - 16 s
+     - no error
+
+The ``slot_protocol`` run is a failure of ``make model``. The model was not
+changed, and its figures on a quieter machine are in the sequencer page.
 
 Proofs
 ------
