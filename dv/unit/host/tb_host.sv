@@ -258,6 +258,7 @@ module tb_host;
     logic error;
     apb(1'b0, addr, '0, '0, data, error);
     if (error !== 1'b0) fail($sformatf("read of %03h gave PSLVERR %b", addr, error));
+    if ($isunknown(data)) fail($sformatf("read of %03h gave %h", addr, data));
   endtask
 
   task automatic reg_expect(input logic [APB_ADDR_W-1:0] addr,
