@@ -715,7 +715,7 @@ their own changes.
        cast to ``int`` before the compare, which turns unknown bits into 0.
      - medium
      - Every check of a design value compares with ``!==`` or tests
-       ``$isunknown`` first (135 comparisons, 2 equality tests and 24
+       ``$isunknown`` first (135 comparisons, 2 equality tests and 25
        unknown tests in ``tb_top``, its bus models, ``tb_core`` and the unit
        benches). The bus models and benches also fail on an unknown valid or
        ready, and captured outputs stay four-state. Comparisons of the
@@ -753,7 +753,7 @@ their own changes.
      - low
      - Each slot context can expire once a run, both in one run and both in
        one cycle.
-     - ``make model`` (``dispatch_pipeline``)
+     - ``make model`` (``dispatch_pipeline``, 281,680 states)
    * - G5
      - Row P3 cited line numbers of ``rsl_seq_table`` from before its
        split.

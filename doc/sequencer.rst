@@ -452,7 +452,7 @@ model``) before the RTL was written.
        expiring at most once a run with its abort, the writer with its token
        queue, record register and hand-off
      - 281,680
-     - 116 s on 8 threads, shared with other runs
+     - 42 s on 8 threads, shared with other runs
      - no error and no deadlock
 
 The slot model is a message model. Firmware writes one descriptor at a time

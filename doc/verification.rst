@@ -97,8 +97,7 @@ Model checking
 
 ``make model`` runs the Murphi models of the sequencer page (Model
 checking) with rumur, each within five minutes. The figures below are from
-one run on this machine while other jobs kept it loaded (a load average of
-up to about 45), so the times are long.
+one run on this machine with a load average of about 10 from other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -109,19 +108,22 @@ up to about 45), so the times are long.
      - Result
    * - ``dispatch_pipeline``, each context expiring once a run
      - 281,680
-     - 116 s
+     - 42 s
      - no error and no deadlock
    * - ``slot_protocol``
-     - over 2,060,000 when stopped
-     - over the 300 s limit
-     - stopped, no error found before the limit
+     - 6,121,309
+     - 116 s
+     - no error
    * - ``slot_protocol_host``
      - 138,447
-     - 16 s
+     - 4 s
      - no error
 
-The ``slot_protocol`` run is a failure of ``make model``. The model was not
-changed, and its figures on a quieter machine are in the sequencer page.
+An earlier run, with a load average of about 45, stopped ``slot_protocol``
+at the 300 s limit after 2,060,000 states and so failed, so the limit holds
+only on a machine that is not heavily shared. With ``EXPIRY_DROPS_JOB`` and
+``SLOT_DONE_AFTER_ABORT`` both false, the dispatch model still finds the P2
+case (Design review, Release review).
 
 Proofs
 ------
