@@ -4,10 +4,11 @@ SC tree engine
 The engine (``rsl_sc_engine``) decodes up to two decodes at once, one in each
 frame context. Every context walks the SC tree of its own code with its own
 traversal controller (``rsl_sc_frame``) and its own path memory
-(``rsl_path_mem``). The PE groups, the leaf unit, the metric sorter and the
-CRC unit are shared, and each serves one frame per cycle. Eight lanes, one per
-path, work side by side in every unit, so one operation computes a row of a
-node for all active paths of a frame. The arithmetic follows the Decoding
+(``rsl_path_mem``). The PE groups, the leaf unit and the metric sorter are
+shared, and each serves one frame per cycle. The CRC unit has a queue and an
+apply stage for each frame, so it serves both in every cycle. Eight lanes,
+one per path, work side by side in every unit, so one operation computes a
+row of a node for all active paths of a frame. The arithmetic follows the Decoding
 rules page bit for bit.
 
 Units
@@ -52,6 +53,19 @@ path memory, so an N = 32 code starts at group B and never uses group A. The
 leaf unit turns the two LLRs of a stage-1 node into the first bit's LLR
 (F) and the second bit's LLR for both values of the first bit (G with 0 and
 with 1). The first bit's decision later picks one of the two per path.
+
+Two fetch flags keep a computed row out of the path memory. With
+``i_rate0`` the row belongs to a rate-0 or repetition node. The group then
+sums, per lane and over the row, the magnitudes of the negative LLRs
+(``o_penalty``) and of the positive ones (``o_penalty_pos``), both in
+``PENALTY_W`` bits and both two cycles after the compute cycle with the same
+valid, frame, first-row and last-row flags. The frame adds up these row sums
+over every row of the node, so a repetition node can be decoded at any stage
+from 2 up, including the multi-row nodes of group A. With ``i_node`` the row
+belongs to a rate-1 or SPC node of child stage 2 to 4, which only groups B, C
+and D produce. The row is shown on ``o_data`` with ``o_node_valid`` and
+``o_frame`` in the compute cycle, and the node unit registers it there. The
+engine ties ``i_node`` low until the frames issue fast nodes.
 
 Schedule of one frame
 ---------------------
@@ -121,6 +135,14 @@ The frozen update fits in one cycle because the best active metric is always
 8-bit sums, while every path's difference to each candidate total is formed
 beside that search.
 
+The path metrics, the active flags and the rate-0 pipeline sit in a module of
+their own (``rsl_sc_frame_metric``), which the frame instantiates once. The
+frame tells it when a frozen bit, a sorter result or a rate-0 node's last row
+comes, and passes the frozen bit's decision costs and the penalty rows
+through. It gives back the metrics and active flags, which go to the sorter
+and the CRC unit as before, and a busy flag that holds back every metric user
+until a rate-0 node has settled.
+
 After the root completes, the frame waits two cycles for the CRC unit to take
 the last bit, asks the CRC unit for the winner, and holds the outcome until
 the core's output takes it.
@@ -152,6 +174,186 @@ completes, its sums are combined with the stored left-sibling sums for every
 trailing one of j, and the result is stored at the first stage where the
 node is a left child. A G operation reads the stored sums of its left sibling
 in its compute cycle.
+
+A completing node hands in 16 bits per path (``i_done_beta``). A leaf pair
+gives its two sums in bits 1:0, and a node of stage 2 to 4 its 2^s sums in
+bits 0 to 2^s - 1. Above stage 4 only repetition and rate-0 nodes complete,
+so bit 0 stands for every bit of the node: all b for a repetition node whose
+information bit is b, and 0 for a rate-0 node. The replicated bit enters the
+same combining network as a leaf pair's sums. The frame completes only leaf
+pairs and rate-0 nodes so far, and the engine zero-extends its two bits.
+``path_mem_unit`` completes nodes of every stage with all 16 bits random (a
+quarter of them all zero), so bits beyond a node's own must be ignored, and
+checks the stored sums against its own per-path copies.
+CRC unit
+--------
+
+The CRC unit (``rsl_crc_et``) keeps, for every frame and path, the CRC24C
+accumulator, one alive bit per RNTI slot and the payload bits decided so far,
+and applies the rules of the Decoding rules page (CRC, RNTI and the winner).
+Every frame has its own queue and its own apply stage, so the two frames never
+wait for each other here. In standard decoding the frame hands over each
+information bit with the survivor map of its sort and the original bit index,
+which it has already looked up through the input interleaver. The bit is
+registered in the frame's step register and applied in the next cycle, so
+``o_alive_any`` shows the result two cycles after the handover, as in release
+1.0.
+
+In fast mode the frame hands over a whole rate-1, SPC or repetition node once
+its last split is done. Its information bits are consecutive in decoding
+order, so the frame gives only the first information index and the count,
+with each final path's u bits, the survivor map composed over the node's
+splits and the active mask. The queue (``rsl_crc_et_queue``) holds one node
+per frame and walks its bits two at a time. In every step it looks the two
+indices up in the frame's own copy of the interleaver table, loaded at the
+frame's start, and loads the step register. The first step carries the
+node's map and the later ones keep every path in place. The apply stage
+copies each path from its source and then applies the two bits in order, so
+a node of n bits takes ceil(n/2) steps, 8 for 16 bits. When the first bit of
+a step is a payload bit and the second a CRC bit, the second is compared with
+the accumulator that already holds the first bit's generator row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning and timing
+   * - ``i_flush``
+     - 2
+     - drops that frame's work like an abort of it, for any number of frames
+       in one cycle
+   * - ``i_info_index``
+     - 164 x 8
+     - original bit of every information index in decoding order (the code
+       tables' ``info_index``), sampled with ``i_start``
+   * - ``i_node_valid``, ``i_node_frame``
+     - 1, 1
+     - one node for that frame, only in a cycle in which the frame's
+       ``o_node_ready`` is high and never together with a leaf bit of the
+       same frame
+   * - ``i_node_first``
+     - 8
+     - information index of the node's first bit, in decoding order
+   * - ``i_node_count``
+     - 5
+     - number of information bits, 1 to 16 (Nv for rate-1, Nv - 1 for SPC,
+       1 for repetition)
+   * - ``i_node_bits``
+     - 8 x 16
+     - u bits of every final path, bit 0 first in decoding order
+   * - ``i_node_parent``
+     - 8 x 3
+     - node-entry path of every final path
+   * - ``i_node_active``
+     - 8
+     - active final paths. The alive bits of the others are cleared.
+   * - ``o_node_ready``
+     - 2
+     - high while the frame's queue holds no node and no waiting leaf bit,
+       from flops
+   * - ``o_applied``
+     - 2
+     - one-cycle pulse when a leaf bit or the last step of a node has been
+       applied. ``o_alive_any`` of that frame shows the state after it in the
+       same cycle.
+   * - ``o_idle``
+     - 2
+     - high while nothing handed over before this cycle is queued or in the
+       step register, so every bit is in the alive bits and payloads
+
+The valid-to-result times below hold when the frame's queue is empty at the
+handover. With S = ceil(n/2):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Handed over in cycle c
+     - ``o_node_ready`` low
+     - ``o_applied`` high, ``o_idle`` high again
+   * - leaf bit
+     - never
+     - c + 2
+   * - node of n bits
+     - c + 1 to c + S
+     - c + S + 2
+
+A leaf bit that arrives while a node is queued waits in a FIFO of four
+entries behind it and is applied one bit a cycle once the node's last step
+has issued. For example, a node of 16 bits handed over in cycle 200 issues
+its steps in cycles 201 to 208 and pulses ``o_applied`` in cycle 210. A leaf
+bit handed over in cycle 204 issues in cycle 209 and pulses in cycle 211,
+and ``o_node_ready`` is high again from cycle 210.
+
+The FIFO has no ready of its own, and its depth follows from the schedule. A
+frame has at most one sort in flight and a sort takes two cycles, so its leaf
+bits and nodes come at least two cycles apart. A node keeps the queue for at
+most 8 cycles, in which at most four leaf bits can arrive, and the FIFO then
+drains one bit a cycle, faster than bits come in. Assertions fire if a leaf
+bit finds the FIFO full, if a node is handed over while ``o_node_ready`` is
+low, or if a node and a leaf bit of one frame arrive together. A frame waits
+only when its next node ends before the previous node and the leaf bits
+behind it are through.
+
+For early termination the frame looks at ``o_alive_any`` in the cycles in
+which its ``o_applied`` is high, and stops if no path is alive. A node's
+alive bits are already cleared for its inactive paths, and alive bits are
+only ever cleared and inherited, so the frame need not mask them with its
+current active paths, which may have been sorted again since. In standard
+decoding the pulse comes two cycles after every bit, the cycle at which the
+frame looks today. The frame asks for the winner in a cycle in which its
+``o_idle`` is high and it hands over nothing else. The final request and its
+result are unchanged, and an assertion checks that no work of the requesting
+frame is left when the request is registered. Waiting two cycles after the
+last bit, as the standard frame does, meets this.
+
+An abort, a flush, a clear or the frame's next start drops the frame's node,
+its waiting leaf bits and its step register in that cycle. No ``o_applied``
+follows, and ``o_idle`` and ``o_node_ready`` are high in the next cycle.
+
+Each frame's copy of the interleaver table is 1,312 flops. Until the frames
+hand over nodes, the engine ties the node inputs, the table and ``i_flush``
+to zero. The abort port names one frame, so when both frames are flushed in
+one cycle the engine's abort drops only frame 0's CRC work. That was enough
+while a frame's CRC work ended two cycles after its last bit, but a node can
+keep the queue busy for longer, so ``i_flush`` is meant to carry every
+flushed frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build (``make synth TOP=rsl_crc_et``)
+     - Cells (of them registers)
+     - Worst setup slack, slow corner, 2,604 ps clock
+   * - release 1.0
+     - 18,412 (3,148)
+     - +276.7 ps
+   * - with the node queues
+     - 45,533 (6,606)
+     - +467.4 ps
+
+The unit grows by the two interleaver tables and their lookups, the node and
+leaf registers, and an apply stage per frame with two bits a step. Its worst
+path runs from a step register's index through the row subtraction, the
+generator-row table and the second bit's comparison into the alive bits.
+With the node inputs tied off, ``make synth TOP=rsl_sc_engine`` gives 569,327
+cells (95,945 registers) at +183.6 ps, and the reduced build 153,372 cells
+(20,871) at +73.4 ps, against 151,101 cells at +165.1 ps for the reduced
+build of the same RTL before the queues. The worst paths of all three runs
+lie outside the CRC unit, in the frames, the path memories and a PE group.
+
+The test ``crc_node_unit`` (and ``crc_node_unit_seed2``) runs 400 decodes
+over both frames, mixing leaf bits and nodes of 1 to 16 bits, against a model
+that applies every bit one after another and a model of the queue's timing.
+It checks ``o_applied`` with its alive bits, ``o_idle`` and ``o_node_ready``
+in every cycle and every winner. Among the decodes are nodes handed over as
+soon as the queue is free in both frames, leaf bits behind a node, aborts in
+the middle of a node, decodes in which every path fails at the first CRC
+bit inside a node, so that the frame stops on the pulse, PBCH, and the RNTIs
+0xFFFF and 0xFFFE, which differ only in the last CRC bit, with exactly one
+winner. The test fails if one of these cases never occurs. No frame hands
+over nodes yet, so the queue has run only in this test, and the engine and
+core tests run it with the node inputs tied off.
 
 Two frames
 ----------
@@ -281,9 +483,11 @@ every unit present: both frames with their path memories, all five PE
 groups, the leaf unit, the sorter with its chained source and the CRC unit.
 The pipeline depths do not change. N = 128 is the smallest size at which
 group A reads the path memory (parent stage 6) as well as the mother-code
-buffer, from which it fetches two rows per operation. At both sizes the worst
+buffer, from which it fetches two rows per operation. At full size the worst
 path runs from one frame's next operation through the unit arbitration into
-the other frame's partial sums. The test ``engine_reduced`` runs the engine
+the other frame's partial sums, and at the reduced size from a frame's
+operation stage through the arbitration into group A's operand registers.
+The test ``engine_reduced`` runs the engine
 testbench at this size on ``dv/tests/cases/engine/reduced.txt``, which the
 model decodes with a list of four. A few of those cases decode differently
 with a list of two or eight.
@@ -295,17 +499,137 @@ with a list of two or eight.
      - Cells (of them registers)
      - Worst setup slack, slow corner, 2,604 ps clock
    * - full size
-     - 562,840 (95,895)
-     - +9.7 ps
+     - 563,287 (95,919)
+     - +103.0 ps
    * - ``SYNTH_PARAMS="LIST_SIZE=4 LOG_N_MAX=7"``
-     - 151,310 (20,845)
-     - +269.3 ps
+     - 151,854 (20,857)
+     - +340.7 ps
 
-Laid out by ``make pnr`` at that size, the engine takes 200,871 cells with
+These are with the sorter's cost interface and the groups' positive sums,
+while the node unit is not yet in the engine. The layout below was made
+before those changes and has not been repeated. Laid out by ``make pnr``
+at that size, the engine takes 200,871 cells with
 its hold buffers, routes every net with no DRC violation, and has +577.9 ps
 of setup and +56.2 ps of hold slack at the slow corner and +774.9 ps and
 +17.1 ps at the fast one. ``make equiv`` proves the routed netlist equal to
 the RTL at that size.
+
+Sorter and node unit ports
+--------------------------
+
+The sorter (``rsl_metric_sort``) sees a cost per path instead of an LLR.
+Candidate 2p + b has the value m(p) + c(p) when b equals the path's charged
+choice and m(p) otherwise. A leaf bit with LLR l costs the magnitude of l
+and charges b = 1 when l is 0 or more and b = 0 when l is negative, so
+l = 0 costs nothing. The engine makes this conversion in front of the sorter, and turns
+the carried cost of a chained sort back into the LLR that the frame keeps,
+so the frames' ports and standard decoding are unchanged. A node's cost can
+use all 10 bits. Every candidate value stays at or below 2,046, so the
+comparators are as wide as before. Results leave exactly two cycles after
+the request, one request a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_valid``, ``i_frame``, ``i_select[SOURCES]``
+     - in
+     - request and its one-hot source (0 the chained sort, 1 + f frame f)
+   * - ``i_metric[SOURCES][LIST_SIZE]`` (``PM_W``), ``i_active[SOURCES][LIST_SIZE]``
+     - in
+     - path metrics and active paths, per source
+   * - ``i_cost[SOURCES][LIST_SIZE]`` (``COST_W``, 10 bits), ``i_cost_bit[SOURCES][LIST_SIZE]``
+     - in
+     - cost of each path and the choice b it is charged to
+   * - ``i_next_cost[2 LIST_SIZE]`` (``COST_W``), ``i_next_cost_bit[2 LIST_SIZE]``
+     - in
+     - cost and charged choice of candidate 2p + b's next sort, sampled with
+       the request
+   * - ``o_valid``, ``o_frame``
+     - out
+     - result, two cycles after the request
+   * - ``o_parent[LIST_SIZE]``, ``o_bit[LIST_SIZE]``, ``o_metric[LIST_SIZE]``, ``o_active[LIST_SIZE]``
+     - out
+     - survivor j comes from path ``o_parent[j]`` with choice ``o_bit[j]``
+       and its normalised metric
+   * - ``o_next_cost[LIST_SIZE]``, ``o_next_cost_bit[LIST_SIZE]``
+     - out
+     - the next cost and charged choice of survivor j, which the chained
+       source uses as its costs
+
+The node unit (``rsl_sc_node``) serves both frames. Each frame has one input
+register for a node row of every lane (``NODE_LLRS`` LLRs, of which the first
+Nv = 2^stage count). A row shown in cycle C is registered at the end of C
+and normally enters the rank stage in C + 1. When both frames deliver a row
+in the same cycle, the older frame's (``i_older``) goes first and the other
+one a cycle later, and a row that has waited a cycle always goes before a
+new one. The rank stage forms per lane the hard decisions (an LLR of 0 or
+more decides 0), their parity over Nv and the rank of each position, that is
+the number of positions with a smaller magnitude or an equal one at a lower
+index. The select stage then picks the T_MAX = LIST_SIZE least reliable
+positions by rank. The result is shown for one cycle in C + 3, or C + 4
+after a wait. For example, if frame 1 is older and both frames show a row in
+cycle 100, frame 1's result comes in cycle 103 and frame 0's in cycle 104.
+
+A flush of frame f clears that frame's input row and its entries of both
+pipeline registers at the end of the flush cycle, so no result of the frame
+leaves after it. A result already on the outputs in the flush cycle itself
+is still shown there, and the frame ignores it. A frame must not load a new
+row while its previous one still waits, which an assertion checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_load[FRAMES]``, ``i_stage[FRAMES]`` (``N_LOG_W``)
+     - in
+     - frame f shows a node row of child stage 2 to 4 in this cycle
+   * - ``i_row[FRAMES][LIST_SIZE][NODE_LLRS]`` (``LLR_W``)
+     - in
+     - the row of every lane, from group B, C or D's compute stage.
+       Positions at or past Nv are ignored.
+   * - ``i_older`` (``FRAME_W``)
+     - in
+     - the frame that started first
+   * - ``i_flush[FRAMES]``
+     - in
+     - drop frame f's row and its work in the pipeline
+   * - ``o_valid``, ``o_frame``, ``o_stage``
+     - out
+     - result, three or four cycles after the row was shown
+   * - ``o_beta[LIST_SIZE][NODE_LLRS]``, ``o_parity[LIST_SIZE]``
+     - out
+     - hard decisions (1 for a negative LLR, 0 past Nv) and their parity
+   * - ``o_position[LIST_SIZE][T_MAX]`` (``NODE_POS_W``),
+       ``o_magnitude[LIST_SIZE][T_MAX]`` (``NODE_MAG_W``)
+     - out
+     - the least reliable positions in ascending magnitude, the lower
+       position first on ties, with their magnitudes
+
+A rate-1 node uses the first min(L − 1, Nv) entries and an SPC node the
+first min(L, Nv). When Nv is smaller than T_MAX (Nv = 4 at list 8), the
+entries from Nv on are don't-care. The unit shows them as zero.
+
+Both units were synthesized alone at the slow corner with the 2,604 ps
+clock. The node unit's worst path runs from ``i_older`` through the pick of
+the waiting row into the rank registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells (of them registers)
+     - Worst setup slack
+   * - ``make synth TOP=rsl_metric_sort``
+     - 9,874 (682)
+     - +498.0 ps
+   * - ``make synth TOP=rsl_sc_node``
+     - 31,321 (4,501)
+     - +101.1 ps
 
 Assertions
 ----------
@@ -329,12 +653,13 @@ Assertions
        the written stage
    * - ``rsl_sc_frame``
      - at most one node completes in a cycle
-   * - ``rsl_sc_frame``
+   * - ``rsl_sc_frame_metric``
      - a frozen update finds an active path with metric 0, which its 8-bit
        search relies on
    * - ``rsl_sc_frame``
-     - a sort is never requested while a rate-0 node is in flight, and a
-       rate-0 node's first row sum lands after the previous one has settled
+     - a sort is never requested while a rate-0 node is in flight
+   * - ``rsl_sc_frame_metric``
+     - a rate-0 node's first row sum lands after the previous one has settled
    * - ``rsl_sc_frame``
      - leaf, sorter and penalty results only arrive when the frame expects
        them, and the information count stays below K_MAX
@@ -357,5 +682,189 @@ Assertions
    * - ``rsl_sc_engine``
      - the outcome stays valid and unchanged while ``i_outcome_ready`` is low
        (unless an abort or a clear comes in that cycle)
+   * - ``rsl_crc_et_queue``
+     - a node arrives only while the queue is ready, with 1 to 16 bits inside
+       the interleaver table and never with a leaf bit, and no leaf bit finds
+       the FIFO full
+   * - ``rsl_crc_et``
+     - the winner is requested only when none of the frame's CRC work is
+       queued or in the step register
+   * - ``rsl_sc_pe_group``
+     - both row sums equal the sums of the computed row's negative and
+       positive magnitudes, and no fetch is flagged both rate-0 and node
+   * - ``rsl_sc_node``
+     - the chosen entries lie inside the node, carry their positions'
+       magnitudes, rise in (magnitude, position) order, and no other
+       position of the node ranks before the last of them
+   * - ``rsl_sc_node``
+     - a frame loads only when its input register is free, a waiting row is
+       served in the next cycle, and no LLR inside the node is −128
    * - ``rsl_dec_core``
      - ``o_abort_busy`` is never high for more than 8 cycles in a row
+   * - ``rsl_sc_node_seq``
+     - the flops behind ``o_sort_ready`` and ``o_sort_more`` equal the state
+       decodes they copy
+   * - ``rsl_sc_node_seq``
+     - a node starts only when idle, at a stage its type allows, and node
+       data and sorter results arrive only when the node waits for them
+   * - ``rsl_sc_node_seq``
+     - two sorter results of a node are at least two cycles apart, which the
+       precomputed chained costs rely on
+   * - ``rsl_sc_node_seq``
+     - on active paths, the costs loaded by parent select equal the costs
+       worked out from the updated path registers, and the precomputed
+       chained costs and flips equal theirs one cycle after a result
+   * - ``rsl_sc_node_seq``
+     - the node unit's magnitudes ascend on active lanes, an SPC node ends
+       with even parity on every active path, and the CRC hand-off holds
+       until taken
+
+Fast nodes
+----------
+
+Each frame gets a node sequencer (``rsl_sc_node_seq``) that runs a
+repetition, rate-1 or SPC node once the frame has reached it. The frame
+starts it with the node's type, stage, active paths and first information
+index, and it then collects what the node needs: the node unit's hard
+decisions, parity and least reliable positions of every lane, or the row sums
+s0 and s1 of a repetition node. From these it hands the frame the metric
+penalty (min(s0, s1) for a repetition node, \|λ at i_1\| on SPC lanes with odd
+parity) and the cost of every split. The frame owns the sorter requests, the
+metrics and the path memory, and the sequencer keeps only what the node adds:
+per node-entry lane the position and magnitude list and the sums, and per
+current path its hard decisions β, its entry lane and, for an SPC node,
+whether i_1 is flipped.
+
+A rate-1 node makes min(L − 1, Nv) splits, an SPC node min(L, Nv) − 1 splits
+(t = 2 and up) and a repetition node one sort, all by the rules of the
+Decoding rules page. Every request gives each path its cost and the charged
+bit, and each candidate 2p + b the cost of its own next split. The sorter
+carries the latter to the survivors, so split t + 1 is requested from the
+sorter's output flops in the cycle split t comes back, with the sequencer's
+next costs picked by the survivors' parents and bits. Those next costs are
+precomputed from our own registers for every path and both values of
+bit xor b, so only a select by parent and a select by bit lie between the
+sorter's flops and its next request. For example, an SPC path p whose i_1 is
+not flipped offers \|λ at i_3\| + \|λ at i_1\| to candidate 2p and
+\|λ at i_3\| − \|λ at i_1\| to candidate 2p + 1, because the flip at split 2
+toggles i_1.
+
+Each result updates β, the entry lane and the flip flag of every path one
+cycle after the map arrives, from the same parent and bit outputs. The entry
+lane of a path is also the survivor map composed over the node's splits, so
+the CRC hand-off needs no separate composition. At the end, β of each path is
+its partial sums (every bit is b for a repetition node, and above stage 4
+bit 0 stands for every bit), and u = β·G_Nv gives the information bits: all
+Nv for rate-1, bits 1 to Nv − 1 for SPC and the last bit for repetition.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning and timing
+   * - ``i_flush``
+     - 1
+     - Drops the node, the penalty and a pending CRC hand-off. The sequencer
+       is idle in the next cycle, and node-unit, sum and sorter results of
+       the 4 cycles after the flush are ignored.
+   * - ``i_start``, ``i_type``, ``i_stage``, ``i_active``, ``i_info_index``
+     - 1, 3, 4, L, 8
+     - Node start, one cycle, only while ``o_busy`` is low. Rate-1 and SPC
+       nodes are at stages 2 to 4, repetition nodes at 2 to 8.
+   * - ``o_busy``
+     - 1
+     - High from the cycle after the start until the node ends or is
+       flushed.
+   * - ``i_unit_valid``, ``i_unit_beta``, ``i_unit_parity``,
+       ``i_unit_pos``, ``i_unit_mag``
+     - 1, L × 16, L, L × L × 4, L × L × 7
+     - Node unit result, one cycle, after the start of a rate-1 or SPC node:
+       per lane β, its parity over Nv, and L positions of ascending \|λ\|
+       (lower position first on ties) with their magnitudes.
+   * - ``i_sum_valid``, ``i_sum_first``, ``i_sum_last``, ``i_sum_neg``,
+       ``i_sum_pos``
+     - 1, 1, 1, L × 16, L × 16
+     - Row sums of a repetition node, one row a cycle with gaps allowed,
+       summed here in 16 bits.
+   * - ``o_penalty_valid``, ``o_penalty``
+     - 1, L × 16
+     - One cycle, two cycles after the node unit result or the last row
+       sum, for repetition and SPC nodes only. The frame applies it with
+       the rate-0 update before the first sort.
+   * - ``o_sort_ready``
+     - 1
+     - High from two cycles after the node's data until its last result.
+       The costs below are valid for a request from the frame's registers.
+   * - ``o_cost``, ``o_cost_bit``
+     - L × 10, L
+     - Per path, the cost of the next split and the bit that is charged.
+   * - ``o_next_cost``, ``o_next_cost_bit``
+     - 2L × 10, 2L
+     - Per candidate of the request in this cycle, the cost of its next
+       split. In a cycle with ``i_sort_valid`` it is the chained form,
+       indexed by the survivors of that result.
+   * - ``o_sort_more``
+     - 1
+     - In the cycle of a result, high when another split follows, so the
+       frame requests it.
+   * - ``i_sort_valid``, ``i_sort_parent``, ``i_sort_bit``,
+       ``i_sort_active``
+     - 1, L × 3, L, L
+     - This frame's sorter result during the node. Two results are at least
+       two cycles apart. A chained request that loses the sorter can be
+       repeated from ``o_cost`` and ``o_next_cost`` from the next cycle on.
+   * - ``o_done``, ``o_beta``, ``o_active``
+     - 1, L × 16, L
+     - One cycle after the last result, or later while the previous CRC
+       hand-off is still waiting: per path the node's partial sums and the
+       active paths.
+   * - ``o_crc_valid``, ``i_crc_ready``
+     - 1, 1
+     - The hand-off is valid from the cycle after ``o_done`` and held until
+       taken with ``i_crc_ready``. Leaf bits of the frame must wait while it
+       is high, to keep the decoding order.
+   * - ``o_crc_index``, ``o_crc_count``, ``o_crc_u``, ``o_crc_map``,
+       ``o_crc_active``
+     - 8, 5, L × 16, L × 3, L
+     - First information index, the count (Nv, Nv − 1 or 1), per final
+       path the information bits from bit 0 up, its node-entry path, and
+       the active paths.
+
+Widths are given for the package's sizes. With L = 4 the path indices are 2
+bits, and the node unit still gives L positions per lane.
+
+The unit test ``node_seq_unit`` (with ``node_seq_unit_seed2``, and
+``node_seq_unit_random`` from random register values) runs 4,000 random
+nodes at a list of eight and 3,000 at a list of four through the sequencer,
+after the SPC and rate-1 examples of the Decoding rules page, whose metrics,
+partial sums and u bits it checks against the figures given there. Its frame, node unit and sorter are behavioural models in the
+testbench, which also works out the expected penalties, costs, partial sums
+and information bits from the node's LLRs by the rules, without the
+sequencer's registers. The nodes cover every stage from 2 to 8, lists that
+are not yet full, LLRs pinned at ±127, zero and small LLRs with many ties,
+both SPC parities, chained requests and requests repeated from the frame's
+registers, a slow CRC unit, and flushes after the start, after the node's data and
+with each split's sort in flight. The test
+passes in the simulator and in Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build (``make synth TOP=rsl_sc_node_seq``)
+     - Cells (of them registers)
+     - Worst setup slack, slow corner, 2,604 ps clock
+   * - L = 8
+     - 16,742 (1,964)
+     - +75.8 ps
+   * - L = 4 (``SYNTH_PARAMS="LIST_SIZE=4"``)
+     - 5,551 (826)
+     - +336.4 ps
+
+The worst path is the chained next-cost select from ``i_sort_parent`` to
+``o_next_cost``, timed from port to port, where the input and the output
+delay take 781 ps of the cycle each. In the engine the select sits between the
+sorter's output flops and its stage-1 flops with nothing else on the way.
+``o_sort_ready``, ``o_sort_more``, ``o_cost`` and ``o_cost_bit`` come
+straight from flops. The sequencer is not yet wired
+into the frame, so the engine's figures above do not include it.

@@ -5,10 +5,12 @@ rtl/rsl_rate_recover.sv
 rtl/rsl_code_frozen.sv
 rtl/rsl_code_construct.sv
 rtl/rsl_metric_sort.sv
+rtl/rsl_crc_et_queue.sv
 rtl/rsl_crc_et.sv
 rtl/rsl_path_mem.sv
 rtl/rsl_sc_pe_group.sv
 rtl/rsl_sc_leaf.sv
+rtl/rsl_sc_frame_metric.sv
 rtl/rsl_sc_frame.sv
 rtl/rsl_sc_engine.sv
 rtl/rsl_dec_core.sv

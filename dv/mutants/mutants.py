@@ -18,9 +18,8 @@ TABLE = HERE / "mutants.tsv"
 UNITS = HERE / "units.list"
 EQUIVALENT = HERE / "equivalent.list"
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
-TABLE_NOTE = ("# Deliberate test bugs, drawn by mutants.py, and from m201 on written by hand to\n"
-              "# leave a field unknown or wrong. Each is applied to a copy of rtl/ and never to\n"
-              "# the product.\n")
+TABLE_NOTE = ("# Deliberate test bugs, drawn by mutants.py or written by hand. Each is applied\n"
+              "# to a copy of rtl/ and never to the product.\n")
 
 spec = importlib.util.spec_from_file_location("run_tests", ROOT / "dv" / "run_tests.py")
 run_tests = importlib.util.module_from_spec(spec)
@@ -289,7 +288,7 @@ def run(args):
         wanted = set(args.only.split())
         unknown = wanted - {row["id"] for row in rows}
         if unknown:
-            raise SystemExit(f"no mutant {' '.join(sorted(unknown))} in {TABLE.name}")
+            raise SystemExit(f"no rows {' '.join(sorted(unknown))} in {TABLE.name}")
         selected = [row for row in selected if row["id"] in wanted]
         skipped = 0
 
@@ -378,7 +377,7 @@ def main():
     running.add_argument("--timeout", type=int, default=300)
     running.add_argument("--build-timeout", type=int, default=600)
     running.add_argument("--cwd", default=str(ROOT))
-    running.add_argument("--only", default="", help="space-separated mutant ids to run alone")
+    running.add_argument("--only", default="", help="mutant ids to run, all rows if empty")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
