@@ -18,8 +18,8 @@ TABLE = HERE / "mutants.tsv"
 UNITS = HERE / "units.list"
 EQUIVALENT = HERE / "equivalent.list"
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test"]
-TABLE_NOTE = ("# Deliberate test bugs, drawn by mutants.py. Each is applied to a copy of rtl/\n"
-              "# and never to the product.\n")
+TABLE_NOTE = ("# Deliberate test bugs, drawn by mutants.py or written by hand. Each is applied\n"
+              "# to a copy of rtl/ and never to the product.\n")
 
 spec = importlib.util.spec_from_file_location("run_tests", ROOT / "dv" / "run_tests.py")
 run_tests = importlib.util.module_from_spec(spec)
