@@ -124,6 +124,14 @@ one run on this machine with a load average of about 10 from other jobs.
      - 4 s
      - no error
 
+Each context of the dispatch model carries one slot a run, with a
+``slot_done`` of its own, and a slot expires at most once, because its
+deadline counter stops at its expiry. Expiring each context at most once a
+run therefore covers every expiry the protocol has, and the model lets the
+two contexts expire in either order or in the same cycle, at any point of
+their decodes. A later slot of the same context starts from the same empty
+context, which a run already reaches from reset.
+
 An earlier run, with a load average of about 45, stopped ``slot_protocol``
 at the 300 s limit after 2,060,000 states and so failed, so the limit holds
 only on a machine that is not heavily shared. With ``EXPIRY_DROPS_JOB`` and
