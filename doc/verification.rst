@@ -129,8 +129,8 @@ Each context of the dispatch model carries one slot a run, with a
 deadline counter stops at its expiry. Expiring each context at most once a
 run therefore covers every expiry the protocol has, and the model lets the
 two contexts expire in either order or in the same cycle, at any point of
-their decodes. A later slot of the same context starts from the same empty
-context, which a run already reaches from reset.
+their decodes. A later slot of the same context, which can open only once
+that context is free again, is not in the model.
 
 An earlier run, with a load average of about 45, stopped ``slot_protocol``
 at the 300 s limit after 2,060,000 states and so failed, so the limit holds
