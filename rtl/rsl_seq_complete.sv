@@ -31,15 +31,6 @@ module rsl_seq_complete
 
   import rsl_pkg::*;
 
-  function automatic logic [INDEX_W-1:0] first_index(input logic [ENTRIES-1:0] vector);
-    logic [INDEX_W-1:0] index;
-    index = '0;
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (vector[i]) index = INDEX_W'(i);
-    end
-    return index;
-  endfunction
-
   logic               complete_valid_r;
   logic               complete_valid_nxt;
   logic [INDEX_W-1:0] complete_entry_r;
@@ -57,7 +48,7 @@ module rsl_seq_complete
     end
     if (!complete_valid_r && (|i_request)) begin
       complete_valid_nxt = 1'b1;
-      complete_entry_nxt = first_index(i_request);
+      complete_entry_nxt = INDEX_W'(first_index(entry_vector_t'(i_request)));
     end
   end
 

@@ -39,15 +39,6 @@ module rsl_seq_merge
 
   import rsl_pkg::*;
 
-  function automatic logic [INDEX_W-1:0] first_index(input logic [ENTRIES-1:0] vector);
-    logic [INDEX_W-1:0] index;
-    index = '0;
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (vector[i]) index = INDEX_W'(i);
-    end
-    return index;
-  endfunction
-
   logic         [ENTRIES-1:0][DEC_SIZES-1:0] merge_r;
   logic         [ENTRIES-1:0][DEC_SIZES-1:0] merge_nxt;
   logic         [ENTRIES-1:0][DEC_SIZES-1:0] merge_hit;
@@ -114,8 +105,8 @@ module rsl_seq_merge
 
     if (!merge_valid_r && (|merge_request)) begin
       merge_valid_nxt = 1'b1;
-      merge_entry_nxt = first_index(merge_request);
-      merge_size_nxt  = !merge_r[first_index(merge_request)][0];
+      merge_entry_nxt = INDEX_W'(first_index(entry_vector_t'(merge_request)));
+      merge_size_nxt  = !merge_r[merge_entry_nxt][0];
     end
 
     if (held_valid_r && !(|merge_nxt)) begin

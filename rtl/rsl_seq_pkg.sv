@@ -120,6 +120,19 @@ package rsl_seq_pkg;
     rnti_map_t             map;
   } rnti_union_t;
 
+  // One bit per table entry. A smaller table passes its vectors zero-extended.
+  typedef logic [TABLE_ENTRIES-1:0] entry_vector_t;
+
+  // Lowest set bit of an entry vector, 0 when none is set
+  function automatic logic [ENTRY_W-1:0] first_index(input entry_vector_t vector);
+    logic [ENTRY_W-1:0] index;
+    index = '0;
+    for (int i = TABLE_ENTRIES - 1; i >= 0; i--) begin
+      if (vector[i]) index = ENTRY_W'(i);
+    end
+    return index;
+  endfunction
+
   // Elapsed cycles between two readings of the free-running time, saturated
   function automatic logic [CYCLES_W-1:0] elapsed_cycles(input logic [TIME_W-1:0] now,
                                                          input logic [TIME_W-1:0] start);

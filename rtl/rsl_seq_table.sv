@@ -74,15 +74,6 @@ module rsl_seq_table
     DEC_DONE    = 2'd3
   } dec_state_e;
 
-  function automatic logic [INDEX_W-1:0] first_index(input logic [TABLE_ENTRIES-1:0] vector);
-    logic [INDEX_W-1:0] index;
-    index = '0;
-    for (int i = TABLE_ENTRIES - 1; i >= 0; i--) begin
-      if (vector[i]) index = INDEX_W'(i);
-    end
-    return index;
-  endfunction
-
   function automatic logic [UNIT_W-1:0] buffer_unit(input logic [UNIT_W-1:0] base,
                                                     input logic [REGION_UNIT_W-1:0] unit);
     return base + UNIT_W'(unit);
@@ -575,7 +566,7 @@ module rsl_seq_table
     end else begin
       busy_r         <= busy_nxt;
       waiting_r      <= waiting_nxt;
-      free_index_r   <= first_index(free_vector);
+      free_index_r   <= INDEX_W'(first_index(entry_vector_t'(free_vector)));
       used_r         <= used_nxt;
       gen_r          <= gen_nxt;
       own_r          <= own_nxt;
@@ -627,6 +618,11 @@ module rsl_seq_table
 
   // Assertions
 `ifndef SYNTHESIS
+  // first_index takes entry vectors of the full table
+  initial
+    assert (TABLE_ENTRIES <= $bits(entry_vector_t))
+    else $error("rsl_seq_table: more entries than first_index takes");
+
   logic [TABLE_ENTRIES-1:0] record_due_r;
 
   always_ff @(posedge i_clk) begin
