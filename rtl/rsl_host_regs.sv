@@ -18,6 +18,7 @@ module rsl_host_regs
     // Control
     output logic o_enable,
     output logic o_early_term,
+    output logic o_fast_nodes,
     output logic o_soft_reset_start,
     input  logic i_soft_reset_busy,
     input  logic i_soft_reset_done,
@@ -81,6 +82,8 @@ module rsl_host_regs
   logic                                              enable_nxt;
   logic                                              early_term_r;
   logic                                              early_term_nxt;
+  logic                                              fast_nodes_r;
+  logic                                              fast_nodes_nxt;
   logic                                              soft_reset_start;
   logic [              IRQ_BITS-1:0]                 irq_status_r;
   logic [              IRQ_BITS-1:0]                 irq_status_nxt;
@@ -170,7 +173,7 @@ module rsl_host_regs
 
   assign config_open = !enable_r && !busy_r;
 
-  assign ctrl_value = {29'd0, i_soft_reset_busy, early_term_r, enable_r};
+  assign ctrl_value = {28'd0, fast_nodes_r, i_soft_reset_busy, early_term_r, enable_r};
   assign status_value = {
     14'd0,
     i_open_slots,
@@ -271,6 +274,7 @@ module rsl_host_regs
   always_comb begin
     enable_nxt       = enable_r;
     early_term_nxt   = early_term_r;
+    fast_nodes_nxt   = fast_nodes_r;
     soft_reset_start = 1'b0;
     irq_enable_nxt   = irq_enable_r;
     job_base_nxt     = job_base_r;
@@ -287,6 +291,7 @@ module rsl_host_regs
         REG_CTRL: begin
           enable_nxt       = ctrl_written[CTRL_ENABLE];
           early_term_nxt   = ctrl_written[CTRL_EARLY_TERM];
+          fast_nodes_nxt   = ctrl_written[CTRL_FAST_NODES];
           soft_reset_start = ctrl_written[CTRL_SOFT_RESET] && !i_soft_reset_busy;
         end
         REG_IRQ_ENABLE: irq_enable_nxt = irq_enable_written[IRQ_BITS-1:0];
@@ -353,6 +358,7 @@ module rsl_host_regs
     if (!i_rst_n) begin
       enable_r       <= 1'b0;
       early_term_r   <= 1'b0;
+      fast_nodes_r   <= 1'b1;
       irq_status_r   <= '0;
       irq_enable_r   <= '0;
       err_cause_r    <= '0;
@@ -367,6 +373,7 @@ module rsl_host_regs
     end else begin
       enable_r       <= enable_nxt;
       early_term_r   <= early_term_nxt;
+      fast_nodes_r   <= fast_nodes_nxt;
       irq_status_r   <= irq_status_nxt;
       irq_enable_r   <= irq_enable_nxt;
       err_cause_r    <= err_cause_nxt;
@@ -403,6 +410,7 @@ module rsl_host_regs
 
   assign o_enable           = enable_r;
   assign o_early_term       = early_term_r;
+  assign o_fast_nodes       = fast_nodes_r;
   assign o_soft_reset_start = soft_reset_start;
   assign o_job_base         = {job_base_r, 5'd0};
   assign o_job_size         = job_size_r;

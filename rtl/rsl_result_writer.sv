@@ -66,6 +66,7 @@ module rsl_result_writer
     logic               direct;
     logic [INDEX_W-1:0] entry;
     logic               slot_ctx;
+    logic               fast_nodes;
     logic               late_unless_ok;
   } token_t;
 
@@ -75,6 +76,7 @@ module rsl_result_writer
     status_e                 status;
     logic                    counted;
     logic                    slot_ctx;
+    logic                    fast_nodes;
     logic [TAG_W-1:0]        tag;
     logic [SLOT_W-1:0]       slot;
     logic [RING_INDEX_W-1:0] ring_index;
@@ -279,6 +281,7 @@ module rsl_result_writer
       direct_in.status = i_stage.status;
       direct_in.counted = i_stage.counted;
       direct_in.slot_ctx = i_stage.slot_ctx;
+      direct_in.fast_nodes = i_stage.fast_nodes;
       direct_in.tag = i_stage.tag;
       direct_in.slot = i_stage.slot;
       direct_in.ring_index = i_stage.ring_index;
@@ -327,6 +330,7 @@ module rsl_result_writer
       token_push = 1'b1;
       token_in.entry = INDEX_W'(command_r.entry);
       token_in.slot_ctx = command_r.slot_ctx;
+      token_in.fast_nodes = command_r.fast_nodes;
       token_in.late_unless_ok = (command_r.rule == RULE_LATE_UNLESS_OK);
     end
 
@@ -413,6 +417,7 @@ module rsl_result_writer
       result.rnti = rd_data.rnti;
       result.a = rd_data.a;
       result.metric = rd_data.ok ? rd_data.metric : '0;
+      result.fast_nodes = format_token_r.fast_nodes;
       result.cycles = rd_data.started ? elapsed_cycles(time_r, rd_data.start_time) : '0;
       result.payload = rd_data.ok ? PAYLOAD_FIELD_W'(rd_data.payload & payload_mask(rd_data.a)) :
           '0;
@@ -436,6 +441,7 @@ module rsl_result_writer
           slot_done.tag = direct_head.tag;
           slot_done.slot = direct_head.slot;
           slot_done.ring_index = direct_head.ring_index;
+          slot_done.fast_nodes = direct_head.fast_nodes;
           slot_done.ok_count = counts_r[direct_head.slot_ctx].ok;
           slot_done.nodci_count = counts_r[direct_head.slot_ctx].nodci;
           slot_done.late_count = counts_r[direct_head.slot_ctx].late;
@@ -460,6 +466,7 @@ module rsl_result_writer
           result.ring_index = direct_head.ring_index;
           result.rnti = direct_head.rnti;
           result.a = direct_head.a;
+          result.fast_nodes = direct_head.fast_nodes;
           rec_nxt = DESC_W'(result);
           if (direct_head.counted) begin
             counts_nxt[direct_head.slot_ctx] =

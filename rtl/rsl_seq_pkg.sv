@@ -67,6 +67,7 @@ package rsl_seq_pkg;
     stage_op_e               op;
     logic [ENTRY_W-1:0]      entry;
     logic                    slot_ctx;
+    logic                    fast_nodes;
     logic                    counted;
     status_e                 status;
     complete_rule_e          rule;

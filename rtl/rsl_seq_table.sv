@@ -25,6 +25,7 @@ module rsl_seq_table
     input logic [rsl_pkg::SLOT_CONTEXTS-1:0] i_abort_fire,
     input logic i_dispatch_hold,
     input logic i_early_term,
+    input logic [rsl_pkg::SLOT_CONTEXTS-1:0] i_slot_fast_nodes,
     // Deduplication and allocation
     input logic i_dedup_start,
     input candidate_t i_dedup_candidate,
@@ -442,7 +443,7 @@ module rsl_seq_table
       job_nxt.rnti_valid = dec_valid_r[load_entry][load_size];
       job_nxt.rnti = dec_rnti_r[load_entry][load_size];
       job_nxt.early_term = i_early_term;
-      job_nxt.fast_nodes = 1'b0;
+      job_nxt.fast_nodes = i_slot_fast_nodes[ctx_r[load_entry]];
       in_flight_nxt[ctx_r[load_entry]] = in_flight_r[ctx_r[load_entry]] + 1'b1;
 
       // first decode start of every candidate answered by this decode

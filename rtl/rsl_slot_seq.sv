@@ -23,6 +23,7 @@ module rsl_slot_seq
     input logic [rsl_pkg::RING_INDEX_W-1:0] i_desc_index,
     input logic i_job_halted,
     input logic i_early_term,
+    input logic i_fast_nodes,
     input logic [rsl_pkg::REGIONS-1:0][rsl_pkg::UNIT_W-1:0] i_region_base,
     input logic [rsl_pkg::REGIONS-1:0][rsl_pkg::UNIT_W-1:0] i_region_count,
     // Gather
@@ -108,6 +109,8 @@ module rsl_slot_seq
   logic             [SLOT_CONTEXTS-1:0][RING_INDEX_W-1:0] close_index_nxt;
   logic             [SLOT_CONTEXTS-1:0][       TAG_W-1:0] close_tag_r;
   logic             [SLOT_CONTEXTS-1:0][       TAG_W-1:0] close_tag_nxt;
+  logic             [SLOT_CONTEXTS-1:0]                   fast_nodes_r;
+  logic             [SLOT_CONTEXTS-1:0]                   fast_nodes_nxt;
   logic             [SLOT_CONTEXTS-1:0][  SLOT_TAG_W-1:0] slot_tag;
   logic                                                   current_valid_r;
   logic                                                   current_valid_nxt;
@@ -148,6 +151,7 @@ module rsl_slot_seq
   logic                                                   merge_grant;
   logic                                                   complete_valid;
   stage_cmd_t                                             complete_cmd;
+  stage_cmd_t                                             complete_stage;
   logic                                                   complete_late;
   logic                                                   complete_grant;
   logic                                                   dispatch_hold;
@@ -255,6 +259,7 @@ module rsl_slot_seq
     admit_cmd.ring_index = desc_index_r;
     admit_cmd.slot_ctx = current_r;
     admit_cmd.slot = record_counted_r ? slot_r[current_r] : '0;
+    admit_cmd.fast_nodes = record_counted_r && fast_nodes_r[current_r];
     admit_cmd.counted = record_counted_r;
     admit_cmd.entry = free_entry;
     admit_cmd.rnti = candidate_r.rnti[0];
@@ -270,6 +275,7 @@ module rsl_slot_seq
         admit_cmd.op = STAGE_UCI_ERROR;
         admit_cmd.status = STATUS_ERROR;
         admit_cmd.slot = '0;
+        admit_cmd.fast_nodes = 1'b0;
         admit_cmd.counted = 1'b0;
       end
     end
@@ -298,10 +304,17 @@ module rsl_slot_seq
     slot_done_cmd.op = STAGE_SLOT_DONE;
     slot_done_cmd.slot_ctx = slot_done_ctx;
     slot_done_cmd.slot = slot_r[slot_done_ctx];
+    slot_done_cmd.fast_nodes = fast_nodes_r[slot_done_ctx];
     slot_done_cmd.ring_index = close_index_r[slot_done_ctx];
     slot_done_cmd.tag = close_tag_r[slot_done_ctx];
     slot_done_cmd.status = STATUS_OK;
     slot_done_cmd.counted = 1'b1;
+  end
+
+  // Every record of a slot carries the mode latched at its slot_open
+  always_comb begin
+    complete_stage = complete_cmd;
+    complete_stage.fast_nodes = fast_nodes_r[complete_cmd.slot_ctx];
   end
 
   assign stage_load = !stage_valid_r || i_stage_ready;
@@ -323,7 +336,7 @@ module rsl_slot_seq
     if (merge_grant) begin
       stage_r <= merge_cmd;
     end else if (complete_grant) begin
-      stage_r <= complete_cmd;
+      stage_r <= complete_stage;
     end else if (slot_done_grant) begin
       stage_r <= slot_done_cmd;
     end else if (admit_grant) begin
@@ -404,6 +417,7 @@ module rsl_slot_seq
     slot_nxt = slot_r;
     close_index_nxt = close_index_r;
     close_tag_nxt = close_tag_r;
+    fast_nodes_nxt = fast_nodes_r;
     current_valid_nxt = current_valid_r;
     current_nxt = current_r;
     abort_request_nxt = abort_request_r;
@@ -448,6 +462,7 @@ module rsl_slot_seq
       deadline_nxt[open_ctx] = open_desc.deadline;
       regions_nxt[open_ctx] = open_desc.region_mask;
       slot_nxt[open_ctx] = open_desc.slot;
+      fast_nodes_nxt[open_ctx] = i_fast_nodes;
       current_valid_nxt = 1'b1;
       current_nxt = open_ctx;
       o_claim_valid = !i_clear;
@@ -517,6 +532,7 @@ module rsl_slot_seq
       .i_abort_fire     (abort_fire),
       .i_dispatch_hold  (dispatch_hold),
       .i_early_term     (i_early_term),
+      .i_slot_fast_nodes(fast_nodes_r),
       .i_dedup_start    (dedup_start),
       .i_dedup_candidate(candidate_r),
       .o_dedup_done     (dedup_done),
@@ -567,6 +583,7 @@ module rsl_slot_seq
       blocked_r       <= 1'b0;
       slot_eligible_r <= '0;
       deadline_r      <= '0;
+      fast_nodes_r    <= '0;
     end else begin
       admit_state_r   <= admit_state_nxt;
       open_r          <= open_nxt;
@@ -583,6 +600,7 @@ module rsl_slot_seq
       blocked_r       <= blocked_nxt;
       slot_eligible_r <= slot_eligible_nxt;
       deadline_r      <= deadline_nxt;
+      fast_nodes_r    <= fast_nodes_nxt;
     end
   end
 

@@ -85,6 +85,7 @@ module rsl_top
   logic                    [       RING_INDEX_W-1:0]                desc_index;
   logic                                                             job_halted;
   logic                                                             early_term;
+  logic                                                             fast_nodes;
   logic                    [            REGIONS-1:0][   UNIT_W-1:0] region_base;
   logic                    [            REGIONS-1:0][   UNIT_W-1:0] region_count;
   logic                                                             seq_busy;
@@ -209,6 +210,7 @@ module rsl_top
       .o_desc_index   (desc_index),
       .o_job_halted   (job_halted),
       .o_early_term   (early_term),
+      .o_fast_nodes   (fast_nodes),
       .o_clear        (clear),
       .i_seq_busy     (seq_busy),
       .i_table_used   (entries_used),
@@ -246,6 +248,7 @@ module rsl_top
       .i_desc_index     (desc_index),
       .i_job_halted     (job_halted),
       .i_early_term     (early_term),
+      .i_fast_nodes     (fast_nodes),
       .i_region_base    (region_base),
       .i_region_count   (region_count),
       .o_claim_valid    (claim_valid),
