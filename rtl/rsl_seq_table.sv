@@ -475,13 +475,15 @@ module rsl_seq_table
       pending_nxt = pending_nxt & ~answered;
     end
 
-    // Deadline expiry: drop pending decodes, clear running marks, cut waiting candidates
+    // Deadline expiry: drop pending decodes, clear running marks, cut waiting candidates.
+    // The idle test reads state_r, which is the same because a load or an outcome
+    // never starts from an idle size, and keeps the outcome's tag check off this path.
     for (int i = 0; i < TABLE_ENTRIES; i++) begin
       if (busy_r[i] && i_expire[ctx_r[i]]) begin
         if (|pending_nxt[i]) cut_nxt[i] = 1'b1;
         pending_nxt[i] = '0;
         for (int s = 0; s < DEC_SIZES; s++) begin
-          if (own_r[i][s] && (state_nxt[i][s] != DEC_IDLE)) state_nxt[i][s] = DEC_DONE;
+          if (own_r[i][s] && (state_r[i][s] != DEC_IDLE)) state_nxt[i][s] = DEC_DONE;
         end
       end
     end
@@ -650,6 +652,11 @@ module rsl_seq_table
       (outcome_accept && outcome_live) |->
       state_r[i_outcome.tag.entry[INDEX_W-1:0]][i_outcome.tag.size_index] == DEC_RUNNING)
   else $error("rsl_seq_table: outcome merged into a decode without its running mark");
+
+  a_load_not_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      job_load |-> (state_r[select_entry_r][select_size_r] != DEC_IDLE))
+  else $error("rsl_seq_table: decode loaded from an idle size");
 
   a_dispatch_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
