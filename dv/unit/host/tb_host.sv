@@ -78,6 +78,7 @@ module tb_host;
   logic [RING_INDEX_W-1:0] desc_index;
   logic job_halted;
   logic early_term;
+  logic fast_nodes;
   logic clear;
   logic seq_busy = 1'b0;
   logic [ENTRY_W:0] table_used = '0;
@@ -151,6 +152,7 @@ module tb_host;
       .o_desc_index   (desc_index),
       .o_job_halted   (job_halted),
       .o_early_term   (early_term),
+      .o_fast_nodes   (fast_nodes),
       .o_clear        (clear),
       .i_seq_busy     (seq_busy),
       .i_table_used   (table_used),
@@ -511,7 +513,7 @@ module tb_host;
 
   reg_t registers[] = '{
       '{REG_ID, 32'h5253_4c01},
-      '{REG_CTRL, 0},
+      '{REG_CTRL, 32'h8},
       '{REG_STATUS, 0},
       '{REG_IRQ_STATUS, 0},
       '{REG_IRQ_ENABLE, 0},
@@ -614,6 +616,7 @@ module tb_host;
 
     // Reset values and unmapped addresses
     foreach (registers[i]) reg_expect(registers[i].addr, registers[i].reset_value, "reset");
+    if (!fast_nodes) fail("fast_nodes output low after reset");
     foreach (unmapped[i]) begin
       apb(1'b0, unmapped[i], '0, '0, data, error);
       if (!error || data !== 0) fail($sformatf("read of unmapped %03h", unmapped[i]));
@@ -672,11 +675,15 @@ module tb_host;
     reg_expect(REG_REGION0 + 12'h8, 32'h0024_0000, "base byte within the buffer");
     reg_write(REG_REGION0 + 12'h8, 32'(300), 4'b0011);
     reg_write(REG_JOB_PROD, 0);
-    reg_write(REG_CTRL, 32'hffff_fffb);
+    reg_write(REG_CTRL, 32'hffff_fff3);
     reg_expect(REG_CTRL, 32'h3);
+    if (fast_nodes) fail("fast_nodes output high with CTRL.FAST_NODES clear");
+    reg_write(REG_CTRL, 32'hffff_fffb);
+    reg_expect(REG_CTRL, 32'hb);
     reg_write(REG_CTRL, 0, 4'b0000);
-    reg_expect(REG_CTRL, 32'h3, "strobes off");
+    reg_expect(REG_CTRL, 32'hb, "strobes off");
     if (!early_term) fail("early_term output low with CTRL.EARLY_TERM set");
+    if (!fast_nodes) fail("fast_nodes output low with CTRL.FAST_NODES set");
 
     // Configuration is frozen while enabled, producer indices are not
     reg_write(REG_JOB_BASE_LO, 0);
@@ -1043,10 +1050,11 @@ module tb_host;
       int reads_before;
       int writes_before;
       int clear_cycles;
-      reg_write(REG_CTRL, (1 << CTRL_ENABLE) | (1 << CTRL_EARLY_TERM) | (1 << CTRL_SOFT_RESET));
+      reg_write(REG_CTRL, (1 << CTRL_ENABLE) | (1 << CTRL_EARLY_TERM) | (1 << CTRL_FAST_NODES) |
+                (1 << CTRL_SOFT_RESET));
       reads_before  = u_mem.ar_count[0] + u_mem.ar_count[1];
       writes_before = u_mem.aw_count;
-      reg_expect(REG_CTRL, 32'h7, "during soft reset");
+      reg_expect(REG_CTRL, 32'hf, "during soft reset");
       reg_expect(REG_STATUS, 32'h3, "during soft reset");
       if (!clear) fail("clear low during soft reset");
       clear_cycles = 0;
@@ -1072,7 +1080,8 @@ module tb_host;
     taken_desc.delete();
     taken_expected.delete();
     taken_index.delete();
-    reg_expect(REG_CTRL, 32'h3, "after soft reset");
+    reg_expect(REG_CTRL, 32'hb, "after soft reset");
+    if (!fast_nodes) fail("fast_nodes output low after a soft reset that kept it");
     foreach (registers[i]) begin
       if (registers[i].addr inside {REG_JOB_PROD, REG_JOB_CONS, REG_RES_PROD, REG_RES_CONS,
                                     REG_IRQ_STATUS, REG_ERR_CAUSE, REG_CNT_DECODES,

@@ -59,6 +59,7 @@ module tb_seq #(
   logic         [      DESC_W-1:0]             desc;
   logic         [RING_INDEX_W-1:0]             desc_index;
   logic                                        job_halted;
+  logic                                        fast_nodes;
   logic         [     REGIONS-1:0][UNIT_W-1:0] region_base;
   logic         [     REGIONS-1:0][UNIT_W-1:0] region_count;
   logic                                        claim_valid;
@@ -116,6 +117,7 @@ module tb_seq #(
       .i_desc_index     (desc_index),
       .i_job_halted     (job_halted),
       .i_early_term     (1'b0),
+      .i_fast_nodes     (fast_nodes),
       .i_region_base    (region_base),
       .i_region_count   (region_count),
       .o_claim_valid    (claim_valid),
@@ -223,6 +225,7 @@ module tb_seq #(
     longint             deadline;
     int                 open_cycle;
     longint             expiry_cycle;
+    bit                 fast;
     bit                 closed;
     int                 close_ring;
     logic [TAG_W-1:0]   close_tag;
@@ -266,6 +269,10 @@ module tb_seq #(
   int implicit_closes = 0;
   int jobs_taken = 0;
   int uci_errors = 0;
+  int mode_flips = 0;
+  int glitch_until = -1;
+  bit base_mode = 1;
+  int slot_modes[2] = '{0, 0};
 
   // UCI model
   typedef struct {
@@ -728,6 +735,9 @@ module tb_seq #(
         s.deadline = longint'(o.deadline);
         s.open_cycle = cycle;
         s.expiry_cycle = longint'(cycle) + longint'(o.deadline) + 1;
+        s.fast = fast_nodes;
+        slot_modes[fast_nodes]++;
+        base_mode = !base_mode;
         s.closed = 0;
         s.done = 0;
         s.released = 0;
@@ -895,6 +905,9 @@ module tb_seq #(
         end
         admitted[int'(r.ring_index)].recorded = 1;
         if (r.tag != a.tag) fail($sformatf("ring %0d tag %0h, expected %0h", a.ring, r.tag, a.tag));
+        if (r.fast_nodes != ((a.slot_id >= 0) && slots[a.slot_id].fast)) begin
+          fail($sformatf("ring %0d mode flag %0b", a.ring, r.fast_nodes));
+        end
         if (a.slot_id >= 0) begin
           if (slots[a.slot_id].done)
             fail($sformatf("ring %0d recorded after its slot_done", a.ring));
@@ -988,6 +1001,9 @@ module tb_seq #(
                 "slot_done of slot %0d before the record of ring %0d", sd.slot, slots[id].members[m]
                 ));
           end
+        end
+        if (sd.fast_nodes != slots[id].fast) begin
+          fail($sformatf("slot_done of slot %0d mode flag %0b", sd.slot, sd.fast_nodes));
         end
         if ((sd.ring_index != 16'(slots[id].close_ring)) || (sd.tag != slots[id].close_tag)) begin
           fail($sformatf("slot_done of slot %0d ring %0d tag %0h", sd.slot, sd.ring_index, sd.tag));
@@ -1268,6 +1284,7 @@ module tb_seq #(
     desc = '0;
     desc_index = '0;
     job_halted = 0;
+    fast_nodes = 1;
     range_ok = 0;
     job_ready = 0;
     abort_busy = 0;
@@ -1325,6 +1342,14 @@ module tb_seq #(
                ));
         end
       end
+
+      // Firmware turns the mode over after every slot_open, and inverts it for
+      // short stretches in the middle of slots
+      if (cycle > glitch_until && $urandom_range(0, 999) == 0) begin
+        glitch_until = cycle + $urandom_range(1, 300);
+        mode_flips++;
+      end
+      fast_nodes = base_mode ^ (cycle <= glitch_until);
 
       // A halted ring brings nothing more once the program is out
       job_halted = (mode == "halted") && (program_index >= program_q.size()) && !desc_valid;
@@ -1518,6 +1543,11 @@ module tb_seq #(
         if (slot_id < 0)
           fail($sformatf(
                "dispatched job A %0d unit %0d answers no open candidate", job.a, job.base_unit));
+        if (slot_id >= 0 && job.fast_nodes != slots[slot_id].fast) begin
+          fail($sformatf(
+               "job A %0d unit %0d of slot %0d has mode %0b", job.a, job.base_unit, slot_id,
+               job.fast_nodes));
+        end
         if (slot_id >= 0 && longint'(cycle) > slots[slot_id].expiry_cycle) begin
           fail($sformatf(
                "gather took a job of slot %0d %0d cycles after its expiry",
@@ -1700,12 +1730,14 @@ module tb_seq #(
           end
           if (status_counts[STATUS_OK] == 0 || status_counts[STATUS_ERROR] == 0)
             fail("no ok or no error record");
+          if (slots.num() >= 4 && (slot_modes[0] == 0 || slot_modes[1] == 0))
+            fail($sformatf("slots of one mode only (%0d off, %0d on)", slot_modes[0], slot_modes[1]));
           if (errors == 0) begin
             $display(
-                "PASS tb_seq mode %s: %0d descriptors, %0d slots, %0d records (ok %0d, nodci %0d, late %0d, error %0d), %0d decodes, %0d shared, %0d aborted outcomes taken, %0d implicit closes",
-                mode, ring_next, slots.num(), records_seen, status_counts[0], status_counts[1],
-                status_counts[2], status_counts[3], decodes_started, shared_count, stale_taken,
-                implicit_closes);
+                "PASS tb_seq mode %s: %0d descriptors, %0d slots (%0d fast), %0d records (ok %0d, nodci %0d, late %0d, error %0d), %0d decodes, %0d shared, %0d aborted outcomes taken, %0d implicit closes, %0d mode inversions",
+                mode, ring_next, slots.num(), slot_modes[1], records_seen, status_counts[0],
+                status_counts[1], status_counts[2], status_counts[3], decodes_started, shared_count,
+                stale_taken, implicit_closes, mode_flips);
             if (gather_stalls) begin
               $display("tb_seq expiry_stall: %0d jobs waited for gather as their slot expired",
                        jobs_waiting_at_expiry);
