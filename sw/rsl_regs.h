@@ -32,6 +32,8 @@
 #define RSL_CTRL_ENABLE         (1u << 0)
 #define RSL_CTRL_EARLY_TERM     (1u << 1)
 #define RSL_CTRL_SOFT_RESET     (1u << 2)
+#define RSL_CTRL_FAST_NODES     (1u << 3)
+#define RSL_CTRL_RESET_VALUE    RSL_CTRL_FAST_NODES
 
 /* STATUS */
 #define RSL_STATUS_BUSY             (1u << 0)

@@ -107,3 +107,12 @@ def test_offsets_match_interface(header):
             checked += 1
     assert checked == len([n for n in header if re.fullmatch(r"RSL_REG_\w+", n)
                            and not re.fullmatch(r"RSL_REG_REGION\d", n)]) + 1
+
+
+def test_ctrl_reset_matches_interface(header):
+    table = INTERFACE.read_text()
+    table = table[table.index("Registers\n---------"):]
+    match = re.search(r"\* - 0x004\n\s+- ``CTRL``\n\s+- RW\n\s+- (0x[0-9A-Fa-f_]+|0)\n", table)
+    assert match, "CTRL row not found"
+    assert int(match.group(1).replace("_", ""), 0) == header["RSL_CTRL_RESET_VALUE"]
+    assert header["RSL_CTRL_RESET_VALUE"] == header["RSL_CTRL_FAST_NODES"]
