@@ -302,6 +302,19 @@ cycles before their slot became eligible start in admission order, which is
 the normal case because the units arrive before ``slot_close``. Early
 termination (``CTRL.EARLY_TERM``) is sampled when a decode starts.
 
+The decoding mode belongs to the slot. ``CTRL.FAST_NODES`` is latched when
+the slot's ``slot_open`` is admitted, every decode of the slot runs in that
+mode (fast nodes, see the Decoding rules page, or the standard decoder),
+and every ``result`` and ``slot_done`` record of the slot carries it,
+``late`` and ``error`` records included. A decode is shared only within its
+slot, so a shared decode has one mode. A write to ``CTRL.FAST_NODES`` in the
+middle of a slot therefore takes effect with the next ``slot_open``. For
+example, if firmware clears the bit after ``slot_open`` A has been admitted
+and before A's ``slot_close``, every record of A still carries mode 1, and a
+``slot_open`` B admitted after the write gives mode 0 to B, even while A is
+still open. A record with no slot (slot 0) carries mode 0. With the bit
+clear, every record is bit for bit that of the standard decoder.
+
 The deadline counter of a slot starts at its ``slot_open`` admission and
 counts down every cycle. The slot expires D + 1 cycles after the admission
 of a ``slot_open`` with deadline D, so a deadline of 0 expires in the next
@@ -351,6 +364,9 @@ Records are 32 bytes with the kind in bits 3:0 and the status in bits 7:4
    * - 81:72
      - metric
      - winner's path metric for ``ok``, otherwise 0
+   * - 82
+     - mode
+     - 1 if the slot latched ``CTRL.FAST_NODES`` set
    * - 111:88
      - cycles
      - from the candidate's first decode start to the cycle its record is
@@ -369,6 +385,9 @@ Records are 32 bytes with the kind in bits 3:0 and the status in bits 7:4
    * - ``slot_done``
      - 15:8, 31:16, 47:32
      - tag, slot and ring index of its ``slot_close``, status 0
+   * - ``slot_done``
+     - 48
+     - mode of the slot, as in its result records
    * - ``slot_done``
      - 71:64, 79:72, 87:80, 95:88
      - counts of ``ok``, ``nodci``, ``late`` and ``error`` records,
@@ -468,9 +487,10 @@ sets a bit in the cycle firmware clears it, the bit stays set.
    * - 0x004
      - ``CTRL``
      - RW
-     - 0
+     - 0x8
      - 0 ``ENABLE``: the job ring is read; 1 ``EARLY_TERM``; 2
-       ``SOFT_RESET``: write 1 to start, reads 1 until it completes
+       ``SOFT_RESET``: write 1 to start, reads 1 until it completes; 3
+       ``FAST_NODES``: mode of the slots opened from now on
    * - 0x008
      - ``STATUS``
      - RO

@@ -19,7 +19,7 @@ their own: deduplication in ``rsl_seq_dedup``, the oldest-entry pick in
 ``rsl_seq_oldest``, the readiness queries in ``rsl_seq_ready``, the merges
 of an outcome in ``rsl_seq_merge`` and the complete commands in
 ``rsl_seq_complete``. The slot context logic keeps the two open slots with
-their regions, deadlines and aborts. Types and channel formats are in
+their regions, deadlines, aborts and decoding mode. Types and channel formats are in
 ``rsl_seq_pkg``.
 
 Admission
@@ -131,7 +131,15 @@ decodes start in admission order.
 
 The job's ``base_unit`` and ``link_base_unit`` are the region's base unit
 plus the first unit. ``early_term`` is ``CTRL.EARLY_TERM`` in the cycle the
-job is loaded.
+job is loaded. ``fast_nodes`` is the mode of the job's slot context.
+
+Each slot context latches ``CTRL.FAST_NODES`` (``i_fast_nodes``) in the
+cycle its ``slot_open`` is taken and keeps it until the context is free
+again. Deduplication compares decodes of one slot context only, so every
+decode of the slot, shared or not, is dispatched in that mode, and a write
+to the register reaches only slots opened after it. The bit costs one
+register per context and a select by the job's context, next to the one that
+counts decodes in flight.
 
 Outcomes and records
 --------------------
@@ -168,6 +176,11 @@ reads into a register one cycle before it offers the command, and the
 writer does the subtraction from registers. A record is formatted as soon
 as the one before it has been taken and then waits in the record register,
 so the count misses the time that this one record waits for the host.
+
+Every complete, record and ``slot_done`` command of a slot carries its
+context's mode in ``fast_nodes``, so the records of the slot carry it too,
+also those written after the register changed. A record of admission with
+no current slot (slot 0) carries 0.
 
 The ``slot_done`` command of a slot is sent once its ``slot_close`` has been
 admitted and every candidate of the slot has completed. Because every
@@ -248,10 +261,10 @@ Ports
      - in/out/in/in
      - 1, 1, 256, 16
      - head descriptor of the job ring and its ring index
-   * - ``i_job_halted``, ``i_early_term``
+   * - ``i_job_halted``, ``i_early_term``, ``i_fast_nodes``
      - in
      - 1
-     - ring halted, ``CTRL.EARLY_TERM``
+     - ring halted, ``CTRL.EARLY_TERM``, ``CTRL.FAST_NODES``
    * - ``i_region_base``, ``i_region_count``
      - in
      - 8 x 9
@@ -372,7 +385,7 @@ cost two cycles and every other command one.
 The writer takes commands whether or not the host takes records. Every
 command that makes a record puts a token into the record queue, in the
 order the commands arrive. A complete's token holds the entry number, the
-rule and the slot context, and the staging word stays in place until the
+rule, the slot context and the mode, and the staging word stays in place until the
 record leaves. The token is queued in the write-back cycle, so the word it
 points at is already complete when it is read. The other records (``error`` and ``late``
 at admission, ``slot_done``, ``uci_done``) have no staging word, so their
