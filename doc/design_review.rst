@@ -692,3 +692,48 @@ and the test or run that covers it. C5 closes P6 and C7 follows up P2.
      - low
      - Both are reset.
      - the tests of C2
+   * - C18
+     - ``first_index`` stood in three copies, in ``rsl_seq_table``,
+       ``rsl_seq_merge`` and ``rsl_seq_complete``.
+     - cosmetic
+     - One function in ``rsl_seq_pkg`` over a vector of the full table,
+       which a smaller table passes zero-extended. Synthesis gives the same
+       127,969 cells, 24,167 registers and +203.1 ps as before.
+     - ``seq_*``, ``make synth TOP=rsl_slot_seq``
+   * - C19
+     - Of the three assertions of ``rsl_seq_check``, only the RNTI-count one
+       had been shown to fire on a planted fault.
+     - low
+     - Mutants m301 (a decode with no counting slot) and m302 (two sizes
+       of one length) make the other two fire.
+     - ``make mutants``: both killed by ``seq_random`` through the
+       assertion's own message
+
+Review of the fast-node plan
+----------------------------
+
+The fast-node plan of the architecture was reviewed once against the
+requirements. This table gives the findings that are closed in the RTL so
+far.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - F3
+     - Firmware that clears ``CTRL.FAST_NODES`` while a slot is pending
+       gets decodes of one slot in two modes, and a candidate sharing a
+       decode inherits its mode, so no one can say which mode produced a
+       record.
+     - high
+     - Each slot context latches the bit at its ``slot_open`` admission,
+       the job carries the slot's mode, and every result and ``slot_done``
+       record of the slot carries it in bit 82 and bit 48.
+     - ``top_fast_toggle`` (listed as a known issue until the engine
+       decodes fast nodes), ``seq_*``, ``writer_unit``, ``host_unit``,
+       mutants m303 to m305

@@ -650,7 +650,12 @@ Tests
        cycles, backpressure on every port. Every record is checked against
        the rules of the interface page, with the best outcome computed from
        the test's own truth table. The counter pulses must match the
-       records and the dispatched jobs.
+       records and the dispatched jobs. ``CTRL.FAST_NODES`` turns over
+       after every ``slot_open`` and is inverted for stretches of up to 300
+       cycles, also inside slots. Every dispatched job and every result and
+       ``slot_done`` record must carry the mode its slot had at its
+       ``slot_open`` (0 for a record with no slot), and both modes must
+       occur.
    * - ``seq_expiry``, ``seq_expiry_seed2``
      - as above with deadlines of 300 to 3,300 cycles. Each size counts as
        finished only if its outcome was accepted in the expiry cycle or
@@ -723,7 +728,9 @@ Tests
        ``slot_done`` with counts of 4, 4, 4 and 1. Last, one slot gets 320
        ``late`` and 20 ``error`` records, and its ``slot_done`` must report
        0, 0, 255 and 20. The next ``slot_done`` of that context, after one
-       ``late`` record, must report 0, 0, 1 and 0.
+       ``late`` record, must report 0, 0, 1 and 0. Complete, record and
+       ``slot_done`` commands carry random mode bits, which each record
+       must repeat.
 
 Top-level test cases from the model checking, for the top-level tests:
 
@@ -761,14 +768,16 @@ Open points
 - A decode that the constructor answers with ``OUTCOME_ERROR`` is treated
   like ``nodci``. Admission checks make it unreachable.
 - Synthesis of ``rsl_slot_seq`` at 64 entries (``make synth
-  TOP=rsl_slot_seq``) gives 126,685 cells, of them 24,166 registers, and a
-  worst setup slack of -24.2 ps at the slow corner before layout, from the
-  outcome tag input (given 30 percent of the period as input delay) to the
-  held-outcome flag. The range query sweep has over 1 ns to spare. The
-  same path gave +123.5 ps before the last change to the query, which did
-  not touch it, so this figure moves by about 150 ps with the way synthesis
-  builds the unit. ``rsl_result_writer`` gives 10,540 cells, of them 2,771
-  registers, and +171 ps, from the staging store's read through the cycles
+  TOP=rsl_slot_seq``) gives 128,072 cells, of them 24,170 registers, and a
+  worst setup slack of +197.4 ps at the slow corner before layout, in the
+  range query's pick. The outcome tag input (given 30 percent of the
+  period as input delay) into the decode states has moved with the way
+  synthesis builds the unit: -24.2 ps and +123.5 ps in earlier runs, +206
+  ps before the mode flag and -18.0 ps with it. The expiry update now tests
+  the registered state, which takes the tag check off that path, and the
+  path's endpoints are no longer among the worst 20.
+  ``rsl_result_writer`` gives 10,540 cells, of them 2,771 registers, and
+  +171 ps, from the staging store's read through the cycles
   subtraction to the record register. The unchanged writer gave +256 ps on
   the same path, so this margin moves by about 85 ps with the way synthesis
   builds the 32-bit subtractor. The dedup compare, the oldest pick over the
