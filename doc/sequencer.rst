@@ -776,8 +776,8 @@ Open points
   ps before the mode flag and -18.0 ps with it. The expiry update now tests
   the registered state, which takes the tag check off that path, and the
   path's endpoints are no longer among the worst 20.
-  ``rsl_result_writer`` gives 10,540 cells, of them 2,771 registers, and
-  +171 ps, from the staging store's read through the cycles
+  ``rsl_result_writer`` gives 11,183 cells, of them 2,911 registers, and
+  +176.0 ps (10,623, 2,771 and +156.4 ps before the mode bits), from the staging store's read through the cycles
   subtraction to the record register. The unchanged writer gave +256 ps on
   the same path, so this margin moves by about 85 ps with the way synthesis
   builds the 32-bit subtractor. The dedup compare, the oldest pick over the
