@@ -53,6 +53,21 @@ test``) and in Verilator (``make test SIM=verilator``). A test that fails
 stays in ``dv/tests.list``. It is also listed with its reason in
 ``dv/known_issues.list``, which keeps it from failing CI.
 
+Most tests start from unknown register values, so a check must fail when a
+design value has unknown bits. A plain ``!=`` inside an ``if`` does not,
+because the comparison is unknown and the ``if`` is not taken. We therefore
+compare design values with ``!==`` (or ``===`` where equality passes), test
+``$isunknown`` before a value is cast to ``int`` or used as an index, and
+keep captured outputs in four-state variables. The bus models and benches
+also fail on an unknown valid or ready. Three deliberate test bugs of
+``dv/mutants/mutants.tsv`` leave a value unknown after reset: m201 a
+register read field (``top_dedup_rnti``), m202 the counts of a ``slot_done``
+record (``top_review_expiry_job``) and m203 an uplink byte
+(``top_uci_mix``). The benches before this rule let m202 pass. They caught
+m201 only through the RTL's own read-data assertion (``a_known_read`` in
+``rsl_host_regs``), which the gate-level test does not have, and m203
+through the uplink sink, which already tested ``$isunknown``.
+
 Invariants
 ----------
 
@@ -69,7 +84,12 @@ Invariants
        (``formal/sort``). The select among the chained sort and the two
        frames is proved against a one-source sorter at list size 4 and at
        full size, and ``sort_chain_unit`` checks the chained sort with its
-       carried second-bit LLRs at full size.
+       carried next costs at full size.
+   * - The node unit picks the least reliable positions of each lane in
+       ascending magnitude, the lower position first on ties
+     - concurrent assertion in ``rsl_sc_node``, the node unit tests
+       (``node_unit``, ``node_unit_seed2``) against a behavioural sort, and a
+       proof at 3-bit magnitudes, 8 LLRs and list size 4 (``formal/node``)
    * - Path buffers are never double-allocated or leaked
      - concurrent assertions in ``rsl_path_mem``, and a proof of the same
        assertions at list size 4 and 4-bit LLRs (``formal/path_mem``)
@@ -77,10 +97,43 @@ Invariants
      - top-level record checker by ring index, sequencer assertions, and a
        bounded proof at a table of four entries (``formal/seq``)
 
+Model checking
+--------------
+
+``make model`` runs the Murphi models of the sequencer page (Model
+checking) with rumur, each within five minutes. The figures below are from
+one run on this machine with a load average of about 10 from other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Time
+     - Result
+   * - ``dispatch_pipeline``, each context expiring once a run
+     - 281,680
+     - 42 s
+     - no error and no deadlock
+   * - ``slot_protocol``
+     - 6,121,309
+     - 116 s
+     - no error
+   * - ``slot_protocol_host``
+     - 138,447
+     - 4 s
+     - no error
+
+An earlier run, with a load average of about 45, stopped ``slot_protocol``
+at the 300 s limit after 2,060,000 states and so failed, so the limit holds
+only on a machine that is not heavily shared. With ``EXPIRY_DROPS_JOB`` and
+``SLOT_DONE_AFTER_ABORT`` both false, the dispatch model still finds the P2
+case (Design review, Release review).
+
 Proofs
 ------
 
-Three units are proved with SymbiYosys, at reduced sizes except for one task
+Four units are proved with SymbiYosys, at reduced sizes except for one task
 of the sorter. ``make formal`` runs every task of ``formal/*/*.sby`` in
 parallel, prints a ``PASS`` or ``FAIL`` line per task with its mode and
 depth, and ends with ``N passed, N failed``. A task that ends undecided,
@@ -88,14 +141,11 @@ runs out of time (``FORMAL_TIMEOUT``, 1,200 s) or whose proof folder is
 missing counts as failed. Each proved property also stands as a concurrent
 assertion in the RTL, so it is checked in every simulation at full size.
 
-The times below are from one ``make formal JOBS=3`` on a shared 8-core
-machine with a load of 12 to 48, where the whole run took 583 s. With a job
-per task the wall time is close to that of the sorter's induction, the
-longest task. CI runs the proofs beside the simulations, which is why the
-time limit is twice the longest task seen here.
-The three select rows come from a later run of the same command at a load
-of 46 to 76, in which the whole run took 848 s and ``sort prove`` took
-808 s.
+The times below are from one ``make formal JOBS=2`` on a shared 8-core
+machine with a load of about 40 to 70, after the sorter took costs instead
+of LLRs and the node proof was added. The whole run took 620 s. CI runs the
+proofs beside the simulations, which is why the time limit is well above
+the longest task seen here.
 
 .. list-table::
    :header-rows: 1
@@ -105,31 +155,37 @@ of 46 to 76, in which the whole run took 848 s and ``sort prove`` took
      - Time
    * - ``sort prove``
      - smtbmc, Bitwuzla
-     - 544 s
+     - 316 s
    * - ``sort cover``
      - smtbmc, Bitwuzla
      - 3 s
    * - ``sort select_prove``
      - smtbmc, Bitwuzla
-     - 12 s
+     - 22 s
    * - ``sort select_cover``
      - smtbmc, Bitwuzla
-     - 7 s
+     - 9 s
    * - ``sort select_full``
      - smtbmc, Bitwuzla
-     - 154 s
+     - 128 s
+   * - ``node prove``
+     - smtbmc, Bitwuzla
+     - 266 s
+   * - ``node cover``
+     - smtbmc, Bitwuzla
+     - 6 s
    * - ``path_mem prove``
      - smtbmc, Bitwuzla
-     - 56 s
+     - 65 s
    * - ``path_mem cover``
      - smtbmc, Bitwuzla
-     - 38 s
+     - 48 s
    * - ``seq bmc``
      - ABC ``bmc3``
-     - 144 s
+     - 158 s
    * - ``seq cover``
      - smtbmc, Yices
-     - 89 s
+     - 96 s
 
 .. list-table::
    :header-rows: 1
@@ -142,7 +198,7 @@ of 46 to 76, in which the whole run took 848 s and ``sort prove`` took
      - list size 4, 6-bit metrics, one request source
      - k-induction, depth 6
      - the survivors are the four smallest candidates in rank order, each
-       with its candidate's second-bit LLR
+       with its candidate's next cost and charged choice (6-bit costs)
    * - ``formal/sort``, select tasks
      - list size 4 and 6-bit metrics, and full size (``select_full``),
        three request sources
@@ -150,6 +206,14 @@ of 46 to 76, in which the whole run took 848 s and ``sort prove`` took
      - the sorter's stage-1 flops and results equal those of a one-source
        sorter given the selected request, with the chained sort fed from
        the sorter's own outputs
+   * - ``formal/node``
+     - list size 4, 4-bit LLRs (3-bit magnitudes), 8 LLRs per row, both
+       frames
+     - k-induction, depth 6
+     - every result equals the sort of its frame's own row (hard decisions,
+       parity, the four least reliable positions of Nv = 4 or 8 with their
+       magnitudes), each frame's result comes within four cycles of its row,
+       and a frame has exactly one row or result in the unit while it waits
    * - ``formal/path_mem``
      - list size 4, 4-bit LLRs, all nine stages
      - k-induction, depth 4
@@ -164,12 +228,15 @@ of 46 to 76, in which the whole run took 848 s and ``sort prove`` took
 
 The select tasks run the sorter with three sources, wired as in the
 engine (the chained sort is source 0 and takes the survivors, their metrics
-and their second-bit LLRs from the sorter's own output flops), beside a
+and their next costs from the sorter's own output flops), beside a
 one-source sorter that is handed the selected request. They assert that
 after every request both hold the same stage-1 values, candidate flags,
-comparisons, second-bit LLRs and frame, and that their results are equal.
+comparisons, next costs and frame, and that their results are equal.
 The one-source proof then says that the result is the sort of the selected
-request, chained ones included, at list size 4. At full size only the
+request, chained ones included, at list size 4. Both harnesses take the
+selected request from one shared module (``formal/sort/sort_reference.sv``),
+which also holds the behavioural check of a result that the one-source proof
+and ``sort_chain_unit`` use. At full size only the
 select itself is proved. The stage-1 assertion reads the sorter's
 flops by name, which is what lets the induction close at depth 3. Note that
 these properties are concurrent assertions of the two harnesses, not of the
@@ -180,6 +247,15 @@ results. A direct proof of the three-source sorter against the sort itself
 also closed by induction at depth 3, but it took 1,218 s (325 s of
 processor time) on the loaded machine, over the time limit, so it is not a
 task.
+
+The node proof drives both frames' rows, stages, flushes and the older
+frame freely, under the rule that a frame hands over its next row only
+after its last result came back or was flushed, which is how the frames use
+the unit. The harness keeps each frame's own copy of its row and checks
+every result against it, so the serving order and the flushes are checked
+along with the selection. The third assertion reads the unit's valid
+registers by name. Without it the induction found an unreachable state
+with two results of one frame in flight.
 
 The path memory proof reads the assertions at the end of ``rsl_path_mem``
 themselves. Its harness drives every input freely under four rules of the
@@ -520,6 +596,82 @@ C++ compilation of the Verilator builds of ``tb_top``, ``tb_core`` and
 ``tb_engine``. The longest tests are ``top_deadline`` and
 ``top_slot48_et`` at one to two minutes. CI runs every build and test in
 parallel on eight cores, and the target has not yet been timed there.
+
+Fast-node cases
+---------------
+
+The fast-node mode has cases of its own, written by the same generators
+from the model's fast mode (``fast=True``). A case's flags field holds
+early termination in bit 0 and the mode in bit 1, and the testbenches put
+bit 1 into ``dec_job_t.fast_nodes``. The engine bench also types every node
+from the frozen mask itself and hands the map over in
+``code_tables_t.node_type``, while the core bench takes it from the
+constructor. Every standard case file is unchanged by this, byte for byte.
+
+The generators keep searching until the fast nodes of a set exercise every
+node type at every stage that a downlink code reaches (rate-0 at stages 2
+to 7, repetition at stages 2 to 8, rate-1 and SPC at stages 2 to 4, and up
+to stage 5 for the reduced build), a node entered while the list is not yet
+full, LLRs pinned at 127, LLRs of 0 from puncturing, tied magnitudes, odd
+and even SPC parity, a repetition cost cut to 1,023 and a metric at 1,023
+after a node. No downlink code visits a rate-0 node above stage 7.
+
+Fast and standard decoding agree on most decodes, so every fast set also
+holds noisy decodes whose fast-mode record (mask, metric or payload)
+differs from the standard one, found by decoding batches of frames near the
+waterfall in both modes. An engine or core that ignored the mode bit would
+fail those. The generators print how many records of each set the mode
+changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+     - What it adds
+   * - ``engine_fast``
+     - ``engine/fast.txt``
+     - the basic codes clean and noisy, and noise only
+   * - ``engine_fast_codes_standard``
+     - ``engine/fast_codes_standard.txt``
+     - the decodes of ``engine/fast.txt`` in the standard mode, with the
+       standard records
+   * - ``engine_fast_corner``
+     - ``engine/fast_corner.txt``
+     - the level-16 code's 128-LLR repetition node clean, noisy, pinned at
+       127 and with its cost cut to 1,023, LLRs of 0 from puncturing,
+       pinned LLRs and metrics at 1,023
+   * - ``engine_fast_two_frames``
+     - ``engine/fast_two_frames.txt``
+     - pairs of decodes of one code loaded in the same cycle (``+pairs``),
+       so both frames can deliver a node row together, and two pairs that
+       put a standard decode beside a fast one
+   * - ``engine_fast_abort``
+     - ``engine/fast_abort.txt``
+     - short codes whose first node is a rate-1 or SPC node, with the 24
+       abort rounds stepped evenly through delays of 1 to 48 cycles after
+       loading (``+abort_from``), to land in the first split chain or its
+       CRC work
+   * - ``engine_fast_reduced``
+     - ``engine/fast_reduced.txt``
+     - the reduced build (list of four, N up to 128)
+   * - ``core_fast``
+     - ``core/fast.txt``
+     - fast decodes through the whole core, with standard decodes between
+       them so that the two frames hold decodes of different modes
+   * - ``core_fast_clear``
+     - ``core/fast.txt``
+     - the same, with the clear stepped from 150 to 450 cycles after the
+       last LLR beat of two level-16 decodes, every 30 cycles, and the
+       in-flight abort at 260 cycles
+
+The abort and clear delays were chosen from the plan's timing of a
+fast-mode decode, not measured, because the engine does not decode fast
+nodes yet. The fast tests are in ``dv/known_issues.list`` until it does.
+``engine_fast_codes_standard`` is listed there too. On the release engine,
+in its run with two decodes in flight, one decode (A = 1, E = 25) never
+gets an outcome, although the same decode finishes alone in 146 cycles.
+This has not been diagnosed.
 
 UCI encoder
 -----------

@@ -193,7 +193,9 @@ module tb_core;
       header.rnti_valid[s] = (s < item.rnti_count);
       header.rnti[s] = (s < item.rnti_count) ? RNTI_W'(item.rnti[s]) : '0;
     end
+    // Case flags: early termination, fast-node mode
     header.early_term = item.early_term[0];
+    header.fast_nodes = item.early_term[1];
     return header;
   endfunction
 
@@ -258,6 +260,11 @@ module tb_core;
   // Outcome check
   always @(posedge clk) begin
     if (rst_n && frames_busy == '1) both_frames_busy <= 1'b1;
+    if (rst_n && $isunknown({outcome_valid, job_ready, llr_ready, frames_busy})) begin
+      $display("FAIL cycle %0d: outcome valid %b, job ready %b, LLR ready %b, frames busy %b",
+               cycle, outcome_valid, job_ready, llr_ready, frames_busy);
+      errors++;
+    end
     if (rst_n && outcome_valid) begin
       int run;
       run = int'(outcome.tag) & ((1 << RUN_ID_W) - 1);
@@ -271,7 +278,7 @@ module tb_core;
     outcome_e status;
     logic [A_MAX-1:0] payload_mask;
     logic [A_MAX-1:0] expected_payload;
-    if (run >= runs || run_seen[run]) begin
+    if ($isunknown(outcome.tag) || run >= runs || run_seen[run]) begin
       $display("FAIL cycle %0d: outcome with unknown or repeated tag %h", cycle, outcome.tag);
       errors++;
       return;
@@ -310,7 +317,7 @@ module tb_core;
   dec_outcome_t held_outcome;
 
   always @(posedge clk) begin
-    if (rst_n && held_valid && (!outcome_valid || outcome !== held_outcome)) begin
+    if (rst_n && held_valid && (outcome_valid !== 1'b1 || outcome !== held_outcome)) begin
       $display("FAIL cycle %0d: outcome changed from tag %h to %h (valid %b) while stalled", cycle,
                held_outcome.tag, outcome.tag, outcome_valid);
       errors++;
@@ -384,14 +391,14 @@ module tb_core;
     clear = 1'b1;
     repeat (length) begin
       @(posedge clk);
-      if (job_ready || llr_ready) begin
+      if ((job_ready || llr_ready) !== 1'b0) begin
         $display("FAIL tb_core: ready asserted during a clear");
         errors++;
       end
       @(negedge clk);
     end
     clear = 1'b0;
-    if (frames_busy != '0) begin
+    if (frames_busy !== '0) begin
       $display("FAIL tb_core: frames %b still busy after %0d cycles of clear", frames_busy, length);
       errors++;
     end
@@ -466,6 +473,7 @@ module tb_core;
       int first_run;
       int second_run;
       int third_run;
+      int abort_wait;
 
       // Two long decodes back to back share the engine
       both_frames_busy = 1'b0;
@@ -478,8 +486,9 @@ module tb_core;
       end
 
       // Abort a decode in flight, then decode normally
+      if (!$value$plusargs("abort_wait=%d", abort_wait)) abort_wait = 200;
       send_case(long_case, 1'b1, 1'b0, 0, first_run);
-      repeat (200) @(negedge clk);
+      repeat (abort_wait) @(negedge clk);
       if (run_first[first_run] >= 0) begin
         $display("FAIL tb_core: decode %0d ended before its abort", first_run);
         errors++;
@@ -516,7 +525,7 @@ module tb_core;
       send_case(short_case, 1'b0, 1'b1, 0, second_run);
       ready_percent = 0;
       while (!outcome_valid && cycle - run_accepted[first_run] < DECODE_WATCHDOG) @(negedge clk);
-      if ((int'(outcome.tag) & ((1 << RUN_ID_W) - 1)) != second_run) begin
+      if ($isunknown(outcome.tag) || (int'(outcome.tag) & ((1 << RUN_ID_W) - 1)) != second_run) begin
         $display("FAIL tb_core: the short decode was not presented first");
         errors++;
       end
@@ -542,7 +551,7 @@ module tb_core;
         send_case(short_case, 1'b1, 1'b0, 0, run);
         repeat (offset) @(negedge clk);
         abort_context(1'b1);
-        if (frames_busy != '0) begin
+        if (frames_busy !== '0) begin
           $display("FAIL tb_core: frames %b busy after an abort %0d cycles after the last beat",
                    frames_busy, offset);
           errors++;
@@ -555,20 +564,29 @@ module tb_core;
                start_offset);
     end
 
-    // Clear with two decodes in flight, then decode normally
+    // Clear with two decodes in flight, then decode normally. clear_from and
+    // clear_to step the clear through a range of delays after the second header.
     if ($test$plusargs("clear") && long_case >= 0) begin
-      int first_run;
-      int second_run;
-      send_case(long_case, 1'b0, 1'b0, 0, first_run);
-      send_case(long_case, 1'b0, 1'b0, 0, second_run);
-      repeat (300) @(negedge clk);
-      if (run_first[first_run] >= 0 || run_first[second_run] >= 0) begin
-        $display("FAIL tb_core: a decode ended before the clear");
-        errors++;
+      int clear_from;
+      int clear_to;
+      int clear_step;
+      if (!$value$plusargs("clear_from=%d", clear_from)) clear_from = 300;
+      if (!$value$plusargs("clear_to=%d", clear_to)) clear_to = clear_from;
+      if (!$value$plusargs("clear_step=%d", clear_step)) clear_step = 1;
+      for (int delay = clear_from; delay <= clear_to; delay += clear_step) begin
+        int first_run;
+        int second_run;
+        send_case(long_case, 1'b0, 1'b0, 0, first_run);
+        send_case(long_case, 1'b0, 1'b0, 0, second_run);
+        repeat (delay) @(negedge clk);
+        if (run_first[first_run] >= 0 || run_first[second_run] >= 0) begin
+          $display("FAIL tb_core: a decode ended before the clear %0d cycles after its LLRs", delay);
+          errors++;
+        end
+        clear_core(16);
+        send_case(short_case, 1'b0, 1'b1, 0, run);
+        drain("clear");
       end
-      clear_core(16);
-      send_case(short_case, 1'b0, 1'b1, 0, run);
-      drain("clear");
     end
 
     for (int r = 0; r < runs; r++) begin

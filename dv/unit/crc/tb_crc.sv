@@ -122,6 +122,7 @@ module tb_crc;
       .i_clear             (clear),
       .i_abort             (abort),
       .i_abort_frame       (abort_frame),
+      .i_flush             ('0),
       .i_start             (start),
       .i_start_frame       (start_frame),
       .i_a                 (start_a),
@@ -129,13 +130,24 @@ module tb_crc;
       .i_crc_init          (start_crc_init),
       .i_rnti              (start_rnti),
       .i_rnti_valid        (start_rnti_valid),
+      .i_info_index        ('0),
       .i_bit_valid         (bit_valid),
       .i_bit_frame         (bit_frame),
       .i_parent            (bit_parent),
       .i_bit               (bit_value),
       .i_active            (bit_active),
       .i_index             (bit_index),
+      .i_node_valid        (1'b0),
+      .i_node_frame        ('0),
+      .i_node_first        ('0),
+      .i_node_count        ('0),
+      .i_node_bits         ('0),
+      .i_node_parent       ('0),
+      .i_node_active       ('0),
+      .o_node_ready        (),
       .o_alive_any         (alive_any),
+      .o_applied           (),
+      .o_idle              (),
       .i_final_valid       (final_valid),
       .i_final_frame       (final_frame),
       .i_final_metric      (final_metric),
@@ -491,6 +503,10 @@ module tb_crc;
       end
     end
 
+    if ($isunknown(out_valid)) begin
+      $display("FAIL cycle %0d: final result valid unknown", cycle);
+      errors++;
+    end
     if (out_valid) begin
       final_expect_t expected;
       if (finals.size() == 0 || finals[0].due != cycle) begin
@@ -499,7 +515,7 @@ module tb_crc;
       end else begin
         expected = finals.pop_front();
         finals_seen++;
-        if (out_frame != FRAME_W'(expected.frame) || out_ok_mask !== expected.ok_mask ||
+        if (out_frame !== FRAME_W'(expected.frame) || out_ok_mask !== expected.ok_mask ||
             out_metric !== expected.metric || out_payload !== expected.payload ||
             out_winner_valid !== expected.winner_valid ||
             (expected.winner_valid && out_winner !== expected.winner)) begin
@@ -516,7 +532,7 @@ module tb_crc;
         if (expected.winner_valid) winners_seen++;
         if (expected.must_pass != '0) begin
           passes_checked++;
-          if (!out_winner_valid) begin
+          if (out_winner_valid !== 1'b1) begin
             $display("FAIL cycle %0d: the true codeword did not pass", cycle);
             errors++;
           end
