@@ -7,7 +7,8 @@ import numpy as np
 
 from . import slot_model as sm
 from .channel import qpsk_soft, quantise, llr_from_bits
-from .polar import encode_dci, encode_pbch
+from .decoder import decode
+from .polar import DCI, encode_dci, encode_pbch
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 OUT_DIR = ROOT / "dv" / "tests" / "cases" / "top"
@@ -42,6 +43,7 @@ ID_VALUE = 0x5253_4C01
 
 CTRL_ENABLE = 1
 CTRL_EARLY_TERM = 2
+CTRL_FAST_NODES = 8
 ERR_JOB_READ = 1 << 0
 ERR_RES_WRITE = 1 << 1
 ERR_PAYLOAD_READ = 1 << 2
@@ -73,10 +75,11 @@ def pack_llrs(llrs):
 class Case:
     """A case file under construction, with the model following every step."""
 
-    def __init__(self, name, seed, early_term=False, deadline_never=NEVER):
+    def __init__(self, name, seed, early_term=False, deadline_never=NEVER, fast_nodes=False):
         self.name = name
         self.rng = np.random.default_rng(seed)
         self.early_term = early_term
+        self.fast_nodes = fast_nodes
         self.deadline_never = deadline_never
         self.model = sm.SlotModel(early_term=early_term, deadline_never=deadline_never)
         self.head = []
@@ -99,7 +102,18 @@ class Case:
         self.step("knob", name, value)
 
     def write(self, address, data):
+        if address == REG_CTRL:
+            self.mode_write(bool(data & CTRL_FAST_NODES))
         self.step("write", hex_of(address, 12), hex_of(data & 0xFFFFFFFF, 32))
+
+    def mode_write(self, fast_nodes):
+        """A slot takes the mode at its admission, so a change must not race a slot_open."""
+        model = self.model
+        if fast_nodes != model.fast_nodes:
+            unconfirmed = range(self.confirmed_cons, max(model.job_prod, model.job_cons))
+            if any(sm.get(model.ring[index], 0, 4) == sm.DESC_SLOT_OPEN for index in unconfirmed):
+                raise RuntimeError(f"{self.name}: CTRL.FAST_NODES changes before a slot_open is seen admitted")
+        model.set_fast_nodes(fast_nodes)
 
     def read(self, address, value, mask=0xFFFFFFFF):
         self.step("read", hex_of(address, 12), hex_of(value & 0xFFFFFFFF, 32), hex_of(mask, 32))
@@ -139,7 +153,8 @@ class Case:
         self.write(REG_RES_SIZE, res_size)
         self.write(REG_IRQ_ENABLE, irq_enable)
         if enable:
-            self.write(REG_CTRL, CTRL_ENABLE | (CTRL_EARLY_TERM if self.early_term else 0))
+            self.write(REG_CTRL, CTRL_ENABLE | (CTRL_EARLY_TERM if self.early_term else 0)
+                       | (CTRL_FAST_NODES if self.fast_nodes else 0))
 
     # Demodulator packets
 
@@ -709,7 +724,8 @@ def hard_reset():
     case.hard_reset(4)
     # First access in the cycle after reset ends
     case.read(0x000, ID_VALUE)
-    for address in (REG_CTRL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_CAUSE, REG_JOB_BASE_LO,
+    case.read(REG_CTRL, CTRL_FAST_NODES)
+    for address in (REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_CAUSE, REG_JOB_BASE_LO,
                     REG_JOB_SIZE, REG_JOB_PROD, REG_JOB_CONS, REG_RES_PROD, REG_RES_CONS,
                     REG_REGION0, REG_CNT_DECODES, REG_CNT_DROPPED):
         case.read(address, 0)
@@ -2149,6 +2165,119 @@ def pbch_mix():
     return case
 
 
+def fast_toggle():
+    """CTRL.FAST_NODES toggled inside and between slots, with two slots open and shared decodes."""
+    case = Case("fast_toggle", 31, fast_nodes=True)
+    case.setup([(0, 64), (64, 64), (128, 64), (192, 16)])
+    case.knob("step_limit", 400000)
+    allocators = {region: Allocator({region: 64}) for region in range(3)}
+
+    def shared(number, region, first_tag):
+        """Two sizes under three RNTIs, a candidate that attaches, one past four RNTIs,
+        a near-identical RNTI pair and a noisy level-8 candidate of its own."""
+        tag = number & 0xFF
+        allocator = allocators[region]
+        rntis = [case.rnti() for _ in range(4)]
+        _, units = case.dci_units(57, rntis[1], 4)
+        _, unit = allocator.take(4)
+        case.units(region, unit, tag, units)
+        descriptors = [sm.dci_desc(first_tag, region, unit, 4, [39, 57], rntis[:3]),
+                       sm.dci_desc(first_tag + 1, region, unit, 4, [39, 57], [rntis[3]]),
+                       sm.dci_desc(first_tag + 2, region, unit, 4, [39, 57], [0x5000])]
+        _, units = case.dci_units(39, 0xFFFF, 2)
+        _, pair = allocator.take(2)
+        case.units(region, pair, tag, units)
+        descriptors += [sm.dci_desc(first_tag + 3, region, pair, 2, [39], [0xFFFF]),
+                        sm.dci_desc(first_tag + 4, region, pair, 2, [39], [0xFFFE])]
+        _, units = case.dci_units(57, rntis[2], 8, noise=1.0)
+        _, noisy = allocator.take(8)
+        case.units(region, noisy, tag, units)
+        descriptors.append(sm.dci_desc(first_tag + 5, region, noisy, 8, [57], [rntis[2]]))
+        return descriptors, (unit, rntis)
+
+    def attach(region, first_tag, common):
+        """A candidate that joins the pending decode of the first group, and one of its own."""
+        unit, rntis = common
+        _, units = case.dci_units(39, rntis[0], 2)
+        _, own = allocators[region].take(2)
+        return [sm.dci_desc(first_tag, region, unit, 4, [39, 57], [rntis[0], rntis[2]]),
+                sm.dci_desc(first_tag + 1, region, own, 2, [39], [rntis[0]])], (own, units)
+
+    def telling(number, region, first_tag):
+        """A level-16 candidate whose record differs between the modes. Its LLRs sit at 31
+        with a quarter of the signs flipped, so the standard decoder's internal LLRs clip
+        where the fast nodes' sums do not."""
+        E = 16 * sm.UNIT_LLRS
+        rnti = case.rnti()
+        for _ in range(200):
+            payload = case.rng.integers(0, 2, 57)
+            bits = encode_dci(payload, rnti, E)
+            units = case.coded_units(bits, 16, magnitude=np.full(E, 31))
+            units = np.where(case.rng.random(units.shape) < 0.25, -units, units)
+            llrs = units.reshape(-1)
+            standard = decode(llrs, 57, E, DCI, [rnti])
+            fast = decode(llrs, 57, E, DCI, [rnti], fast=True)
+            if (standard.ok_mask, standard.metric) != (fast.ok_mask, fast.metric):
+                break
+        else:
+            raise RuntimeError(f"{case.name}: no level-16 candidate tells the modes apart")
+        _, unit = allocators[region].take(16)
+        case.units(region, unit, number & 0xFF, units)
+        return sm.dci_desc(first_tag, region, unit, 16, [57], [rnti])
+
+    enable = CTRL_ENABLE
+    fast = CTRL_ENABLE | CTRL_FAST_NODES
+
+    # Slot A opens fast, and the mode is cleared while its decodes wait for its close
+    first, common = shared(0x190, 0, 0x10)
+    bad = sm.dci_desc(0x1F, 0, 60, 3, [39], [0x4601])
+    case.ring(sm.slot_open_desc(0x190, NEVER, 1 << 0), *first, telling(0x190, 0, 0x1E), bad)
+    case.publish()
+    case.write(REG_CTRL, enable)
+    more, (own, units) = attach(0, 0x20, common)
+    case.units(0, own, 0x90, units)
+    case.ring(*more, sm.slot_close_desc(0x190, tag=0x2F))
+
+    # Slot B opens with the mode off while A decodes, and the mode is set again inside it
+    first, common = shared(0x191, 1, 0x30)
+    case.ring(sm.slot_open_desc(0x191, NEVER, 1 << 1), *first, telling(0x191, 1, 0x3E))
+    case.publish()
+    case.write(REG_CTRL, fast)
+    more, (own, units) = attach(1, 0x40, common)
+    case.units(1, own, 0x91, units)
+    # A candidate between slots has no slot
+    stray = sm.dci_desc(0x4F, 1, 0, 4, [39], [0x4601])
+    case.ring(*more, sm.slot_close_desc(0x191, tag=0x4E), stray)
+
+    # Slot C takes the mode set inside B, and waits for a free slot context
+    first, _ = shared(0x192, 2, 0x50)
+    last = case.ring(sm.slot_open_desc(0x192, NEVER, 1 << 2), *first, telling(0x192, 2, 0x5E),
+                     sm.slot_close_desc(0x192, tag=0x5F))
+    case.publish()
+    case.step("waitpkt")
+    case.wait_record(last[-1])
+
+    # Between slots: D decodes with the mode off, E opens fast and expires at once
+    case.write(REG_CTRL, enable)
+    rnti = case.rnti()
+    _, units = case.dci_units(39, rnti, 2)
+    case.units(3, 0, 0x93, units)
+    case.ring(sm.slot_open_desc(0x193, NEVER, 1 << 3), sm.dci_desc(0x60, 3, 0, 2, [39], [rnti]),
+              sm.dci_desc(0x61, 3, 0, 2, [39], [rnti ^ 1]), sm.slot_close_desc(0x193, tag=0x6F))
+    case.publish()
+    case.write(REG_CTRL, fast)
+    last = case.ring(sm.slot_open_desc(0x194, 0, 1 << 3), sm.dci_desc(0x70, 3, 4, 2, [39], [rnti]),
+                     sm.dci_desc(0x71, 3, 4, 2, [39], [rnti]), sm.slot_close_desc(0x194, tag=0x7F))
+    case.publish()
+    case.step("waitpkt")
+    case.wait_record(last[-1])
+    case.check_counters()
+    case.finish()
+    for slot in case.model.slots:
+        case.notes.append(f"slot {slot.number:#x}: mode {int(slot.fast_nodes)}")
+    return case
+
+
 CASES = {
     "dci_levels": dci_levels,
     "dci_levels_uci": lambda: dci_levels("dci_levels_uci", 24, uci=(
@@ -2181,6 +2310,7 @@ CASES = {
     "review_table_entries": review_table_entries,
     "review_slot_done_release": review_slot_done_release,
     "pbch_mix": pbch_mix,
+    "fast_toggle": fast_toggle,
 }
 
 

@@ -90,6 +90,8 @@ F_METRIC = (72, 10)
 F_CYCLES = (88, 24)
 F_PAYLOAD = (112, 144)
 F_COUNTS = (64, 32)
+F_MODE = (82, 1)
+F_DONE_MODE = (48, 1)
 ALL_BITS = (1 << 256) - 1
 
 
@@ -219,6 +221,7 @@ class Slot:
     expired: bool = False
     done: bool = False
     race: bool = False
+    fast_nodes: bool = False
 
 
 class SlotModel:
@@ -230,11 +233,12 @@ class SlotModel:
     allows.
     """
 
-    def __init__(self, early_term=False, deadline_never=DEADLINE_NEVER):
+    def __init__(self, early_term=False, deadline_never=DEADLINE_NEVER, fast_nodes=True):
         self.deadline_never = deadline_never
         self.ring_size = 1 << 16
         self.regions = [(0, 0)] * REGIONS
         self.early_term = early_term
+        self.fast_nodes = fast_nodes
         self.units = {}
         self.ring = {}
         self.memory = {}
@@ -263,6 +267,10 @@ class SlotModel:
             for place in [place for place, held in self.units.items() if held[2] == region]:
                 del self.units[place]
         self.regions[region] = (base, count)
+
+    def set_fast_nodes(self, on):
+        """CTRL.FAST_NODES, which a slot takes at its slot_open admission."""
+        self.fast_nodes = bool(on)
 
     def buffer_unit(self, region, unit):
         return self.regions[region][0] + unit
@@ -397,6 +405,7 @@ class SlotModel:
         slot = Slot(number=get(value, 16, 16), tag=get(value, 16, 8), mask=get(value, 64, 8),
                     deadline=get(value, 32, 32), open_index=index)
         slot.race = DEADLINE_AT_ONCE < slot.deadline < self.deadline_never
+        slot.fast_nodes = self.fast_nodes
         for region in range(REGIONS):
             if slot.mask >> region & 1:
                 base, count = self.regions[region]
@@ -553,7 +562,7 @@ class SlotModel:
             item.dispatched = True
             item.llrs = self.received(item)
             item.outcome = decode(item.llrs, item.A, item.E, item.kind, item.rntis,
-                                  et=self.early_term)
+                                  et=self.early_term, fast=item.slot.fast_nodes)
             if not item.outcome.error:
                 self.counters["decodes"] += 1
                 item.started = True
@@ -594,6 +603,8 @@ class SlotModel:
         value = put(value, 8, 8, candidate.tag)
         value = put(value, 16, 16, candidate.slot.number if candidate.slot else 0)
         value = put(value, 32, 16, candidate.ring_index % self.ring_size)
+        if candidate.slot and candidate.slot.fast_nodes:
+            value = put(value, *F_MODE, 1)
         if status == OK:
             value = put(value, 48, 16, rnti)
             value = put(value, 64, 8, item.A)
@@ -673,9 +684,10 @@ class SlotModel:
             value = put(value, 8, 8, get(self.ring[slot.close_index], 8, 8))
             value = put(value, 16, 16, slot.number)
             value = put(value, 32, 16, slot.close_index % self.ring_size)
+            value = put(value, *F_DONE_MODE, int(slot.fast_nodes))
             for status, count in enumerate(counts):
                 value = put(value, 64 + 8 * status, 8, count)
-            mask = field_mask(F_KIND, F_STATUS, F_TAG, F_SLOT, F_RING_INDEX)
+            mask = field_mask(F_KIND, F_STATUS, F_TAG, F_SLOT, F_RING_INDEX, F_DONE_MODE)
             if not slot.race:
                 mask |= field_mask(F_COUNTS)
             expect = Expect(ring_index=slot.close_index, kind=REC_SLOT_DONE,
@@ -711,7 +723,8 @@ class SlotModel:
         return candidate.record[0] if candidate.record else None
 
     def soft_reset(self):
-        """Clears the job state and keeps regions and early termination."""
+        """Clears the job state and keeps regions and the CTRL modes."""
         kept = self.regions, self.ring_size, self.memory, self.payload_errors
-        self.__init__(early_term=self.early_term, deadline_never=self.deadline_never)
+        self.__init__(early_term=self.early_term, deadline_never=self.deadline_never,
+                      fast_nodes=self.fast_nodes)
         self.regions, self.ring_size, self.memory, self.payload_errors = kept

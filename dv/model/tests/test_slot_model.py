@@ -23,7 +23,7 @@ def load(model, region, first_unit, tag, units):
 
 
 def fresh(regions=((0, 64), (64, 64))):
-    model = sm.SlotModel()
+    model = sm.SlotModel(fast_nodes=False)
     for region, (base, count) in enumerate(regions):
         model.set_region(region, base, count)
     return model
@@ -352,12 +352,40 @@ def test_uci_is_not_counted_by_slot_done(rng):
     assert model.expects[3].members == []
 
 
+def test_mode_is_latched_at_slot_open():
+    """Error and late records only, so no decode runs in either mode."""
+    model = fresh()
+    assert sm.SlotModel().fast_nodes
+    model.set_fast_nodes(True)
+    first = [sm.slot_open_desc(5, sm.DEADLINE_NEVER, 1), sm.dci_desc(1, 0, 0, 3, [39], [RNTI])]
+    second = [sm.dci_desc(2, 0, 0, 3, [39], [RNTI]), sm.slot_close_desc(5),
+              sm.dci_desc(3, 0, 0, 2, [39], [RNTI]),
+              sm.slot_open_desc(6, 0, 2), sm.dci_desc(4, 1, 0, 2, [39], [RNTI]),
+              sm.slot_close_desc(6)]
+    for index, value in enumerate(first + second):
+        model.write_descriptor(index, value)
+    model.publish(len(first))
+    model.set_fast_nodes(False)
+    model.publish(len(first) + len(second))
+    assert [slot.fast_nodes for slot in model.slots] == [True, False]
+    for index, mode in ((1, 1), (2, 1), (4, 0), (6, 0)):
+        value, mask = record(model, index)
+        assert field(value, sm.F_KIND) == sm.REC_RESULT
+        assert field(value, sm.F_MODE) == mode and field(mask, sm.F_MODE) == 1
+    for index, mode in ((3, 1), (7, 0)):
+        value, mask = record(model, index)
+        assert field(value, sm.F_KIND) == sm.REC_SLOT_DONE
+        assert field(value, sm.F_DONE_MODE) == mode and field(mask, sm.F_DONE_MODE) == 1
+    assert field(record(model, 4)[0], sm.F_SLOT) == 0
+    assert field(record(model, 6)[0], sm.F_STATUS) == sm.LATE
+
+
 def test_soft_reset_keeps_regions():
     model = fresh()
     model.early_term = True
     run(model, [sm.slot_open_desc(1, sm.DEADLINE_NEVER, 1)])
     model.soft_reset()
-    assert model.regions[1] == (64, 64) and model.early_term
+    assert model.regions[1] == (64, 64) and model.early_term and not model.fast_nodes
     assert model.job_cons == 0 and not model.slots
 
 
