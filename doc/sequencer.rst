@@ -19,7 +19,7 @@ their own: deduplication in ``rsl_seq_dedup``, the oldest-entry pick in
 ``rsl_seq_oldest``, the readiness queries in ``rsl_seq_ready``, the merges
 of an outcome in ``rsl_seq_merge`` and the complete commands in
 ``rsl_seq_complete``. The slot context logic keeps the two open slots with
-their regions, deadlines and aborts. Types and channel formats are in
+their regions, deadlines, aborts and decoding mode. Types and channel formats are in
 ``rsl_seq_pkg``.
 
 Admission
@@ -131,7 +131,15 @@ decodes start in admission order.
 
 The job's ``base_unit`` and ``link_base_unit`` are the region's base unit
 plus the first unit. ``early_term`` is ``CTRL.EARLY_TERM`` in the cycle the
-job is loaded.
+job is loaded. ``fast_nodes`` is the mode of the job's slot context.
+
+Each slot context latches ``CTRL.FAST_NODES`` (``i_fast_nodes``) in the
+cycle its ``slot_open`` is taken and keeps it until the context is free
+again. Deduplication compares decodes of one slot context only, so every
+decode of the slot, shared or not, is dispatched in that mode, and a write
+to the register reaches only slots opened after it. The bit costs one
+register per context and a select by the job's context, next to the one that
+counts decodes in flight.
 
 Outcomes and records
 --------------------
@@ -168,6 +176,11 @@ reads into a register one cycle before it offers the command, and the
 writer does the subtraction from registers. A record is formatted as soon
 as the one before it has been taken and then waits in the record register,
 so the count misses the time that this one record waits for the host.
+
+Every complete, record and ``slot_done`` command of a slot carries its
+context's mode in ``fast_nodes``, so the records of the slot carry it too,
+also those written after the register changed. A record of admission with
+no current slot (slot 0) carries 0.
 
 The ``slot_done`` command of a slot is sent once its ``slot_close`` has been
 admitted and every candidate of the slot has completed. Because every
@@ -248,10 +261,10 @@ Ports
      - in/out/in/in
      - 1, 1, 256, 16
      - head descriptor of the job ring and its ring index
-   * - ``i_job_halted``, ``i_early_term``
+   * - ``i_job_halted``, ``i_early_term``, ``i_fast_nodes``
      - in
      - 1
-     - ring halted, ``CTRL.EARLY_TERM``
+     - ring halted, ``CTRL.EARLY_TERM``, ``CTRL.FAST_NODES``
    * - ``i_region_base``, ``i_region_count``
      - in
      - 8 x 9
@@ -372,7 +385,7 @@ cost two cycles and every other command one.
 The writer takes commands whether or not the host takes records. Every
 command that makes a record puts a token into the record queue, in the
 order the commands arrive. A complete's token holds the entry number, the
-rule and the slot context, and the staging word stays in place until the
+rule, the slot context and the mode, and the staging word stays in place until the
 record leaves. The token is queued in the write-back cycle, so the word it
 points at is already complete when it is read. The other records (``error`` and ``late``
 at admission, ``slot_done``, ``uci_done``) have no staging word, so their
@@ -637,7 +650,12 @@ Tests
        cycles, backpressure on every port. Every record is checked against
        the rules of the interface page, with the best outcome computed from
        the test's own truth table. The counter pulses must match the
-       records and the dispatched jobs.
+       records and the dispatched jobs. ``CTRL.FAST_NODES`` turns over
+       after every ``slot_open`` and is inverted for stretches of up to 300
+       cycles, also inside slots. Every dispatched job and every result and
+       ``slot_done`` record must carry the mode its slot had at its
+       ``slot_open`` (0 for a record with no slot), and both modes must
+       occur.
    * - ``seq_expiry``, ``seq_expiry_seed2``
      - as above with deadlines of 300 to 3,300 cycles. Each size counts as
        finished only if its outcome was accepted in the expiry cycle or
@@ -710,7 +728,9 @@ Tests
        ``slot_done`` with counts of 4, 4, 4 and 1. Last, one slot gets 320
        ``late`` and 20 ``error`` records, and its ``slot_done`` must report
        0, 0, 255 and 20. The next ``slot_done`` of that context, after one
-       ``late`` record, must report 0, 0, 1 and 0.
+       ``late`` record, must report 0, 0, 1 and 0. Complete, record and
+       ``slot_done`` commands carry random mode bits, which each record
+       must repeat.
 
 Top-level test cases from the model checking, for the top-level tests:
 
@@ -748,14 +768,16 @@ Open points
 - A decode that the constructor answers with ``OUTCOME_ERROR`` is treated
   like ``nodci``. Admission checks make it unreachable.
 - Synthesis of ``rsl_slot_seq`` at 64 entries (``make synth
-  TOP=rsl_slot_seq``) gives 126,685 cells, of them 24,166 registers, and a
-  worst setup slack of -24.2 ps at the slow corner before layout, from the
-  outcome tag input (given 30 percent of the period as input delay) to the
-  held-outcome flag. The range query sweep has over 1 ns to spare. The
-  same path gave +123.5 ps before the last change to the query, which did
-  not touch it, so this figure moves by about 150 ps with the way synthesis
-  builds the unit. ``rsl_result_writer`` gives 10,540 cells, of them 2,771
-  registers, and +171 ps, from the staging store's read through the cycles
+  TOP=rsl_slot_seq``) gives 128,072 cells, of them 24,170 registers, and a
+  worst setup slack of +197.4 ps at the slow corner before layout, in the
+  range query's pick. The outcome tag input (given 30 percent of the
+  period as input delay) into the decode states has moved with the way
+  synthesis builds the unit: -24.2 ps and +123.5 ps in earlier runs, +206
+  ps before the mode flag and -18.0 ps with it. The expiry update now tests
+  the registered state, which takes the tag check off that path, and the
+  path's endpoints are no longer among the worst 20.
+  ``rsl_result_writer`` gives 11,183 cells, of them 2,911 registers, and
+  +176.0 ps (10,623, 2,771 and +156.4 ps before the mode bits), from the staging store's read through the cycles
   subtraction to the record register. The unchanged writer gave +256 ps on
   the same path, so this margin moves by about 85 ps with the way synthesis
   builds the 32-bit subtractor. The dedup compare, the oldest pick over the
