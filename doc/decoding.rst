@@ -75,7 +75,7 @@ children get:
 - right: G(x(i), x(i+h), b(i)) for i below h, where b are the partial sums of
   the left child
 
-with F(a, b) = sign(a) sign(b) min(|a|, |b|), negative exactly when one of
+with F(a, b) = sign(a) sign(b) min(\|a|, \|b|), negative exactly when one of
 the two is negative and the minimum is not zero, and G(a, b, u) = b + a for
 u = 0 and b - a for u = 1, saturated to -127 and +127. The partial sums of a
 node are (b_L(i) xor b_R(i), b_R(i)) as usual.
@@ -85,11 +85,11 @@ Leaf decisions and path metrics
 
 Each decode starts with one active path, path 0, whose metric is 0. Metrics
 are unsigned and 10 bits wide, and the decision cost of bit value u on LLR L
-is |L| when u differs from the hard decision (L < 0), and 0 otherwise.
+is \|L| when u differs from the hard decision (L < 0), and 0 otherwise.
 
-A frozen leaf decides 0 on every active path. Its cost c(p) is |L| where
+A frozen leaf decides 0 on every active path. Its cost c(p) is \|L| where
 L < 0. A rate-0 node (below) decides all its leaves 0, and its cost is the
-sum of |x(i)| over its negative LLRs. Either update is applied to every
+sum of \|x(i)| over its negative LLRs. Either update is applied to every
 active path as follows, with full precision inside:
 
 - t(p) = m(p) + c(p)
@@ -225,7 +225,7 @@ path p when the node is entered, as F and G produce it (8-bit, -127 to
 +127), and L is the list size. The hard decision of an LLR is 0 when it is
 0 or more and 1 when it is negative, and β(p) is the vector of hard
 decisions. The least reliable positions i_1 to i_Nv of a path are its
-positions ordered by |α| from smallest to largest, with the lower position
+positions ordered by \|α| from smallest to largest, with the lower position
 first on ties.
 
 Sorts inside a node
@@ -252,14 +252,14 @@ Repetition nodes
 
 For every active path the node's sums over all Nv LLRs are, in 16 bits:
 
-- s0(p), the sum of |α| over the negative LLRs, the cost of all leaves 0
+- s0(p), the sum of \|α| over the negative LLRs, the cost of all leaves 0
 - s1(p), the sum of α over the positive LLRs, the cost of all leaves 1
 
 The common part min(s0, s1) is applied first, through the rate-0 update of
 the section "Leaf decisions and path metrics" (full precision inside,
 normalised by the smallest, saturating at 1,023). One sort follows, with
 c0 = min(s0 - min(s0, s1), 1023) and c1 = min(s1 - min(s0, s1), 1023), so
-the cheaper choice costs 0 and the other min(|s1 - s0|, 1023). Candidate
+the cheaper choice costs 0 and the other min(\|s1 - s0|, 1023). Candidate
 2q + b sets every leaf of the node to b. The sums reach 16,256 for the
 128-LLR node of the level-16 code, and splitting them this way keeps both
 values within 2,046. For example, a path of that node with s0 = 14,700 and
@@ -272,21 +272,21 @@ Rate-1 nodes
 A rate-1 node makes T = min(L - 1, Nv) splits, t = 1 to T, one after the
 other. Every path starts with β(p) and e(p) = p. In split t, candidate 2q
 keeps β(q) at cost 0, and candidate 2q + 1 flips position i_t of its entry
-ancestor e(q) at cost |α_{i_t}| of that ancestor. With a list of eight that
+ancestor e(q) at cost \|α_{i_t}| of that ancestor. With a list of eight that
 is 4 splits for a node of 4 LLRs and 7 for nodes of 8 and 16 LLRs.
 
 SPC nodes
 ~~~~~~~~~
 
 For every active path the parity of β(p) is computed first. A path of odd
-parity flips position i_1 and is charged |α_{i_1}|, and a path of even
+parity flips position i_1 and is charged \|α_{i_1}|, and a path of even
 parity is charged 0, both through the rate-0 update. Then with
 T = min(L, Nv) the node makes T - 1 splits, t = 2 to T. In split t,
 candidate 2q keeps β(q) at cost 0, and candidate 2q + 1 flips positions i_t
 and i_1 together (those of e(q)) at a cost of:
 
-- |α_{i_t}| + |α_{i_1}| when i_1 of path q agrees with its hard decision
-- |α_{i_t}| - |α_{i_1}| when it does not
+- \|α_{i_t}| + \|α_{i_1}| when i_1 of path q agrees with its hard decision
+- \|α_{i_t}| - \|α_{i_1}| when it does not
 
 The cost is never negative and at most 254. Position i_t is never flipped
 before split t, and every path leaves the node with even parity.
@@ -334,8 +334,8 @@ Path  Metric  α                   β         i_1, i_2, i_3, i_4       Cost
 
 Path 0 has odd parity, so it flips position 3 (β = 0 1 0 1) and is charged
 1, and the rate-0 update leaves metrics 0 and 2. In split 2, path 0's i_1
-disagrees with its hard decision, so its flip costs |α_1| - |α_3| = 1,
-while path 1's flip costs |α_2| + |α_3| = 5. The candidates are 0, 1, 2
+disagrees with its hard decision, so its flip costs \|α_1| - \|α_3| = 1,
+while path 1's flip costs \|α_2| + \|α_3| = 5. The candidates are 0, 1, 2
 and 7, all four survive, and the new paths are:
 
 ====  =============  ========  ======  =============
