@@ -694,30 +694,12 @@ and the test or run that covers it. C5 closes P6 and C7 follows up P2.
      - low
      - Both are reset.
      - the tests of C2
-   * - C18
-     - ``first_index`` stood in three copies, in ``rsl_seq_table``,
-       ``rsl_seq_merge`` and ``rsl_seq_complete``.
-     - cosmetic
-     - One function in ``rsl_seq_pkg`` over a vector of the full table,
-       which a smaller table passes zero-extended. Synthesis gives the same
-       127,969 cells, 24,167 registers and +203.1 ps as before.
-     - ``seq_*``, ``make synth TOP=rsl_slot_seq``
-   * - C19
-     - Of the three assertions of ``rsl_seq_check``, only the RNTI-count one
-       had been shown to fire on a planted fault.
-     - low
-     - Mutants m301 (a decode with no counting slot) and m302 (two sizes
-       of one length) make the other two fire.
-     - ``make mutants``: both killed by ``seq_random`` through the
-       assertion's own message
 
 Code review of release 1.0
 --------------------------
 
 Release 1.0 was read once more as a whole, with the testbenches, models and
-documents in scope. The rows below are the findings in the testbenches,
-models and documents. Rows of the other findings of this review are kept with
-their own changes.
+documents in scope.
 
 .. list-table::
    :header-rows: 1
@@ -773,7 +755,9 @@ their own changes.
        never waited behind the other context's abort.
      - low
      - Each slot context can expire once a run, both in one run and both in
-       one cycle.
+       one cycle. A slot expires at most once, and each context carries one
+       slot a run, so this covers every expiry of the protocol
+       (Verification, Model checking).
      - ``make model`` (``dispatch_pipeline``, 281,680 states)
    * - G5
      - Row P3 cited line numbers of ``rsl_seq_table`` from before its
@@ -781,6 +765,28 @@ their own changes.
      - cosmetic
      - P3 names the modules and signals.
      - none needed
+   * - G6
+     - ``first_index`` stood in three copies, in ``rsl_seq_table``,
+       ``rsl_seq_merge`` and ``rsl_seq_complete``.
+     - cosmetic
+     - One function in ``rsl_seq_pkg`` over a vector of the full table,
+       which a smaller table passes zero-extended. Synthesis gives the same
+       127,969 cells, 24,167 registers and +203.1 ps as before.
+     - ``seq_*``, ``make synth TOP=rsl_slot_seq``
+   * - G7
+     - Of the three assertions of ``rsl_seq_check``, only the RNTI-count one
+       had been shown to fire on a planted fault.
+     - low
+     - Mutants m301 (a decode with no counting slot) and m302 (two sizes
+       of one length) make the other two fire.
+     - ``make mutants``: both killed by ``seq_random`` through the
+       assertion's own message
+   * - G8
+     - The two sorter proof harnesses, ``sort_formal.sv`` and
+       ``sort_select_formal.sv``, each carried a copy of the reference sort.
+     - cosmetic
+     - Both use one reference module, ``formal/sort/sort_reference.sv``.
+     - ``make formal`` (the sort tasks)
 
 Review of the fast-node plan
 ----------------------------
