@@ -713,7 +713,7 @@ module tb_crc_node;
           end
           // The frame stops on its own check of the alive bits
           if (waiting_stop[f] && pulses[f].size() == 0) begin
-            if (alive_any[f] == '0) early_stops++;
+            if (alive_any[f] === '0) early_stops++;
             else begin
               $display("FAIL cycle %0d: frame %0d has a path alive past the killing bit", cycle, f);
               errors++;
@@ -734,7 +734,12 @@ module tb_crc_node;
       end
     end
 
-    if (out_valid) begin
+    if ($isunknown(out_valid)) begin
+      $display("FAIL cycle %0d: final valid unknown", cycle);
+      errors++;
+    end
+
+    if (out_valid === 1'b1) begin
       final_expect_t expected;
       if (finals.size() == 0 || finals[0].due != cycle) begin
         $display("FAIL cycle %0d: unexpected final result", cycle);
@@ -742,7 +747,7 @@ module tb_crc_node;
       end else begin
         expected = finals.pop_front();
         finals_seen++;
-        if (out_frame != FRAME_W'(expected.frame) || out_ok_mask !== expected.ok_mask ||
+        if (out_frame !== FRAME_W'(expected.frame) || out_ok_mask !== expected.ok_mask ||
             out_metric !== expected.metric || out_payload !== expected.payload ||
             out_winner_valid !== expected.winner_valid ||
             (expected.winner_valid && out_winner !== expected.winner)) begin
@@ -756,7 +761,7 @@ module tb_crc_node;
         if (expected.winner_valid) winners_seen++;
         if (expected.must_pass != '0) begin
           passes_checked++;
-          if (!out_winner_valid) begin
+          if (out_winner_valid !== 1'b1) begin
             $display("FAIL cycle %0d: the true codeword did not pass", cycle);
             errors++;
           end

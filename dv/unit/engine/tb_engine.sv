@@ -240,6 +240,10 @@ module tb_engine #(
       $display("FAIL outcome valid unknown");
       errors++;
     end
+    if (i_rst_n && $isunknown(frames_busy)) begin
+      $display("FAIL frames busy %b", frames_busy);
+      errors++;
+    end
     if (i_rst_n && outcome_valid && outcome_ready) begin
       int c;
       c = case_of(outcome.tag);

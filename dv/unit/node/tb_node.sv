@@ -184,7 +184,11 @@ module tb_node;
         errors++;
         void'(in_flight.pop_front());
       end
-      if (out_valid) begin
+      if ($isunknown(out_valid)) begin
+        $display("FAIL cycle %0d: result valid unknown", cycle);
+        errors++;
+      end
+      if (out_valid === 1'b1) begin
         if (in_flight.size() == 0 || in_flight[0].due != cycle) begin
           $display("FAIL cycle %0d: result of frame %0d not expected", cycle, out_frame);
           errors++;
@@ -193,7 +197,7 @@ module tb_node;
           int      size;
           expected = in_flight.pop_front();
           size = 1 << expected.stage;
-          if (out_frame != expected.frame || out_stage != expected.stage) begin
+          if (out_frame !== expected.frame || out_stage !== expected.stage) begin
             $display("FAIL cycle %0d: frame %0d stage %0d, expected frame %0d stage %0d", cycle,
                      out_frame, out_stage, expected.frame, expected.stage);
             errors++;

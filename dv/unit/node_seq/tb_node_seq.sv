@@ -564,7 +564,7 @@ module node_seq_bench
   // CRC consumer with random back-pressure
   always @(negedge clk) begin
     crc_ready <= 1'b0;
-    if (rst_n && crc_valid && !flush) begin
+    if (rst_n && crc_valid === 1'b1 && !flush) begin
       if (crc_delay > 0) begin
         crc_delay--;
         count_crc_wait++;
@@ -606,7 +606,17 @@ module node_seq_bench
   // Rate-1 nodes give no penalty
   logic penalty_allowed = 1'b0;
   always @(posedge clk) begin
-    if (rst_n && penalty_valid && !penalty_allowed) fail("penalty pulse with none expected");
+    if (rst_n && penalty_valid === 1'b1 && !penalty_allowed) begin
+      fail("penalty pulse with none expected");
+    end
+  end
+
+  // Known handshakes
+  always @(posedge clk) begin
+    if (rst_n && $isunknown({busy, penalty_valid, sort_ready, done, crc_valid})) begin
+      fail($sformatf("busy %b penalty %b sort ready %b done %b CRC valid %b", busy, penalty_valid,
+                     sort_ready, done, crc_valid));
+    end
   end
 
   // Waits for the penalty, sort-ready or done output within the watchdog

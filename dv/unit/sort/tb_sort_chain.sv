@@ -118,7 +118,11 @@ module tb_sort_chain;
 
   // The harness checks every result, and so does this count
   always @(posedge clk) begin
-    if (rst_n && u_harness.out_valid) begin
+    if (rst_n && $isunknown(u_harness.out_valid)) begin
+      $display("FAIL %0t: result valid unknown", $time);
+      errors++;
+    end
+    if (rst_n && u_harness.out_valid === 1'b1) begin
       checked++;
       if (chain_history[1]) chained++;
       if (chain_history[1] && chain_history[3]) chained_twice++;
@@ -126,6 +130,24 @@ module tb_sort_chain;
         $display("FAIL %0t: result of a %0s request is not the sort of its source", $time,
                  chain_history[1] ? "chained" : "frame");
         errors++;
+      end
+
+      // Unknown bits are tested here because the harness's reference compares
+      // with != and lets them through
+      if ($isunknown({u_harness.out_frame, u_harness.out_active})) begin
+        $display("FAIL %0t: result frame %b active %b", $time, u_harness.out_frame,
+                 u_harness.out_active);
+        errors++;
+      end
+      for (int j = 0; j < LIST_SIZE; j++) begin
+        if (u_harness.out_active[j] === 1'b1 &&
+            $isunknown({u_harness.out_parent[j], u_harness.out_bit[j], u_harness.out_metric[j],
+                        u_harness.out_next_cost[j], u_harness.out_next_cost_bit[j]})) begin
+          $display("FAIL %0t: survivor %0d is %b/%b metric %b next cost %b/%b", $time, j,
+                   u_harness.out_parent[j], u_harness.out_bit[j], u_harness.out_metric[j],
+                   u_harness.out_next_cost[j], u_harness.out_next_cost_bit[j]);
+          errors++;
+        end
       end
     end
     if (rst_n && u_harness.started && u_select_harness.result_same !== 1'b1) begin
