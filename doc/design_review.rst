@@ -722,7 +722,9 @@ documents in scope.
        unknown tests in ``tb_top``, its bus models, ``tb_core`` and the unit
        benches). The bus models and benches also fail on an unknown valid or
        ready, and captured outputs stay four-state. Comparisons of the
-       testbench's own values are unchanged.
+       testbench's own values are unchanged. The benches added for the
+       fast nodes follow the same rule (``tb_crc_node``, ``tb_node``,
+       ``tb_node_seq``, ``tb_sort_chain`` and the engine bench's waits).
      - mutant m202 (the writer's slot counts without reset,
        ``top_review_expiry_job``), which the previous benches let pass, and
        m201 (``CNT_SHARED`` without reset, ``top_dedup_rnti``) and m203 (an

@@ -350,7 +350,7 @@ module tb_engine #(
     @(negedge i_clk);
     abort_valid = 1'b0;
     busy_length = 0;
-    while (abort_busy) begin
+    while (abort_busy !== 1'b0 && busy_length <= 8) begin
       busy_length++;
       @(negedge i_clk);
     end
