@@ -1,15 +1,17 @@
 // Traversal controller and path state of one frame context.
 //
-// The controller walks the SC tree of its decode one operation at a time and
-// asks the engine for the PE group, leaf unit, sorter or final port it needs.
-// Rate-0 nodes are computed but not descended, and only the next user of the
-// metrics waits for their penalty. A leaf pair runs its two bits through the
-// frozen update or the sorter, and its completion starts the next operation
-// in the same cycle. The path metrics are kept in rsl_sc_frame_metric.
+// The controller walks the SC tree of its decode one operation at a time
+// (rsl_sc_frame_walk) and asks the engine for the PE group, leaf unit, sorter
+// or final port it needs. A leaf pair runs its two bits through the frozen
+// update or the sorter. In fast mode a repetition, rate-1 or SPC node goes to
+// the node sequencer (in rsl_sc_frame_sort), which gives us its penalty and
+// split costs, and we run its chain of splits and hand its bits to the CRC
+// unit at the end.
 module rsl_sc_frame
   import rsl_pkg::A_MAX, rsl_pkg::A_W, rsl_pkg::K_MAX, rsl_pkg::K_W;
   import rsl_pkg::LLR_W, rsl_pkg::N_LOG_W, rsl_pkg::PM_W, rsl_pkg::RNTI_SLOTS;
-  import rsl_pkg::FROZEN_NODE_STAGE_LO, rsl_pkg::frozen_node_offset;
+  import rsl_pkg::COST_W, rsl_pkg::NODE_LLRS, rsl_pkg::NODE_POS_W, rsl_pkg::NODE_MAG_W;
+  import rsl_pkg::node_type_e, rsl_pkg::NODE_REP, rsl_pkg::NODE_RATE1, rsl_pkg::NODE_SPC;
   import rsl_pkg::code_tables_t, rsl_pkg::dec_job_t, rsl_pkg::dec_outcome_t, rsl_pkg::dec_tag_t;
   import rsl_pkg::OUTCOME_ERROR, rsl_pkg::OUTCOME_NODCI, rsl_pkg::OUTCOME_OK;
 #(
@@ -21,7 +23,8 @@ module rsl_sc_frame
     localparam int PATH_W = $clog2(LIST_SIZE),
     localparam int OP_ROWS = (1 << LOG_N_MAX) / (2 * ROW_LLRS),
     localparam int ROW_W = (OP_ROWS > 1) ? $clog2(OP_ROWS) : 1,
-    localparam int UNIT_W = $clog2($clog2(ROW_LLRS) + 3)
+    localparam int UNIT_W = $clog2($clog2(ROW_LLRS) + 3),
+    localparam int COUNT_W = NODE_POS_W + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -41,26 +44,29 @@ module rsl_sc_frame
     output logic         o_release,
 
     // Requests
-    output logic                            o_req_valid,
-    output logic                            o_req_sort,
-    output logic                            o_req_leaf,
-    output logic [   UNIT_W-1:0]            o_req_unit,
-    input  logic                            i_grant,
-    output logic [  N_LOG_W-1:0]            o_fetch_stage,
-    output logic [    ROW_W-1:0]            o_fetch_row,
-    output logic                            o_fetch_kind_g,
-    output logic                            o_fetch_first,
-    output logic                            o_fetch_last,
-    output logic                            o_fetch_rate0,
-    output logic                            o_fetch_mother,
-    output logic [  N_LOG_W-1:0]            o_n_log2,
-    output logic [LIST_SIZE-1:0][ PM_W-1:0] o_sort_metric,
-    output logic [LIST_SIZE-1:0][LLR_W-1:0] o_sort_llr,
-    output logic [LIST_SIZE-1:0]            o_sort_active,
-    output logic                            o_sort_chain,
+    output logic                               o_req_valid,
+    output logic                               o_req_sort,
+    output logic                               o_req_leaf,
+    output logic [      UNIT_W-1:0]            o_req_unit,
+    input  logic                               i_grant,
+    output logic [     N_LOG_W-1:0]            o_fetch_stage,
+    output logic [       ROW_W-1:0]            o_fetch_row,
+    output logic                               o_fetch_kind_g,
+    output logic                               o_fetch_first,
+    output logic                               o_fetch_last,
+    output logic                               o_fetch_rate0,
+    output logic                               o_fetch_node,
+    output logic                               o_fetch_mother,
+    output logic [     N_LOG_W-1:0]            o_n_log2,
+    output logic [   LIST_SIZE-1:0][ PM_W-1:0] o_sort_metric,
+    output logic [   LIST_SIZE-1:0][COST_W-1:0] o_sort_cost,
+    output logic [   LIST_SIZE-1:0]            o_sort_cost_bit,
+    output logic [   LIST_SIZE-1:0]            o_sort_active,
+    output logic                               o_sort_chain,
 
-    // Second-bit LLRs by sort candidate
-    output logic [2*LIST_SIZE-1:0][LLR_W-1:0] o_sort_next_llr,
+    // Next sort's cost by candidate of this sort
+    output logic [2*LIST_SIZE-1:0][COST_W-1:0] o_sort_next_cost,
+    output logic [2*LIST_SIZE-1:0]             o_sort_next_cost_bit,
 
     // Sorter result of this frame
     input  logic                             i_sort_valid,
@@ -70,6 +76,7 @@ module rsl_sc_frame
     input  logic [LIST_SIZE-1:0]             i_sort_active,
     input  logic [LIST_SIZE-1:0][ LLR_W-1:0] i_sort_next_llr,
     output logic [      K_W-1:0]             o_info_index,
+    output logic                             o_node_sort,
 
     // Leaf unit result of this frame
     input logic                            i_leaf_valid,
@@ -77,30 +84,48 @@ module rsl_sc_frame
     input logic [LIST_SIZE-1:0][LLR_W-1:0] i_llr1_zero,
     input logic [LIST_SIZE-1:0][LLR_W-1:0] i_llr1_one,
 
-    // Rate-0 penalty of this frame
+    // Row sums of this frame: rate-0 penalties, or a repetition node's sums
     input logic                                i_penalty_valid,
     input logic                                i_penalty_first,
     input logic                                i_penalty_last,
     input logic [LIST_SIZE-1:0][PENALTY_W-1:0] i_penalty,
+    input logic [LIST_SIZE-1:0][PENALTY_W-1:0] i_penalty_pos,
+
+    // Node unit result of this frame, and a drop of its row
+    input  logic                                                i_unit_valid,
+    input  logic [LIST_SIZE-1:0][NODE_LLRS-1:0]                 i_unit_beta,
+    input  logic [LIST_SIZE-1:0]                                i_unit_parity,
+    input  logic [LIST_SIZE-1:0][LIST_SIZE-1:0][NODE_POS_W-1:0] i_unit_pos,
+    input  logic [LIST_SIZE-1:0][LIST_SIZE-1:0][NODE_MAG_W-1:0] i_unit_mag,
+    output logic                                                o_node_drop,
 
     // Path memory control
-    output logic                             o_pm_init,
-    output logic                             o_pm_remap_valid,
-    output logic [LIST_SIZE-1:0][PATH_W-1:0] o_pm_remap_parent,
-    output logic [LIST_SIZE-1:0]             o_pm_remap_active,
-    output logic                             o_pm_done_valid,
-    output logic [  N_LOG_W-1:0]             o_pm_done_stage,
-    output logic [  N_LOG_W-1:0]             o_pm_done_target,
-    output logic [LIST_SIZE-1:0][       1:0] o_pm_done_beta,
+    output logic                                o_pm_init,
+    output logic                                o_pm_remap_valid,
+    output logic [LIST_SIZE-1:0][   PATH_W-1:0] o_pm_remap_parent,
+    output logic [LIST_SIZE-1:0]                o_pm_remap_active,
+    output logic                                o_pm_done_valid,
+    output logic [  N_LOG_W-1:0]                o_pm_done_stage,
+    output logic [  N_LOG_W-1:0]                o_pm_done_target,
+    output logic [LIST_SIZE-1:0][NODE_LLRS-1:0] o_pm_done_beta,
 
     // CRC unit
-    input  logic [ LIST_SIZE-1:0]           i_alive_any,
-    output logic [ LIST_SIZE-1:0][PM_W-1:0] o_final_metric,
-    output logic [ LIST_SIZE-1:0]           o_final_active,
-    input  logic                            i_final_valid,
-    input  logic [RNTI_SLOTS-1:0]           i_final_ok_mask,
-    input  logic [      PM_W-1:0]           i_final_metric,
-    input  logic [     A_MAX-1:0]           i_final_payload,
+    input  logic [ LIST_SIZE-1:0]                i_alive_any,
+    input  logic                                 i_crc_applied,
+    input  logic                                 i_crc_idle,
+    output logic                                 o_crc_valid,
+    input  logic                                 i_crc_ready,
+    output logic [       K_W-1:0]                o_crc_index,
+    output logic [   COUNT_W-1:0]                o_crc_count,
+    output logic [ LIST_SIZE-1:0][NODE_LLRS-1:0] o_crc_u,
+    output logic [ LIST_SIZE-1:0][   PATH_W-1:0] o_crc_map,
+    output logic [ LIST_SIZE-1:0]                o_crc_active,
+    output logic [ LIST_SIZE-1:0][     PM_W-1:0] o_final_metric,
+    output logic [ LIST_SIZE-1:0]                o_final_active,
+    input  logic                                 i_final_valid,
+    input  logic [RNTI_SLOTS-1:0]                i_final_ok_mask,
+    input  logic [      PM_W-1:0]                i_final_metric,
+    input  logic [     A_MAX-1:0]                i_final_payload,
 
     // Outcome
     output logic         o_done,
@@ -110,18 +135,16 @@ module rsl_sc_frame
 
   localparam int N_MAX = 1 << LOG_N_MAX;
   localparam int GROUPS = $clog2(ROW_LLRS);
-  localparam int ROW_STAGE = GROUPS + 1;
   localparam logic [UNIT_W-1:0] UNIT_LEAF = UNIT_W'(GROUPS);
   localparam logic [UNIT_W-1:0] UNIT_SORT = UNIT_W'(GROUPS + 1);
   localparam logic [UNIT_W-1:0] UNIT_FINAL = UNIT_W'(GROUPS + 2);
-  localparam int INDEX_W = LOG_N_MAX - 1;
   localparam int FLUSH_CYCLES = 4;
   localparam int FINAL_DELAY = 2;
   localparam int MAG_W = LLR_W - 1;
-  localparam int NODE_SLOTS = 1 << INDEX_W;
   localparam int INFO_SLOTS = (N_MAX < K_MAX) ? N_MAX : 1 << K_W;
   localparam int INFO_INDEX_W = $clog2(INFO_SLOTS);
   localparam int INFO_ROWS = (K_MAX < INFO_SLOTS) ? K_MAX : INFO_SLOTS;
+  localparam int SUM_W = rsl_pkg::NODE_SUM_W;
 
   typedef enum logic [3:0] {
     FS_IDLE,
@@ -130,6 +153,8 @@ module rsl_sc_frame
     FS_LEAF_WAIT,
     FS_BIT,
     FS_SORT_WAIT,
+    FS_NODE,
+    FS_NODE_SORT,
     FS_FINAL,
     FS_FINAL_WAIT,
     FS_STOP,
@@ -139,258 +164,159 @@ module rsl_sc_frame
 
   frame_state_e                             state_r;
   frame_state_e                             state_nxt;
-  // Copies of two state decodes, kept as flops because the sort request
-  // feeds the sorter's input select late in the cycle
+  // Copies of state decodes, kept as flops because the sort request feeds
+  // the sorter's input select late in the cycle
   logic                                     in_bit_r;
   logic                                     in_sort_wait_r;
+  logic                                     in_node_r;
+  logic                                     in_node_sort_r;
   // Waiting for a first bit whose second bit is an information bit, so its
   // result starts a chained sort
   logic                                     chain_wait_r;
 
   // Decode context
-  logic         [   N_LOG_W-1:0]            n_log2_r;
   logic         [       A_W-1:0]            a_r;
   dec_tag_t                                 tag_r;
   logic                                     early_term_r;
-  logic         [     N_MAX-1:0]            frozen_r;
-  // Both tables span every value of their index, the tops read as zero
-  logic         [NODE_SLOTS-1:0]            frozen_node_r;
+  logic                                     fast_r;
   logic         [INFO_SLOTS-1:0][  K_W-1:0] info_index_r;
 
-  // Traversal
-  logic         [   N_LOG_W-1:0]            op_stage_r;
-  logic         [   INDEX_W-1:0]            op_index_r;
-  logic                                     op_kind_g_r;
-  logic         [     ROW_W-1:0]            op_row_r;
-  logic                                     hold_r;
+  // Leaf pair and information count
   logic                                     bit_r;
   logic         [       K_W-1:0]            info_count_r;
+  logic         [ LIST_SIZE-1:0][MAG_W-1:0] bit_cost;
 
   // Paths
   logic         [ LIST_SIZE-1:0][ PM_W-1:0] metric;
   logic         [ LIST_SIZE-1:0]            active;
-  logic         [ LIST_SIZE-1:0][LLR_W-1:0] llr1_zero_r;
-  logic         [ LIST_SIZE-1:0][LLR_W-1:0] llr1_one_r;
-  logic         [ LIST_SIZE-1:0][LLR_W-1:0] bit_llr_r;
-  logic         [ LIST_SIZE-1:0][MAG_W-1:0] bit_cost_r;
-  logic         [ LIST_SIZE-1:0]            first_bit_r;
-
-  // Rate-0 penalties
   logic                                     rate0_pending;
   logic                                     metric_busy;
 
+  // Fast node
+  logic                                     sums_to_node_r;
+  logic                                     node_start;
+  logic                                     node_complete;
+  logic         [   K_W-1:0]                node_count;
+  logic                                     ns_penalty_valid;
+  logic         [ LIST_SIZE-1:0][SUM_W-1:0] ns_penalty;
+  logic                                     ns_sort_ready;
+  logic                                     ns_sort_more;
+  logic                                     ns_done;
+  logic                                     ns_busy;
+
   // Stop and outcome
+  logic                                     crc_bit;
+  logic                                     et_check;
+  logic                                     et_stop;
   logic         [    ET_DELAY:0]            et_check_r;
-  logic                                     owns_mother_r;
-  logic                                     release_r;
   logic         [           2:0]            wait_r;
   dec_outcome_t                             outcome_r;
 
-  // Offset of a stage in our own all-frozen node flags, which hold stages up
-  // to LOG_N_MAX - 1 only
-  function automatic int node_base(input int stage);
-    int base;
-    base = 0;
-    for (int s = FROZEN_NODE_STAGE_LO; s < stage; s++) base += N_MAX >> s;
-    return base;
-  endfunction
+  // Tree walk
+  logic                          leaf_request;
+  logic                          op_request;
+  logic                          op_grant;
+  logic       [   UNIT_W-1:0]   walk_group;
+  logic                          view_last;
+  logic                          view_kind_g;
+  logic                          leaf_next;
+  logic                          view_rate0;
+  logic                          view_fast;
+  logic                          view_rep;
+  node_type_e                    node_type;
+  logic       [  N_LOG_W-1:0]   node_stage;
+  logic       [            1:0] pair_frozen;
+  logic                          root_done;
+  logic                          complete_leaf;
+  logic                          hold;
 
-  function automatic logic [INDEX_W-1:0] node_offset(input logic [N_LOG_W-1:0] stage);
-    logic [INDEX_W-1:0] offset;
-    offset = '0;
-    for (int s = FROZEN_NODE_STAGE_LO; s < LOG_N_MAX; s++) begin
-      if (stage == N_LOG_W'(s)) offset = INDEX_W'(node_base(s));
-    end
-    return offset;
-  endfunction
+  rsl_sc_frame_walk #(
+      .LOG_N_MAX(LOG_N_MAX),
+      .ROW_LLRS (ROW_LLRS)
+  ) u_walk (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (i_start),
+      .i_tables       (i_tables),
+      .i_fast         (i_job.fast_nodes),
+      .i_flush        (i_flush),
+      .i_stop         (et_stop),
+      .o_owns_mother  (o_owns_mother),
+      .o_release      (o_release),
+      .i_op_state     (state_r == FS_OP),
+      .i_leaf_request (leaf_request),
+      .i_rate0_pending(rate0_pending),
+      .i_metric_busy  (metric_busy),
+      .i_complete_leaf(complete_leaf),
+      .i_node_complete(node_complete),
+      .i_grant        (i_grant),
+      .o_op_request   (op_request),
+      .o_op_grant     (op_grant),
+      .o_hold         (hold),
+      .o_group        (walk_group),
+      .o_fetch_stage  (o_fetch_stage),
+      .o_fetch_row    (o_fetch_row),
+      .o_fetch_kind_g (view_kind_g),
+      .o_fetch_first  (o_fetch_first),
+      .o_fetch_last   (view_last),
+      .o_fetch_rate0  (o_fetch_rate0),
+      .o_fetch_node   (o_fetch_node),
+      .o_fetch_mother (o_fetch_mother),
+      .o_n_log2       (o_n_log2),
+      .o_leaf_next    (leaf_next),
+      .o_rate0        (view_rate0),
+      .o_fast         (view_fast),
+      .o_rep          (view_rep),
+      .o_node_type    (node_type),
+      .o_node_stage   (node_stage),
+      .o_node_count   (node_count),
+      .o_pair_frozen  (pair_frozen),
+      .o_root_done    (root_done),
+      .o_done_valid   (o_pm_done_valid),
+      .o_done_stage   (o_pm_done_stage),
+      .o_done_target  (o_pm_done_target)
+  );
 
-  function automatic logic [N_LOG_W-1:0] trailing_ones(input logic [INDEX_W-1:0] index);
-    logic [N_LOG_W-1:0] count;
-    logic               run;
-    count = '0;
-    run   = 1'b1;
-    for (int i = 0; i < INDEX_W; i++) begin
-      run = run && index[i];
-      if (run) count = count + 1'b1;
-    end
-    return count;
-  endfunction
-
-  function automatic logic [UNIT_W-1:0] group_of(input logic [N_LOG_W-1:0] stage);
-    if (stage >= N_LOG_W'(ROW_STAGE)) return '0;
-    return UNIT_W'(N_LOG_W'(ROW_STAGE) - stage);
-  endfunction
-
-  // Decision cost of bit 0, registered with the bit's LLR
-  function automatic logic [LIST_SIZE-1:0][MAG_W-1:0] zero_cost(
-      input logic [LIST_SIZE-1:0][LLR_W-1:0] llr);
-    logic [LIST_SIZE-1:0][MAG_W-1:0] cost;
-    logic [MAG_W-1:0] magnitude;
-    for (int p = 0; p < LIST_SIZE; p++) begin
-      magnitude = MAG_W'(-llr[p]);
-      cost[p]   = llr[p][LLR_W-1] ? magnitude : '0;
-    end
-    return cost;
-  endfunction
+  assign o_fetch_kind_g = view_kind_g;
+  assign o_fetch_last   = view_last;
 
   // Leaf pair
-  // Frozen flags of the pair, looked up when its stage-1 node is written
-  logic [          1:0] pair_frozen_r;
   logic                 bit_frozen;
   logic                 second_frozen;
   logic                 frozen_update;
   logic                 sort_result;
-  logic [LIST_SIZE-1:0] first_bit_picked;
+  logic                 leaf_result;
 
-  assign bit_frozen    = bit_r ? pair_frozen_r[1] : pair_frozen_r[0];
-  assign second_frozen = pair_frozen_r[1];
+  assign bit_frozen    = bit_r ? pair_frozen[1] : pair_frozen[0];
+  assign second_frozen = pair_frozen[1];
   assign frozen_update = in_bit_r && !metric_busy && bit_frozen;
-  assign sort_result   = in_sort_wait_r && i_sort_valid;
+  assign leaf_result   = in_sort_wait_r && i_sort_valid;
+  assign sort_result   = (in_sort_wait_r || in_node_sort_r) && i_sort_valid;
 
-  always_comb begin
-    for (int j = 0; j < LIST_SIZE; j++) begin
-      first_bit_picked[j] = first_bit_r[i_sort_parent[j]];
-    end
-  end
-
-  // Node completion and the operation after it. A leaf pair climbs from
-  // stage 1 and a rate-0 node from its own stage, computed apart so the leaf
-  // path never depends on the operation it starts.
-  logic                      complete;
-  logic                      complete_leaf;
-  logic [LIST_SIZE-1:0][1:0] complete_beta;
-  logic [  N_LOG_W-1:0]      leaf_climb;
-  logic [  N_LOG_W-1:0]      leaf_top_r;
-  logic                      leaf_root_done_r;
-  logic [  INDEX_W-1:0]      leaf_next_index_r;
-  logic [  N_LOG_W-1:0]      leaf_top;
-  logic                      leaf_root_done;
-  logic [  N_LOG_W-1:0]      leaf_next_stage;
-  logic [  INDEX_W-1:0]      leaf_next_index;
-  logic [  N_LOG_W-1:0]      rate0_climb;
-  logic [  N_LOG_W-1:0]      rate0_top;
-  logic                      rate0_root_done;
-  logic [  N_LOG_W-1:0]      rate0_next_stage;
-  logic [  INDEX_W-1:0]      rate0_next_index;
-  logic                      root_done;
-  logic [  N_LOG_W-1:0]      next_stage;
-  logic [  INDEX_W-1:0]      next_index;
-  logic [  N_LOG_W-1:0]      top_stage;
-
-  // Current operation, or the one a leaf completion starts in this cycle
-  logic [  N_LOG_W-1:0]      view_stage;
-  logic [  INDEX_W-1:0]      view_index;
-  logic                      view_kind_g;
-  logic [    ROW_W-1:0]      view_row;
-  logic                      view_op;
-  logic [  N_LOG_W-1:0]      view_child;
-  logic                      view_last;
-  logic                      view_rate0;
-  logic                      op_grant;
-  logic                      rate0_complete;
-
-  // Where a pair climbs to, worked out when its stage-1 node is written
-  assign leaf_climb = trailing_ones(view_index);
-
-  // The last-row and rate-0 flags of the operation a leaf completion starts
-  // and of the current one are both looked up from registers. The
-  // completion settles late and only picks one.
-  logic leaf_view;
-  logic leaf_view_last;
-  logic leaf_view_rate0;
-  logic op_view_last;
-  logic op_view_rate0;
-
-  function automatic logic [ROW_W-1:0] rows_last(input logic [N_LOG_W-1:0] stage);
-    if (stage < N_LOG_W'(ROW_STAGE)) return '0;
-    return ROW_W'((1 << (stage - N_LOG_W'(ROW_STAGE))) - 1);
-  endfunction
-
-  function automatic logic node_rate0(input logic [NODE_SLOTS-1:0] flags,
-                                      input logic [N_LOG_W-1:0] child,
-                                      input logic [INDEX_W-1:0] index);
-    return child >= N_LOG_W'(FROZEN_NODE_STAGE_LO) && flags[node_offset(child)+index];
-  endfunction
-
-  always_comb begin
-    leaf_view       = complete_leaf && !leaf_root_done;
-    leaf_view_last  = rows_last(leaf_next_stage) == '0;
-    leaf_view_rate0 = node_rate0(frozen_node_r, leaf_top_r, leaf_next_index_r);
-    op_view_last    = op_row_r == rows_last(op_stage_r);
-    op_view_rate0   = node_rate0(frozen_node_r, op_stage_r - 1'b1, op_index_r);
-
-    view_child      = view_stage - 1'b1;
-    view_last       = leaf_view ? leaf_view_last : op_view_last;
-    view_rate0      = leaf_view ? leaf_view_rate0 : op_view_rate0;
-  end
-
-  always_comb begin
-    complete_leaf = 1'b0;
-    complete_beta = '0;
-    if (frozen_update && bit_r) begin
-      complete_leaf = 1'b1;
-      for (int j = 0; j < LIST_SIZE; j++) complete_beta[j] = {1'b0, first_bit_r[j]};
-    end else if (sort_result && bit_r) begin
-      complete_leaf = 1'b1;
-      for (int j = 0; j < LIST_SIZE; j++) begin
-        complete_beta[j] = {i_sort_bit[j], first_bit_picked[j] ^ i_sort_bit[j]};
-      end
-    end
-
-    leaf_top = leaf_top_r;
-    leaf_root_done = leaf_root_done_r;
-    leaf_next_stage = leaf_top_r + 1'b1;
-    leaf_next_index = leaf_next_index_r;
-  end
-
-  always_comb begin
-    // A rate-0 node never completes with a leaf, so its climb starts from
-    // the operation registers
-    rate0_complete = op_grant && view_last && view_rate0;
-    rate0_climb = trailing_ones(op_index_r);
-    rate0_top = op_stage_r - 1'b1 + rate0_climb;
-    rate0_root_done = rate0_top >= n_log2_r;
-    rate0_next_stage = rate0_top + 1'b1;
-    rate0_next_index = (op_index_r >> rate0_climb) | INDEX_W'(1);
-
-    complete = complete_leaf || rate0_complete;
-    root_done = complete_leaf ? leaf_root_done : rate0_root_done;
-    next_stage = complete_leaf ? leaf_next_stage : rate0_next_stage;
-    next_index = complete_leaf ? leaf_next_index : rate0_next_index;
-    top_stage = complete_leaf ? leaf_top : rate0_top;
-  end
-
-  always_comb begin
-    if (leaf_view) begin
-      view_op     = 1'b1;
-      view_stage  = leaf_next_stage;
-      view_index  = leaf_next_index;
-      view_kind_g = 1'b1;
-      view_row    = '0;
-    end else begin
-      view_op     = (state_r == FS_OP) && !hold_r;
-      view_stage  = op_stage_r;
-      view_index  = op_index_r;
-      view_kind_g = op_kind_g_r;
-      view_row    = op_row_r;
-    end
-  end
+  // Leaf pair completion, which starts the next operation in the same cycle
+  assign complete_leaf = (frozen_update || leaf_result) && bit_r;
 
   // Requests
+  logic leaf_chain;
+  logic node_chain;
   logic sort_chain;
+  logic leaf_sort_request;
+  logic node_sort_request;
   logic sort_request;
-  logic leaf_request;
   logic final_request;
-  logic op_request;
+  logic crc_settled;
 
-  assign sort_chain = chain_wait_r && i_sort_valid;
-  assign sort_request = (in_bit_r && !metric_busy && !bit_frozen) || sort_chain;
-  assign leaf_request = (state_r == FS_LEAF) && !hold_r;
-  assign final_request = (state_r == FS_FINAL) && !metric_busy && (wait_r == '0);
-  // A rate-0 node waits until the rows of the one before have come back, so
-  // its own rows add onto settled metrics, and right after a leaf, as both
-  // would complete at once
-  assign op_request = view_op && !(view_rate0 && (complete_leaf || rate0_pending));
+  // A leaf bit reaches the CRC unit behind a node's bits, so it waits while
+  // the node's hand-off does
+  assign leaf_chain = chain_wait_r && i_sort_valid;
+  assign node_chain = in_node_sort_r && i_sort_valid && ns_sort_more;
+  assign sort_chain = leaf_chain || node_chain;
+  assign leaf_sort_request = in_bit_r && !metric_busy && !bit_frozen && !o_crc_valid;
+  assign node_sort_request = in_node_r && ns_sort_ready && !metric_busy;
+  assign sort_request = leaf_sort_request || node_sort_request || sort_chain;
+  assign leaf_request = (state_r == FS_LEAF) && !hold;
+  assign crc_settled = !fast_r || (i_crc_idle && !o_crc_valid && !i_crc_applied);
+  assign final_request = (state_r == FS_FINAL) && !metric_busy && (wait_r == '0) && crc_settled;
 
   always_comb begin
     o_req_valid = op_request || leaf_request || sort_request || final_request;
@@ -402,57 +328,30 @@ module rsl_sc_frame
     end else if (final_request) begin
       o_req_unit = UNIT_FINAL;
     end else begin
-      o_req_unit = leaf_view ? group_of(leaf_next_stage) : group_of(op_stage_r);
+      o_req_unit = walk_group;
     end
   end
 
-  assign op_grant          = i_grant && op_request;
-
-  assign o_req_leaf        = leaf_request;
-  assign o_fetch_stage     = leaf_request ? N_LOG_W'(1) : view_stage;
-  assign o_fetch_row       = leaf_request ? '0 : view_row;
-  assign o_fetch_kind_g    = view_kind_g;
-  assign o_fetch_first     = view_row == '0;
-  assign o_fetch_last      = view_last;
-  assign o_fetch_rate0     = view_rate0;
-  assign o_fetch_mother    = !leaf_request && (view_stage == n_log2_r);
-  assign o_n_log2          = n_log2_r;
-
-  assign o_sort_metric     = metric;
-  assign o_sort_active     = active;
-  assign o_sort_llr        = bit_llr_r;
-  assign o_sort_chain      = sort_chain;
-
-  assign o_info_index      = info_index_r[INFO_INDEX_W'(info_count_r)];
+  assign o_req_leaf    = leaf_request;
+  assign o_sort_metric = metric;
+  assign o_sort_active = active;
+  assign o_sort_chain  = sort_chain;
+  assign o_info_index  = info_index_r[INFO_INDEX_W'(info_count_r)];
 
   // Path memory
   assign o_pm_init         = i_start;
   assign o_pm_remap_valid  = sort_result;
   assign o_pm_remap_parent = i_sort_parent;
   assign o_pm_remap_active = i_sort_active;
-  assign o_pm_done_valid   = complete && !root_done;
-  assign o_pm_done_stage   = complete_leaf ? N_LOG_W'(1) : view_child;
-  assign o_pm_done_target  = top_stage;
-  assign o_pm_done_beta    = complete_beta;
 
-  // A chained sort takes its metrics and its second-bit LLRs from the sorter's
-  // own outputs, which picks the latter by rank from these candidates (2p +
-  // first bit)
-  always_comb begin
-    for (int p = 0; p < LIST_SIZE; p++) begin
-      o_sort_next_llr[2*p]   = llr1_zero_r[p];
-      o_sort_next_llr[2*p+1] = llr1_one_r[p];
-    end
-  end
-
-  // Early termination looks at the alive bits once a CRC bit has landed
-  logic crc_bit;
-  logic et_stop;
-
-  assign crc_bit = sort_result && (o_info_index >= K_W'(a_r));
-  assign et_stop = early_term_r && et_check_r[ET_DELAY] && !(|(i_alive_any & active)) &&
-                   (state_r inside {FS_OP, FS_LEAF, FS_LEAF_WAIT, FS_BIT, FS_SORT_WAIT,
-                                    FS_FINAL, FS_FINAL_WAIT});
+  // Early termination looks at the alive bits once a CRC bit has landed. In
+  // fast mode bits can wait in the CRC unit's queue, which says when each
+  // leaf bit or node has been applied.
+  assign crc_bit = leaf_result && (o_info_index >= K_W'(a_r));
+  assign et_check = fast_r ? i_crc_applied : et_check_r[ET_DELAY];
+  assign et_stop = early_term_r && et_check && !(|(i_alive_any & active)) &&
+                   (state_r inside {FS_OP, FS_LEAF, FS_LEAF_WAIT, FS_BIT, FS_SORT_WAIT, FS_NODE,
+                                    FS_NODE_SORT, FS_FINAL, FS_FINAL_WAIT});
 
   // Next state
   always_comb begin
@@ -465,8 +364,10 @@ module rsl_sc_frame
         if (op_grant && view_last) begin
           if (view_rate0) begin
             state_nxt = root_done ? FS_FINAL : FS_OP;
+          end else if (view_fast) begin
+            state_nxt = FS_NODE;
           end else begin
-            state_nxt = (view_child == N_LOG_W'(1)) ? FS_LEAF : FS_OP;
+            state_nxt = leaf_next ? FS_LEAF : FS_OP;
           end
         end
       end
@@ -479,20 +380,30 @@ module rsl_sc_frame
       FS_BIT: begin
         if (frozen_update && bit_r) begin
           state_nxt = root_done ? FS_FINAL : FS_OP;
-          if (op_grant && view_last && view_child == N_LOG_W'(1)) state_nxt = FS_LEAF;
+          if (op_grant && view_last && leaf_next) state_nxt = FS_LEAF;
         end else if (sort_request && i_grant) begin
           state_nxt = FS_SORT_WAIT;
         end
       end
       FS_SORT_WAIT: begin
-        if (sort_result) begin
+        if (leaf_result) begin
           if (!bit_r) begin
             state_nxt = (sort_chain && i_grant) ? FS_SORT_WAIT : FS_BIT;
           end else begin
             state_nxt = root_done ? FS_FINAL : FS_OP;
-            if (op_grant && view_last && view_child == N_LOG_W'(1)) state_nxt = FS_LEAF;
+            if (op_grant && view_last && leaf_next) state_nxt = FS_LEAF;
           end
         end
+      end
+      FS_NODE: begin
+        if (node_complete) begin
+          state_nxt = root_done ? FS_FINAL : FS_OP;
+        end else if (node_sort_request && i_grant) begin
+          state_nxt = FS_NODE_SORT;
+        end
+      end
+      FS_NODE_SORT: begin
+        if (sort_result) state_nxt = (node_chain && i_grant) ? FS_NODE_SORT : FS_NODE;
       end
       FS_FINAL: begin
         if (final_request && i_grant) state_nxt = FS_FINAL_WAIT;
@@ -520,96 +431,54 @@ module rsl_sc_frame
       state_r        <= FS_IDLE;
       in_bit_r       <= 1'b0;
       in_sort_wait_r <= 1'b0;
+      in_node_r      <= 1'b0;
+      in_node_sort_r <= 1'b0;
       chain_wait_r   <= 1'b0;
     end else begin
       state_r        <= state_nxt;
       in_bit_r       <= state_nxt == FS_BIT;
       in_sort_wait_r <= state_nxt == FS_SORT_WAIT;
-      chain_wait_r   <= state_nxt == FS_SORT_WAIT && !sort_result && !bit_r && !second_frozen;
+      in_node_r      <= state_nxt == FS_NODE;
+      in_node_sort_r <= state_nxt == FS_NODE_SORT;
+      chain_wait_r   <= state_nxt == FS_SORT_WAIT && !leaf_result && !bit_r && !second_frozen;
     end
   end
 
   // Decode context, copied at start
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      n_log2_r      <= i_tables.n_log2;
-      a_r           <= i_tables.a;
-      tag_r         <= i_job.tag;
-      early_term_r  <= i_job.early_term;
-      frozen_r      <= i_tables.frozen[N_MAX-1:0];
-      frozen_node_r <= '0;
-      for (int s = FROZEN_NODE_STAGE_LO; s < LOG_N_MAX; s++) begin
-        for (int j = 0; j < (N_MAX >> s); j++) begin
-          frozen_node_r[node_base(s)+j] <= i_tables.frozen_node[frozen_node_offset(s)+j];
-        end
-      end
+      a_r          <= i_tables.a;
+      tag_r        <= i_job.tag;
+      early_term_r <= i_job.early_term;
       info_index_r <= '0;
       for (int k = 0; k < INFO_ROWS; k++) info_index_r[k] <= i_tables.info_index[k];
     end
   end
 
-  // Traversal registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      op_stage_r        <= '0;
-      op_index_r        <= '0;
-      op_kind_g_r       <= 1'b0;
-      op_row_r          <= '0;
-      hold_r            <= 1'b0;
-      leaf_top_r        <= '0;
-      leaf_root_done_r  <= 1'b0;
-      leaf_next_index_r <= '0;
-      pair_frozen_r     <= '0;
-      bit_r             <= 1'b0;
-      info_count_r      <= '0;
+      fast_r <= 1'b0;
     end else if (i_start) begin
-      op_stage_r   <= i_tables.n_log2;
-      op_index_r   <= '0;
-      op_kind_g_r  <= 1'b0;
-      op_row_r     <= '0;
-      hold_r       <= 1'b0;
+      fast_r <= i_job.fast_nodes;
+    end
+  end
+
+  // Leaf pair and information count
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bit_r        <= 1'b0;
+      info_count_r <= '0;
+    end else if (i_start) begin
       bit_r        <= 1'b0;
       info_count_r <= '0;
     end else begin
-      hold_r <= 1'b0;
-
-      // Operation issue
-      if (op_grant) begin
-        if (!view_last) begin
-          op_stage_r  <= view_stage;
-          op_index_r  <= view_index;
-          op_kind_g_r <= view_kind_g;
-          op_row_r    <= view_row + 1'b1;
-        end else if (view_rate0) begin
-          op_stage_r  <= next_stage;
-          op_index_r  <= next_index;
-          op_kind_g_r <= 1'b1;
-          op_row_r    <= '0;
-        end else begin
-          hold_r            <= 1'b1;
-          op_stage_r        <= view_child;
-          op_index_r        <= view_index << 1;
-          op_kind_g_r       <= 1'b0;
-          op_row_r          <= '0;
-          leaf_top_r        <= N_LOG_W'(1) + leaf_climb;
-          leaf_root_done_r  <= N_LOG_W'(1) + leaf_climb >= n_log2_r;
-          leaf_next_index_r <= (view_index >> leaf_climb) | INDEX_W'(1);
-          pair_frozen_r     <= {frozen_r[{view_index, 1'b1}], frozen_r[{view_index, 1'b0}]};
-        end
-      end else if (complete_leaf && !root_done) begin
-        op_stage_r  <= next_stage;
-        op_index_r  <= next_index;
-        op_kind_g_r <= 1'b1;
-        op_row_r    <= '0;
-      end
-
-      // Leaf pair
       if (state_r == FS_LEAF_WAIT && i_leaf_valid) bit_r <= 1'b0;
       if (frozen_update && !bit_r) bit_r <= 1'b1;
-      if (sort_result) begin
+      if (leaf_result) begin
         bit_r <= 1'b1;
         info_count_r <= info_count_r + 1'b1;
       end
+      if (node_start) info_count_r <= info_count_r + node_count;
     end
   end
 
@@ -618,67 +487,103 @@ module rsl_sc_frame
       .PENALTY_W(PENALTY_W),
       .LIST_SIZE(LIST_SIZE)
   ) u_metric (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_start         (i_start),
-      .i_flush         (i_flush),
-      .i_frozen_update (frozen_update),
-      .i_bit_cost      (bit_cost_r),
-      .i_sort_result   (sort_result),
-      .i_sort_metric   (i_sort_metric),
-      .i_sort_active   (i_sort_active),
-      .i_rate0_complete(rate0_complete),
-      .i_penalty_valid (i_penalty_valid),
-      .i_penalty_first (i_penalty_first),
-      .i_penalty_last  (i_penalty_last),
-      .i_penalty       (i_penalty),
-      .o_metric        (metric),
-      .o_active        (active),
-      .o_rate0_pending (rate0_pending),
-      .o_busy          (metric_busy)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_start             (i_start),
+      .i_flush             (i_flush),
+      .i_frozen_update     (frozen_update),
+      .i_bit_cost          (bit_cost),
+      .i_sort_result       (sort_result),
+      .i_sort_metric       (i_sort_metric),
+      .i_sort_active       (i_sort_active),
+      .i_rate0_complete    (op_grant && view_last && view_rate0),
+      .i_penalty_valid     (i_penalty_valid && !sums_to_node_r),
+      .i_penalty_first     (i_penalty_first),
+      .i_penalty_last      (i_penalty_last),
+      .i_penalty           (i_penalty),
+      .i_node_penalty_valid(ns_penalty_valid),
+      .i_node_penalty      (ns_penalty),
+      .o_metric            (metric),
+      .o_active            (active),
+      .o_rate0_pending     (rate0_pending),
+      .o_busy              (metric_busy)
   );
 
-  // Leaf LLRs and first bits
-  always_ff @(posedge i_clk) begin
-    if (state_r == FS_LEAF_WAIT && i_leaf_valid) begin
-      bit_llr_r   <= i_llr0;
-      bit_cost_r  <= zero_cost(i_llr0);
-      llr1_zero_r <= i_llr1_zero;
-      llr1_one_r  <= i_llr1_one;
-    end
-    if (frozen_update && !bit_r) begin
-      bit_llr_r   <= llr1_zero_r;
-      bit_cost_r  <= zero_cost(llr1_zero_r);
-      first_bit_r <= '0;
-    end else if (sort_result && !bit_r) begin
-      bit_llr_r   <= i_sort_next_llr;
-      bit_cost_r  <= zero_cost(i_sort_next_llr);
-      first_bit_r <= i_sort_bit;
-    end
-  end
+  // Fast node. Its rows' sums go to the node sequencer instead of the
+  // metrics, from the grant of its first row until it completes.
+  assign node_start    = op_grant && view_last && view_fast;
+  assign node_complete = in_node_r && ns_done;
+  assign o_node_drop   = i_flush || et_stop;
+  assign o_node_sort   = in_node_sort_r;
 
-  // Mother buffer ownership, given back after the last top-stage read
+  // Leaf pair and fast node sort sources
+  rsl_sc_frame_sort #(
+      .PENALTY_W(PENALTY_W),
+      .LIST_SIZE(LIST_SIZE)
+  ) u_sort_source (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_leaf_load      (state_r == FS_LEAF_WAIT && i_leaf_valid),
+      .i_llr0           (i_llr0),
+      .i_llr1_zero      (i_llr1_zero),
+      .i_llr1_one       (i_llr1_one),
+      .i_first_frozen   (frozen_update && !bit_r),
+      .i_first_sorted   (leaf_result && !bit_r),
+      .i_pair_frozen    (frozen_update && bit_r),
+      .i_pair_sorted    (leaf_result && bit_r),
+      .o_bit_cost       (bit_cost),
+      .i_node_drop      (o_node_drop),
+      .i_node_start     (node_start),
+      .i_node_type      (node_type),
+      .i_node_stage     (node_stage),
+      .i_active         (active),
+      .i_info_index     (info_count_r),
+      .i_node_mode      (in_node_r || in_node_sort_r),
+      .i_node_complete  (node_complete),
+      .o_node_busy      (ns_busy),
+      .o_node_done      (ns_done),
+      .i_unit_valid     (i_unit_valid),
+      .i_unit_beta      (i_unit_beta),
+      .i_unit_parity    (i_unit_parity),
+      .i_unit_pos       (i_unit_pos),
+      .i_unit_mag       (i_unit_mag),
+      .i_sum_valid      (i_penalty_valid && sums_to_node_r),
+      .i_sum_first      (i_penalty_first),
+      .i_sum_last       (i_penalty_last),
+      .i_sum_neg        (i_penalty),
+      .i_sum_pos        (i_penalty_pos),
+      .o_penalty_valid  (ns_penalty_valid),
+      .o_penalty        (ns_penalty),
+      .o_sort_ready     (ns_sort_ready),
+      .o_sort_more      (ns_sort_more),
+      .i_node_sort_valid(in_node_sort_r && i_sort_valid),
+      .i_sort_parent    (i_sort_parent),
+      .i_sort_bit       (i_sort_bit),
+      .i_sort_active    (i_sort_active),
+      .i_sort_next_llr  (i_sort_next_llr),
+      .o_cost           (o_sort_cost),
+      .o_cost_bit       (o_sort_cost_bit),
+      .o_next_cost      (o_sort_next_cost),
+      .o_next_cost_bit  (o_sort_next_cost_bit),
+      .o_done_beta      (o_pm_done_beta),
+      .o_crc_valid      (o_crc_valid),
+      .i_crc_ready      (i_crc_ready),
+      .o_crc_index      (o_crc_index),
+      .o_crc_count      (o_crc_count),
+      .o_crc_u          (o_crc_u),
+      .o_crc_map        (o_crc_map),
+      .o_crc_active     (o_crc_active)
+  );
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      owns_mother_r <= 1'b0;
-      release_r     <= 1'b0;
-    end else begin
-      release_r <= 1'b0;
-      if (i_start) begin
-        owns_mother_r <= !i_tables.error;
-        release_r     <= i_tables.error;
-      end else if (i_flush) begin
-        owns_mother_r <= 1'b0;
-      end else if (owns_mother_r && ((op_grant && view_last && view_kind_g && o_fetch_mother) ||
-                                     et_stop)) begin
-        owns_mother_r <= 1'b0;
-        release_r     <= 1'b1;
-      end
+      sums_to_node_r <= 1'b0;
+    end else if (i_start || i_flush || et_stop || node_complete) begin
+      sums_to_node_r <= 1'b0;
+    end else if (op_grant && view_rep) begin
+      sums_to_node_r <= 1'b1;
     end
   end
-
-  assign o_release     = release_r;
-  assign o_owns_mother = owns_mother_r;
 
   // Stop checks, final delay and flush count
   always_ff @(posedge i_clk) begin
@@ -730,28 +635,26 @@ module rsl_sc_frame
 `ifndef SYNTHESIS
   a_state_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   in_bit_r == (state_r == FS_BIT) && in_sort_wait_r == (state_r == FS_SORT_WAIT));
+                   in_bit_r == (state_r == FS_BIT) && in_sort_wait_r == (state_r == FS_SORT_WAIT) &&
+                   in_node_r == (state_r == FS_NODE) && in_node_sort_r == (state_r == FS_NODE_SORT));
 
   a_chain_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    chain_wait_r == (in_sort_wait_r && !bit_r && !second_frozen));
 
-  // One completion per cycle, and metric users wait for rate-0 penalties
-  a_single_completion :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(complete_leaf && rate0_complete));
-
   a_leaf_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_req_leaf == (o_req_valid && o_req_unit == UNIT_LEAF));
 
+  // Metric users wait for rate-0 penalties and a node's penalty
   a_sort_after_penalty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (o_req_valid && o_req_unit == UNIT_SORT) |-> !metric_busy);
+                   (o_req_valid && o_req_unit == UNIT_SORT && !sort_chain) |-> !metric_busy);
 
   a_penalty_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (i_penalty_valid && i_penalty_last && state_r != FS_FLUSH && state_r != FS_STOP)
-                   |-> rate0_pending);
+                   |-> rate0_pending || sums_to_node_r);
 
   a_leaf_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -761,10 +664,30 @@ module rsl_sc_frame
   a_sort_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (i_sort_valid && state_r != FS_FLUSH && state_r != FS_STOP)
-                   |-> state_r == FS_SORT_WAIT);
+                   |-> state_r inside {FS_SORT_WAIT, FS_NODE_SORT});
+
+  a_unit_result_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_unit_valid && state_r != FS_FLUSH && state_r != FS_STOP) |-> in_node_r);
 
   a_info_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sort_result |-> info_count_r < K_W'(K_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   leaf_result |-> info_count_r < K_W'(K_MAX));
+
+  a_node_info_in_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   node_start |-> 32'(info_count_r) + 32'(node_count) <= K_MAX);
+
+  // The CRC unit gets a frame's bits in decoding order: a leaf bit never
+  // lands while a node's hand-off waits, and a node starts only in fast mode
+  a_leaf_after_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) leaf_result |-> !o_crc_valid);
+
+  a_node_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (in_node_r || in_node_sort_r) |-> ns_busy);
+
+  a_fast_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) node_start |-> fast_r);
 `endif
 
 endmodule

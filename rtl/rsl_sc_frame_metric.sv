@@ -3,10 +3,12 @@
 // The metrics change in three ways: a frozen bit adds each path's decision
 // cost and renormalises in one cycle, a sorter result replaces them, and a
 // rate-0 node adds its row sums and then renormalises over three more cycles.
-// We report busy from the issue of a rate-0 node's last row until its
-// metrics have settled, and the frame holds every metric user back meanwhile.
+// A fast node's penalty takes the same way as a rate-0 node's single row.
+// We report busy from the issue of a rate-0 node's last row, or from a node
+// penalty, until the metrics have settled, and the frame holds every metric
+// user back meanwhile.
 module rsl_sc_frame_metric
-  import rsl_pkg::LLR_MAX, rsl_pkg::LLR_W, rsl_pkg::PM_MAX, rsl_pkg::PM_W;
+  import rsl_pkg::LLR_MAX, rsl_pkg::LLR_W, rsl_pkg::PM_MAX, rsl_pkg::PM_W, rsl_pkg::NODE_SUM_W;
 #(
     parameter int PENALTY_W = 15,
     parameter int LIST_SIZE = rsl_pkg::LIST_SIZE,
@@ -32,6 +34,10 @@ module rsl_sc_frame_metric
     input logic                                i_penalty_first,
     input logic                                i_penalty_last,
     input logic [LIST_SIZE-1:0][PENALTY_W-1:0] i_penalty,
+
+    // Fast node penalty
+    input logic                                 i_node_penalty_valid,
+    input logic [LIST_SIZE-1:0][NODE_SUM_W-1:0] i_node_penalty,
 
     // Paths
     output logic [LIST_SIZE-1:0][PM_W-1:0] o_metric,
@@ -170,7 +176,7 @@ module rsl_sc_frame_metric
       rate0_low_r     <= 1'b0;
       rate0_settle_r  <= 1'b0;
     end else begin
-      rate0_pairs_r  <= i_penalty_valid && i_penalty_last;
+      rate0_pairs_r  <= (i_penalty_valid && i_penalty_last) || i_node_penalty_valid;
       rate0_low_r    <= rate0_pairs_r;
       rate0_settle_r <= rate0_low_r;
       if (i_rate0_complete) begin
@@ -194,13 +200,18 @@ module rsl_sc_frame_metric
         rate0_total_r[p] <= (i_penalty_first ? (PENALTY_W + 1)'(metric_r[p]) : rate0_total_r[p]) +
             (PENALTY_W + 1)'(i_penalty[p]);
       end
+    end else if (i_node_penalty_valid) begin
+      for (int p = 0; p < LIST_SIZE; p++) begin
+        rate0_total_r[p] <= (PENALTY_W + 1)'(metric_r[p]) + (PENALTY_W + 1)'(i_node_penalty[p]);
+      end
     end
   end
 
   assign o_metric        = metric_r;
   assign o_active        = active_r;
   assign o_rate0_pending = rate0_pending_r;
-  assign o_busy          = rate0_pending_r || rate0_pairs_r || rate0_low_r || rate0_settle_r;
+  assign o_busy          = rate0_pending_r || rate0_pairs_r || rate0_low_r || rate0_settle_r ||
+                           i_node_penalty_valid;
 
 `ifndef SYNTHESIS
   // The frozen update relies on a best active metric of 0
@@ -216,11 +227,30 @@ module rsl_sc_frame_metric
   a_best_metric_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frozen_update |-> zero_metric);
 
-  // A rate-0 node's first row lands after the one before has settled
+  // A rate-0 node's first row or a node penalty lands after the one before
+  // has settled, and never beside a sorter result
   a_rate0_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_penalty_valid && i_penalty_first) |-> !(rate0_pairs_r || rate0_low_r ||
-                                                              rate0_settle_r));
+                   ((i_penalty_valid && i_penalty_first) || i_node_penalty_valid) |->
+                   !(rate0_pairs_r || rate0_low_r || rate0_settle_r));
+
+  a_node_penalty_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_node_penalty_valid |-> !i_penalty_valid && !i_sort_result && !i_frozen_update);
+
+  // The node penalty fits the total, as min(s0, s1) is at most 127 x 64
+  logic node_penalty_fits;
+
+  always_comb begin
+    node_penalty_fits = 1'b1;
+    for (int p = 0; p < LIST_SIZE; p++) begin
+      if (i_node_penalty[p] >= NODE_SUM_W'(1 << PENALTY_W)) node_penalty_fits = 1'b0;
+    end
+  end
+
+  a_node_penalty_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_node_penalty_valid |-> node_penalty_fits);
 `endif
 
 endmodule

@@ -15,8 +15,14 @@ rtl/rsl_crc_et.sv
 rtl/rsl_path_mem.sv
 rtl/rsl_sc_pe_group.sv
 rtl/rsl_sc_leaf.sv
+rtl/rsl_sc_node.sv
+rtl/rsl_sc_node_seq.sv
+rtl/rsl_sc_frame_walk.sv
+rtl/rsl_sc_frame_sort.sv
 rtl/rsl_sc_frame_metric.sv
 rtl/rsl_sc_frame.sv
+rtl/rsl_sc_engine_groups.sv
+rtl/rsl_sc_engine_start.sv
 rtl/rsl_sc_engine.sv
 rtl/rsl_dec_core.sv
 rtl/rsl_seq_ready.sv

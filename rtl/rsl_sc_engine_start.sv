@@ -1,0 +1,208 @@
+// Frame start, aborts and the outcome port of the SC engine.
+//
+// A decode starts in a free frame context once its mother-code buffer is full
+// and its code tables are valid, oldest buffer first, and we remember which
+// frame started first, since it wins every conflict. An abort flushes the
+// frames of its slot context and hands back the mother buffers they still
+// own. Outcomes leave the older frame first.
+module rsl_sc_engine_start
+  import rsl_pkg::FRAMES, rsl_pkg::FRAME_W, rsl_pkg::MOTHER_BUFFERS;
+  import rsl_pkg::dec_job_t, rsl_pkg::dec_outcome_t, rsl_pkg::dec_tag_t;
+#(
+    localparam int BUFFER_W = $clog2(MOTHER_BUFFERS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_clear,
+
+    // Mother-code buffers and code tables
+    input  logic     [MOTHER_BUFFERS-1:0] i_mother_full,
+    // Only the slot context of each job matters here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dec_job_t [MOTHER_BUFFERS-1:0] i_mother_job,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     [MOTHER_BUFFERS-1:0] o_mother_release,
+    input  logic     [MOTHER_BUFFERS-1:0] i_tables_valid,
+    output logic     [MOTHER_BUFFERS-1:0] o_tables_release,
+
+    // Abort by slot context
+    input  logic i_abort_valid,
+    input  logic i_abort_slot_ctx,
+    output logic o_abort_busy,
+
+    // Frame contexts
+    input  logic         [FRAMES-1:0]               i_busy,
+    input  logic         [FRAMES-1:0]               i_running,
+    input  dec_tag_t     [FRAMES-1:0]               i_tag,
+    input  logic         [FRAMES-1:0]               i_owns_mother,
+    input  logic         [FRAMES-1:0]               i_release,
+    input  logic         [FRAMES-1:0]               i_done,
+    input  dec_outcome_t [FRAMES-1:0]               i_outcome,
+    output logic         [FRAMES-1:0]               o_start,
+    output logic                                    o_start_any,
+    output logic         [BUFFER_W-1:0]             o_start_buffer,
+    output logic         [ FRAME_W-1:0]             o_start_frame,
+    output logic         [FRAMES-1:0][BUFFER_W-1:0] o_buffer,
+    output logic         [ FRAME_W-1:0]             o_older,
+    output logic         [FRAMES-1:0]               o_flush,
+    output logic         [FRAMES-1:0]               o_taken,
+
+    // Outcomes
+    output logic         o_outcome_valid,
+    input  logic         i_outcome_ready,
+    output dec_outcome_t o_outcome
+);
+
+  // Frame start, oldest full buffer first
+  logic         [MOTHER_BUFFERS-1:0]                               bound_r;
+  logic         [MOTHER_BUFFERS-1:0]                               younger_r;
+  logic         [MOTHER_BUFFERS-1:0]                               full_r;
+  logic         [MOTHER_BUFFERS-1:0]                               waiting;
+  logic         [MOTHER_BUFFERS-1:0]                               aborting;
+  logic         [MOTHER_BUFFERS-1:0]                               eligible;
+  logic                                                            start_any;
+  logic         [      BUFFER_W-1:0]                               start_buffer;
+  logic         [       FRAME_W-1:0]                               start_frame;
+  logic         [       FRAME_W-1:0]                               first_frame_r;
+  logic         [        FRAMES-1:0][ BUFFER_W-1:0]                buffer_r;
+
+  assign waiting = i_mother_full & ~bound_r;
+
+  // A buffer whose slot context is aborted in this cycle must not start, because
+  // rate recovery frees it and the constructor clears its tables in the same cycle
+  always_comb begin
+    for (int b = 0; b < MOTHER_BUFFERS; b++) begin
+      aborting[b] = i_abort_valid && i_mother_job[b].tag.slot_ctx == i_abort_slot_ctx;
+    end
+  end
+
+  always_comb begin
+    eligible = waiting & i_tables_valid & ~younger_r & ~aborting;
+    start_any = 1'b0;
+    start_buffer = '0;
+    for (int b = MOTHER_BUFFERS - 1; b >= 0; b--) begin
+      if (eligible[b]) begin
+        start_any = 1'b1;
+        start_buffer = BUFFER_W'(b);
+      end
+    end
+    start_frame = i_busy[0] ? FRAME_W'(1) : FRAME_W'(0);
+    if (&i_busy || i_clear) start_any = 1'b0;
+    for (int f = 0; f < FRAMES; f++) o_start[f] = start_any && start_frame == FRAME_W'(f);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bound_r       <= '0;
+      younger_r     <= '0;
+      full_r        <= '0;
+      buffer_r      <= '0;
+      first_frame_r <= '0;
+    end else begin
+      full_r <= i_mother_full;
+      for (int b = 0; b < MOTHER_BUFFERS; b++) begin
+        if (!i_mother_full[b]) bound_r[b] <= 1'b0;
+        if (i_mother_full[b] && !full_r[b]) younger_r[b] <= |(waiting & ~(MOTHER_BUFFERS'(1) << b));
+        if (!(|(waiting & ~(MOTHER_BUFFERS'(1) << b)))) younger_r[b] <= 1'b0;
+      end
+      if (start_any) begin
+        bound_r[start_buffer] <= 1'b1;
+        buffer_r[start_frame] <= start_buffer;
+        first_frame_r <= (|(i_busy & ~(FRAMES'(1) << start_frame))) ? ~start_frame : start_frame;
+      end
+    end
+  end
+
+  assign o_tables_release = start_any ? (MOTHER_BUFFERS'(1) << start_buffer) : '0;
+
+  // Aborts and the mother buffers handed back
+  always_comb begin
+    o_mother_release = '0;
+    for (int f = 0; f < FRAMES; f++) begin
+      o_flush[f] = i_clear || (i_abort_valid && i_busy[f] && i_tag[f].slot_ctx == i_abort_slot_ctx);
+      if (i_release[f] || (o_flush[f] && i_owns_mother[f])) o_mother_release[buffer_r[f]] = 1'b1;
+    end
+  end
+
+  // Outcomes, first-started frame first
+  // The pick is held while the port stalls, since the older frame can finish
+  // after the younger one is already presented
+  logic [FRAME_W-1:0] out_frame;
+  logic               out_hold_r;
+  logic [FRAME_W-1:0] out_frame_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_hold_r  <= 1'b0;
+      out_frame_r <= '0;
+    end else begin
+      out_hold_r  <= o_outcome_valid && !i_outcome_ready;
+      out_frame_r <= out_frame;
+    end
+  end
+
+  always_comb begin
+    if (out_hold_r && i_done[out_frame_r]) out_frame = out_frame_r;
+    else out_frame = i_done[first_frame_r] ? first_frame_r : ~first_frame_r;
+    o_outcome_valid = |i_done;
+    o_outcome = i_outcome[out_frame];
+    for (int f = 0; f < FRAMES; f++)
+    o_taken[f] = i_outcome_ready && i_done[f] && out_frame == FRAME_W'(f);
+  end
+
+  always_comb begin
+    o_abort_busy = 1'b0;
+    for (int f = 0; f < FRAMES; f++) begin
+      if (i_busy[f] && !i_running[f] && !i_done[f]) o_abort_busy = 1'b1;
+    end
+  end
+
+  assign o_start_any    = start_any;
+  assign o_start_buffer = start_buffer;
+  assign o_start_frame  = start_frame;
+  assign o_buffer       = buffer_r;
+  assign o_older        = first_frame_r;
+
+`ifndef SYNTHESIS
+  // No start of a job of an aborting slot context, and no outcome of a slot
+  // context once its abort has finished, until that context starts again
+  logic [1:0] aborted_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      aborted_r <= '0;
+    end else begin
+      if (start_any) aborted_r[i_mother_job[start_buffer].tag.slot_ctx] <= 1'b0;
+      if (i_abort_valid) aborted_r[i_abort_slot_ctx] <= 1'b1;
+    end
+  end
+
+  a_no_start_on_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   start_any |->
+                   !(i_abort_valid && i_mother_job[start_buffer].tag.slot_ctx == i_abort_slot_ctx));
+
+  a_no_outcome_after_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_outcome_valid && !o_abort_busy) |-> !aborted_r[o_outcome.tag.slot_ctx]);
+
+  // Outcome held while stalled
+  logic         outcome_stall_r;
+  dec_outcome_t outcome_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) outcome_stall_r <= 1'b0;
+    else outcome_stall_r <= o_outcome_valid && !i_outcome_ready && !i_abort_valid && !i_clear;
+    outcome_last_r <= o_outcome;
+  end
+
+  a_outcome_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   outcome_stall_r |-> (o_outcome_valid && o_outcome == outcome_last_r));
+
+  // A mother buffer is released only while it is full
+  a_release_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_mother_release & ~i_mother_full) == '0);
+`endif
+
+endmodule
