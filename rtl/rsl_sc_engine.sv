@@ -64,122 +64,132 @@ module rsl_sc_engine
   typedef logic [LIST_SIZE-1:0][NODE_LLRS-1:0] node_bits_t;
 
   // Frame context signals
-  logic         [        FRAMES-1:0]                               start;
-  logic         [        FRAMES-1:0]                               flush;
-  logic         [        FRAMES-1:0]                               busy;
-  logic         [        FRAMES-1:0]                               running;
-  dec_tag_t     [        FRAMES-1:0]                               tag;
-  logic         [        FRAMES-1:0]                               owns_mother;
-  logic         [        FRAMES-1:0]                               frame_release;
-  logic         [        FRAMES-1:0]                               req_valid;
-  logic         [        FRAMES-1:0]                               req_sort;
-  logic         [        FRAMES-1:0]                               req_leaf;
-  logic         [        FRAMES-1:0][   UNIT_W-1:0]                req_unit;
-  logic         [        FRAMES-1:0]                               grant;
-  logic         [        FRAMES-1:0][  N_LOG_W-1:0]                fetch_stage;
-  logic         [        FRAMES-1:0][    ROW_W-1:0]                fetch_row;
-  logic         [        FRAMES-1:0]                               fetch_kind_g;
-  logic         [        FRAMES-1:0]                               fetch_first;
-  logic         [        FRAMES-1:0]                               fetch_last;
-  logic         [        FRAMES-1:0]                               fetch_rate0;
-  logic         [        FRAMES-1:0]                               fetch_node;
-  logic         [        FRAMES-1:0]                               fetch_mother;
-  logic         [        FRAMES-1:0][  N_LOG_W-1:0]                n_log2;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0][     PM_W-1:0] sort_metric;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0][   COST_W-1:0] sort_cost;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0]                sort_cost_bit;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0]                sort_active;
-  logic         [        FRAMES-1:0]                               sort_chain;
-  next_cost_t   [        FRAMES-1:0]                               sort_next_cost;
-  logic         [        FRAMES-1:0][ CANDIDATES-1:0]              sort_next_cost_bit;
-  logic         [        FRAMES-1:0][      K_W-1:0]                info_index;
-  logic         [        FRAMES-1:0]                               node_sort;
-  logic         [        FRAMES-1:0]                               node_drop;
-  logic         [        FRAMES-1:0]                               pm_init;
-  logic         [        FRAMES-1:0]                               pm_remap_valid;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0][   PATH_W-1:0] pm_remap_parent;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0]                pm_remap_active;
-  logic         [        FRAMES-1:0]                               pm_done_valid;
-  logic         [        FRAMES-1:0][  N_LOG_W-1:0]                pm_done_stage;
-  logic         [        FRAMES-1:0][  N_LOG_W-1:0]                pm_done_target;
-  node_bits_t   [        FRAMES-1:0]                               pm_done_beta;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0][     PM_W-1:0] final_metric;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0]                final_active;
-  logic         [        FRAMES-1:0]                               done;
-  dec_outcome_t [        FRAMES-1:0]                               outcome;
-  logic         [        FRAMES-1:0]                               taken;
-  logic         [        FRAMES-1:0][ BUFFER_W-1:0]                buffer_r;
+  logic         [    FRAMES-1:0]                                start;
+  logic         [    FRAMES-1:0]                                flush;
+  logic         [    FRAMES-1:0]                                busy;
+  logic         [    FRAMES-1:0]                                running;
+  dec_tag_t     [    FRAMES-1:0]                                tag;
+  logic         [    FRAMES-1:0]                                owns_mother;
+  logic         [    FRAMES-1:0]                                frame_release;
+  logic         [    FRAMES-1:0]                                req_valid;
+  logic         [    FRAMES-1:0]                                req_sort;
+  logic         [    FRAMES-1:0]                                req_leaf;
+  logic         [    FRAMES-1:0][    UNIT_W-1:0]                req_unit;
+  logic         [    FRAMES-1:0]                                grant;
+  logic         [    FRAMES-1:0][   N_LOG_W-1:0]                fetch_stage;
+  logic         [    FRAMES-1:0][     ROW_W-1:0]                fetch_row;
+  logic         [    FRAMES-1:0]                                fetch_kind_g;
+  logic         [    FRAMES-1:0]                                fetch_first;
+  logic         [    FRAMES-1:0]                                fetch_last;
+  logic         [    FRAMES-1:0]                                fetch_rate0;
+  logic         [    FRAMES-1:0]                                fetch_node;
+  logic         [    FRAMES-1:0]                                fetch_mother;
+  logic         [    FRAMES-1:0][   N_LOG_W-1:0]                n_log2;
+  logic         [    FRAMES-1:0][ LIST_SIZE-1:0][     PM_W-1:0] sort_metric;
+  logic         [    FRAMES-1:0][ LIST_SIZE-1:0][   COST_W-1:0] sort_cost;
+  logic         [    FRAMES-1:0][ LIST_SIZE-1:0]                sort_cost_bit;
+  logic         [    FRAMES-1:0][ LIST_SIZE-1:0]                sort_active;
+  logic         [    FRAMES-1:0]                                sort_chain;
+  next_cost_t   [    FRAMES-1:0]                                sort_next_cost;
+  logic         [    FRAMES-1:0][CANDIDATES-1:0]                sort_next_cost_bit;
+  logic         [    FRAMES-1:0][       K_W-1:0]                info_index;
+  logic         [    FRAMES-1:0]                                node_sort;
+  logic         [    FRAMES-1:0]                                node_drop;
+  logic         [    FRAMES-1:0]                                pm_init;
+  logic         [    FRAMES-1:0]                                pm_remap_valid;
+  logic         [    FRAMES-1:0][ LIST_SIZE-1:0][   PATH_W-1:0] pm_remap_parent;
+  logic         [    FRAMES-1:0][ LIST_SIZE-1:0]                pm_remap_active;
+  logic         [    FRAMES-1:0]                                pm_done_valid;
+  logic         [    FRAMES-1:0][   N_LOG_W-1:0]                pm_done_stage;
+  logic         [    FRAMES-1:0][   N_LOG_W-1:0]                pm_done_target;
+  node_bits_t   [    FRAMES-1:0]                                pm_done_beta;
+  logic         [    FRAMES-1:0][ LIST_SIZE-1:0][     PM_W-1:0] final_metric;
+  logic         [    FRAMES-1:0][ LIST_SIZE-1:0]                final_active;
+  logic         [    FRAMES-1:0]                                done;
+  dec_outcome_t [    FRAMES-1:0]                                outcome;
+  logic         [    FRAMES-1:0]                                taken;
+  logic         [    FRAMES-1:0][  BUFFER_W-1:0]                buffer_r;
 
   // Path memory ports per frame
-  row_t         [        FRAMES-1:0]                               rd_low;
-  row_t         [        FRAMES-1:0]                               rd_high;
-  logic         [        FRAMES-1:0]                               wr_valid;
-  logic         [        FRAMES-1:0]                               wr_first;
-  logic         [        FRAMES-1:0][  N_LOG_W-1:0]                wr_stage;
-  logic         [        FRAMES-1:0][    ROW_W-1:0]                wr_row;
-  row_t         [        FRAMES-1:0]                               wr_data;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0][ ROW_LLRS-1:0] ps_bits;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0]                pm_active;
+  row_t         [    FRAMES-1:0]                                rd_low;
+  row_t         [    FRAMES-1:0]                                rd_high;
+  logic         [    FRAMES-1:0]                                wr_valid;
+  logic         [    FRAMES-1:0]                                wr_first;
+  logic         [    FRAMES-1:0][   N_LOG_W-1:0]                wr_stage;
+  logic         [    FRAMES-1:0][     ROW_W-1:0]                wr_row;
+  row_t         [    FRAMES-1:0]                                wr_data;
+  logic         [    FRAMES-1:0][ LIST_SIZE-1:0][ ROW_LLRS-1:0] ps_bits;
+  logic         [    FRAMES-1:0][ LIST_SIZE-1:0]                pm_active;
 
   // Unit results per frame
-  logic         [        FRAMES-1:0]                               leaf_valid;
-  logic         [        FRAMES-1:0]                               sort_valid;
-  logic         [        FRAMES-1:0]                               penalty_valid;
-  logic         [        FRAMES-1:0]                               penalty_first;
-  logic         [        FRAMES-1:0]                               penalty_last;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0][PENALTY_W-1:0] penalty;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0][PENALTY_W-1:0] penalty_pos;
-  logic         [        FRAMES-1:0]                               unit_valid;
+  logic         [    FRAMES-1:0]                                leaf_valid;
+  logic         [    FRAMES-1:0]                                sort_valid;
+  logic         [    FRAMES-1:0]                                penalty_valid;
+  logic         [    FRAMES-1:0]                                penalty_first;
+  logic         [    FRAMES-1:0]                                penalty_last;
+  logic         [    FRAMES-1:0][ LIST_SIZE-1:0][PENALTY_W-1:0] penalty;
+  logic         [    FRAMES-1:0][ LIST_SIZE-1:0][PENALTY_W-1:0] penalty_pos;
+  logic         [    FRAMES-1:0]                                unit_valid;
+  logic                                                         unit_out_valid;
+  logic         [   FRAME_W-1:0]                                unit_out_frame;
+  node_bits_t                                                   unit_beta;
+  logic         [ LIST_SIZE-1:0]                                unit_parity;
+  node_pos_t                                                    unit_pos;
+  node_mag_t                                                    unit_mag;
+  // The node sequencer knows its node's stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [   N_LOG_W-1:0]                                unit_stage;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Fast-node hand-off to the CRC unit
-  logic         [        FRAMES-1:0]                               node_crc_valid;
-  logic         [        FRAMES-1:0]                               node_crc_ready;
-  logic         [        FRAMES-1:0][      K_W-1:0]                node_crc_index;
-  logic         [        FRAMES-1:0][  NODE_POS_W:0]               node_crc_count;
-  node_bits_t   [        FRAMES-1:0]                               node_crc_u;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0][   PATH_W-1:0] node_crc_map;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0]                node_crc_active;
-  logic         [        FRAMES-1:0]                               crc_node_ready;
-  logic         [        FRAMES-1:0]                               crc_applied;
-  logic         [        FRAMES-1:0]                               crc_idle;
-  logic         [        FRAMES-1:0]                               final_valid;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0]                alive_any;
+  logic         [    FRAMES-1:0]                                node_crc_valid;
+  logic         [    FRAMES-1:0]                                node_crc_ready;
+  logic         [    FRAMES-1:0][       K_W-1:0]                node_crc_index;
+  logic         [    FRAMES-1:0][  NODE_POS_W:0]                node_crc_count;
+  node_bits_t   [    FRAMES-1:0]                                node_crc_u;
+  logic         [    FRAMES-1:0][ LIST_SIZE-1:0][   PATH_W-1:0] node_crc_map;
+  logic         [    FRAMES-1:0][ LIST_SIZE-1:0]                node_crc_active;
+  logic         [    FRAMES-1:0]                                crc_node_ready;
+  logic         [    FRAMES-1:0]                                crc_applied;
+  logic         [    FRAMES-1:0]                                crc_idle;
+  logic         [    FRAMES-1:0]                                final_valid;
+  logic         [    FRAMES-1:0][ LIST_SIZE-1:0]                alive_any;
 
   // Shared units
-  logic                                                            leaf_issue;
-  logic         [       FRAME_W-1:0]                               leaf_frame;
-  logic         [     LIST_SIZE-1:0][    LLR_W-1:0]                leaf_first;
-  logic         [     LIST_SIZE-1:0][    LLR_W-1:0]                leaf_second;
-  logic                                                            leaf_out_valid;
-  logic         [       FRAME_W-1:0]                               leaf_out_frame;
-  logic         [     LIST_SIZE-1:0][    LLR_W-1:0]                leaf_llr0;
-  logic         [     LIST_SIZE-1:0][    LLR_W-1:0]                leaf_llr1_zero;
-  logic         [     LIST_SIZE-1:0][    LLR_W-1:0]                leaf_llr1_one;
-  logic                                                            sort_issue;
-  logic         [       FRAME_W-1:0]                               sort_frame;
-  logic                                                            sorted_valid;
-  logic         [       FRAME_W-1:0]                               sorted_frame;
-  logic         [     LIST_SIZE-1:0][   PATH_W-1:0]                sorted_parent;
-  logic         [     LIST_SIZE-1:0]                               sorted_bit;
-  logic         [     LIST_SIZE-1:0][     PM_W-1:0]                sorted_metric;
-  logic         [     LIST_SIZE-1:0]                               sorted_active;
-  logic         [     LIST_SIZE-1:0][    LLR_W-1:0]                sorted_next_llr;
-  logic         [     LIST_SIZE-1:0][   COST_W-1:0]                sorted_next_cost;
-  logic         [     LIST_SIZE-1:0]                               sorted_next_cost_bit;
-  logic                                                            final_issue;
-  logic         [       FRAME_W-1:0]                               final_frame;
-  logic                                                            crc_final_valid;
-  logic         [       FRAME_W-1:0]                               crc_final_frame;
-  logic         [    RNTI_SLOTS-1:0]                               crc_final_ok_mask;
-  logic         [          PM_W-1:0]                               crc_final_metric;
-  logic         [         A_MAX-1:0]                               crc_final_payload;
-  logic         [        FRAMES-1:0][LIST_SIZE-1:0]                crc_alive_any;
+  logic                                                         leaf_issue;
+  logic         [   FRAME_W-1:0]                                leaf_frame;
+  logic         [ LIST_SIZE-1:0][     LLR_W-1:0]                leaf_first;
+  logic         [ LIST_SIZE-1:0][     LLR_W-1:0]                leaf_second;
+  logic                                                         leaf_out_valid;
+  logic         [   FRAME_W-1:0]                                leaf_out_frame;
+  logic         [ LIST_SIZE-1:0][     LLR_W-1:0]                leaf_llr0;
+  logic         [ LIST_SIZE-1:0][     LLR_W-1:0]                leaf_llr1_zero;
+  logic         [ LIST_SIZE-1:0][     LLR_W-1:0]                leaf_llr1_one;
+  logic                                                         sort_issue;
+  logic         [   FRAME_W-1:0]                                sort_frame;
+  logic                                                         sorted_valid;
+  logic         [   FRAME_W-1:0]                                sorted_frame;
+  logic         [ LIST_SIZE-1:0][    PATH_W-1:0]                sorted_parent;
+  logic         [ LIST_SIZE-1:0]                                sorted_bit;
+  logic         [ LIST_SIZE-1:0][      PM_W-1:0]                sorted_metric;
+  logic         [ LIST_SIZE-1:0]                                sorted_active;
+  logic         [ LIST_SIZE-1:0][     LLR_W-1:0]                sorted_next_llr;
+  logic         [ LIST_SIZE-1:0][    COST_W-1:0]                sorted_next_cost;
+  logic         [ LIST_SIZE-1:0]                                sorted_next_cost_bit;
+  logic                                                         final_issue;
+  logic         [   FRAME_W-1:0]                                final_frame;
+  logic                                                         crc_final_valid;
+  logic         [   FRAME_W-1:0]                                crc_final_frame;
+  logic         [RNTI_SLOTS-1:0]                                crc_final_ok_mask;
+  logic         [      PM_W-1:0]                                crc_final_metric;
+  logic         [     A_MAX-1:0]                                crc_final_payload;
+  logic         [    FRAMES-1:0][ LIST_SIZE-1:0]                crc_alive_any;
 
   // Frame start, aborts and outcomes
-  logic                start_any;
-  logic [BUFFER_W-1:0] start_buffer;
-  logic [ FRAME_W-1:0] start_frame;
-  logic [ FRAME_W-1:0] older_frame;
+  logic                                                         start_any;
+  logic         [  BUFFER_W-1:0]                                start_buffer;
+  logic         [   FRAME_W-1:0]                                start_frame;
+  logic         [   FRAME_W-1:0]                                older_frame;
 
   rsl_sc_engine_start u_start (
       .i_clk           (i_clk),
@@ -223,88 +233,88 @@ module rsl_sc_engine
         .LOG_N_MAX(LOG_N_MAX),
         .ROW_LLRS (ROW_LLRS)
     ) u_frame (
-        .i_clk            (i_clk),
-        .i_rst_n          (i_rst_n),
-        .i_flush          (flush[f]),
-        .i_start          (start[f]),
-        .i_tables         (i_tables[start_buffer]),
-        .i_job            (i_mother_job[start_buffer]),
-        .o_busy           (busy[f]),
-        .o_running        (running[f]),
-        .o_tag            (tag[f]),
-        .o_owns_mother    (owns_mother[f]),
-        .o_release        (frame_release[f]),
-        .o_req_valid      (req_valid[f]),
-        .o_req_sort       (req_sort[f]),
-        .o_req_leaf       (req_leaf[f]),
-        .o_req_unit       (req_unit[f]),
-        .i_grant          (grant[f]),
-        .o_fetch_stage    (fetch_stage[f]),
-        .o_fetch_row      (fetch_row[f]),
-        .o_fetch_kind_g   (fetch_kind_g[f]),
-        .o_fetch_first    (fetch_first[f]),
-        .o_fetch_last     (fetch_last[f]),
-        .o_fetch_rate0    (fetch_rate0[f]),
-        .o_fetch_node     (fetch_node[f]),
-        .o_fetch_mother   (fetch_mother[f]),
-        .o_n_log2         (n_log2[f]),
-        .o_sort_metric    (sort_metric[f]),
-        .o_sort_cost      (sort_cost[f]),
-        .o_sort_cost_bit  (sort_cost_bit[f]),
-        .o_sort_active    (sort_active[f]),
-        .o_sort_chain     (sort_chain[f]),
-        .o_sort_next_cost (sort_next_cost[f]),
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_flush             (flush[f]),
+        .i_start             (start[f]),
+        .i_tables            (i_tables[start_buffer]),
+        .i_job               (i_mother_job[start_buffer]),
+        .o_busy              (busy[f]),
+        .o_running           (running[f]),
+        .o_tag               (tag[f]),
+        .o_owns_mother       (owns_mother[f]),
+        .o_release           (frame_release[f]),
+        .o_req_valid         (req_valid[f]),
+        .o_req_sort          (req_sort[f]),
+        .o_req_leaf          (req_leaf[f]),
+        .o_req_unit          (req_unit[f]),
+        .i_grant             (grant[f]),
+        .o_fetch_stage       (fetch_stage[f]),
+        .o_fetch_row         (fetch_row[f]),
+        .o_fetch_kind_g      (fetch_kind_g[f]),
+        .o_fetch_first       (fetch_first[f]),
+        .o_fetch_last        (fetch_last[f]),
+        .o_fetch_rate0       (fetch_rate0[f]),
+        .o_fetch_node        (fetch_node[f]),
+        .o_fetch_mother      (fetch_mother[f]),
+        .o_n_log2            (n_log2[f]),
+        .o_sort_metric       (sort_metric[f]),
+        .o_sort_cost         (sort_cost[f]),
+        .o_sort_cost_bit     (sort_cost_bit[f]),
+        .o_sort_active       (sort_active[f]),
+        .o_sort_chain        (sort_chain[f]),
+        .o_sort_next_cost    (sort_next_cost[f]),
         .o_sort_next_cost_bit(sort_next_cost_bit[f]),
-        .i_sort_valid     (sort_valid[f]),
-        .i_sort_parent    (sorted_parent),
-        .i_sort_bit       (sorted_bit),
-        .i_sort_metric    (sorted_metric),
-        .i_sort_active    (sorted_active),
-        .i_sort_next_llr  (sorted_next_llr),
-        .o_info_index     (info_index[f]),
-        .o_node_sort      (node_sort[f]),
-        .i_leaf_valid     (leaf_valid[f]),
-        .i_llr0           (leaf_llr0),
-        .i_llr1_zero      (leaf_llr1_zero),
-        .i_llr1_one       (leaf_llr1_one),
-        .i_penalty_valid  (penalty_valid[f]),
-        .i_penalty_first  (penalty_first[f]),
-        .i_penalty_last   (penalty_last[f]),
-        .i_penalty        (penalty[f]),
-        .i_penalty_pos    (penalty_pos[f]),
-        .i_unit_valid     (unit_valid[f]),
-        .i_unit_beta      (unit_beta),
-        .i_unit_parity    (unit_parity),
-        .i_unit_pos       (unit_pos),
-        .i_unit_mag       (unit_mag),
-        .o_node_drop      (node_drop[f]),
-        .o_pm_init        (pm_init[f]),
-        .o_pm_remap_valid (pm_remap_valid[f]),
-        .o_pm_remap_parent(pm_remap_parent[f]),
-        .o_pm_remap_active(pm_remap_active[f]),
-        .o_pm_done_valid  (pm_done_valid[f]),
-        .o_pm_done_stage  (pm_done_stage[f]),
-        .o_pm_done_target (pm_done_target[f]),
-        .o_pm_done_beta   (pm_done_beta[f]),
-        .i_alive_any      (alive_any[f]),
-        .i_crc_applied    (crc_applied[f]),
-        .i_crc_idle       (crc_idle[f]),
-        .o_crc_valid      (node_crc_valid[f]),
-        .i_crc_ready      (node_crc_ready[f]),
-        .o_crc_index      (node_crc_index[f]),
-        .o_crc_count      (node_crc_count[f]),
-        .o_crc_u          (node_crc_u[f]),
-        .o_crc_map        (node_crc_map[f]),
-        .o_crc_active     (node_crc_active[f]),
-        .o_final_metric   (final_metric[f]),
-        .o_final_active   (final_active[f]),
-        .i_final_valid    (final_valid[f]),
-        .i_final_ok_mask  (crc_final_ok_mask),
-        .i_final_metric   (crc_final_metric),
-        .i_final_payload  (crc_final_payload),
-        .o_done           (done[f]),
-        .o_outcome        (outcome[f]),
-        .i_taken          (taken[f])
+        .i_sort_valid        (sort_valid[f]),
+        .i_sort_parent       (sorted_parent),
+        .i_sort_bit          (sorted_bit),
+        .i_sort_metric       (sorted_metric),
+        .i_sort_active       (sorted_active),
+        .i_sort_next_llr     (sorted_next_llr),
+        .o_info_index        (info_index[f]),
+        .o_node_sort         (node_sort[f]),
+        .i_leaf_valid        (leaf_valid[f]),
+        .i_llr0              (leaf_llr0),
+        .i_llr1_zero         (leaf_llr1_zero),
+        .i_llr1_one          (leaf_llr1_one),
+        .i_penalty_valid     (penalty_valid[f]),
+        .i_penalty_first     (penalty_first[f]),
+        .i_penalty_last      (penalty_last[f]),
+        .i_penalty           (penalty[f]),
+        .i_penalty_pos       (penalty_pos[f]),
+        .i_unit_valid        (unit_valid[f]),
+        .i_unit_beta         (unit_beta),
+        .i_unit_parity       (unit_parity),
+        .i_unit_pos          (unit_pos),
+        .i_unit_mag          (unit_mag),
+        .o_node_drop         (node_drop[f]),
+        .o_pm_init           (pm_init[f]),
+        .o_pm_remap_valid    (pm_remap_valid[f]),
+        .o_pm_remap_parent   (pm_remap_parent[f]),
+        .o_pm_remap_active   (pm_remap_active[f]),
+        .o_pm_done_valid     (pm_done_valid[f]),
+        .o_pm_done_stage     (pm_done_stage[f]),
+        .o_pm_done_target    (pm_done_target[f]),
+        .o_pm_done_beta      (pm_done_beta[f]),
+        .i_alive_any         (alive_any[f]),
+        .i_crc_applied       (crc_applied[f]),
+        .i_crc_idle          (crc_idle[f]),
+        .o_crc_valid         (node_crc_valid[f]),
+        .i_crc_ready         (node_crc_ready[f]),
+        .o_crc_index         (node_crc_index[f]),
+        .o_crc_count         (node_crc_count[f]),
+        .o_crc_u             (node_crc_u[f]),
+        .o_crc_map           (node_crc_map[f]),
+        .o_crc_active        (node_crc_active[f]),
+        .o_final_metric      (final_metric[f]),
+        .o_final_active      (final_active[f]),
+        .i_final_valid       (final_valid[f]),
+        .i_final_ok_mask     (crc_final_ok_mask),
+        .i_final_metric      (crc_final_metric),
+        .i_final_payload     (crc_final_payload),
+        .o_done              (done[f]),
+        .o_outcome           (outcome[f]),
+        .i_taken             (taken[f])
     );
 
     rsl_path_mem #(
@@ -351,8 +361,8 @@ module rsl_sc_engine
   end
 
   // PE groups
-  logic [FRAMES-1:0]                                           node_load;
-  logic [FRAMES-1:0][  N_LOG_W-1:0]                            node_stage;
+  logic [FRAMES-1:0]                                          node_load;
+  logic [FRAMES-1:0][  N_LOG_W-1:0]                           node_stage;
   logic [FRAMES-1:0][LIST_SIZE-1:0][NODE_LLRS-1:0][LLR_W-1:0] node_row;
 
   rsl_sc_engine_groups #(
@@ -395,16 +405,6 @@ module rsl_sc_engine
   );
 
   // Node unit, one registered row per frame, older frame first
-  logic                 unit_out_valid;
-  logic [  FRAME_W-1:0] unit_out_frame;
-  node_bits_t           unit_beta;
-  logic [LIST_SIZE-1:0] unit_parity;
-  // The node sequencer knows its node's stage
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [  N_LOG_W-1:0] unit_stage;
-  /* verilator lint_on UNUSEDSIGNAL */
-  node_pos_t            unit_pos;
-  node_mag_t            unit_mag;
 
   rsl_sc_node #(
       .LIST_SIZE(LIST_SIZE)
@@ -466,17 +466,17 @@ module rsl_sc_engine
   // then each frame) and a one-hot select built from the sort requests alone,
   // which it applies after its comparators. A chained sort starts from the
   // sorter's own output flops, and its frame's chain flag is a flop too.
-  logic                                                   chain_request;
-  logic                                                   chain_select;
-  logic      [      FRAMES-1:0]                           frame_wins;
-  logic      [      FRAMES-1:0]                           frame_select;
-  logic      [SORT_SOURCES-1:0]                           sort_select;
-  logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0][ PM_W-1:0] sort_in_metric;
-  logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] sort_in_cost;
-  logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0]             sort_in_cost_bit;
-  logic      [SORT_SOURCES-1:0][LIST_SIZE-1:0]             sort_in_active;
-  logic      [  CANDIDATES-1:0][   COST_W-1:0]             sort_in_next_cost;
-  logic      [  CANDIDATES-1:0]                            sort_in_next_cost_bit;
+  logic                                               chain_request;
+  logic                                               chain_select;
+  logic [      FRAMES-1:0]                            frame_wins;
+  logic [      FRAMES-1:0]                            frame_select;
+  logic [SORT_SOURCES-1:0]                            sort_select;
+  logic [SORT_SOURCES-1:0][LIST_SIZE-1:0][  PM_W-1:0] sort_in_metric;
+  logic [SORT_SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] sort_in_cost;
+  logic [SORT_SOURCES-1:0][LIST_SIZE-1:0]             sort_in_cost_bit;
+  logic [SORT_SOURCES-1:0][LIST_SIZE-1:0]             sort_in_active;
+  logic [  CANDIDATES-1:0][   COST_W-1:0]             sort_in_next_cost;
+  logic [  CANDIDATES-1:0]                            sort_in_next_cost_bit;
 
   for (genvar f = 0; f < FRAMES; f++) begin : g_sort_select
     assign frame_wins[f]   = req_sort[f] && (!req_sort[FRAMES-1-f] || older_frame == FRAME_W'(f));
@@ -499,11 +499,11 @@ module rsl_sc_engine
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign sort_in_metric = {sort_metric, sorted_metric};
-  assign sort_in_active = {sort_active, sorted_active};
+  assign sort_in_metric        = {sort_metric, sorted_metric};
+  assign sort_in_active        = {sort_active, sorted_active};
 
-  assign sort_in_cost     = {sort_cost, sorted_next_cost};
-  assign sort_in_cost_bit = {sort_cost_bit, sorted_next_cost_bit};
+  assign sort_in_cost          = {sort_cost, sorted_next_cost};
+  assign sort_in_cost_bit      = {sort_cost_bit, sorted_next_cost_bit};
 
   // The next costs go straight into stage-1 flops, so the full frame pick is
   // early enough
@@ -520,8 +520,8 @@ module rsl_sc_engine
       .LIST_SIZE(LIST_SIZE),
       .SOURCES  (SORT_SOURCES)
   ) u_sort (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
       .i_valid        (sort_issue),
       .i_frame        (sort_frame),
       .i_select       (sort_select),

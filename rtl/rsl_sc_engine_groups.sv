@@ -23,17 +23,17 @@ module rsl_sc_engine_groups
     input logic i_rst_n,
 
     // Grants and fetch fields of each frame
-    input logic [FRAMES-1:0]              i_grant,
-    input logic [FRAMES-1:0][ UNIT_W-1:0] i_req_unit,
-    input logic [FRAMES-1:0][N_LOG_W-1:0] i_fetch_stage,
-    input logic [FRAMES-1:0][  ROW_W-1:0] i_fetch_row,
-    input logic [FRAMES-1:0]              i_fetch_kind_g,
-    input logic [FRAMES-1:0]              i_fetch_first,
-    input logic [FRAMES-1:0]              i_fetch_last,
-    input logic [FRAMES-1:0]              i_fetch_rate0,
-    input logic [FRAMES-1:0]              i_fetch_node,
-    input logic [FRAMES-1:0]              i_fetch_mother,
-    input logic [FRAMES-1:0][N_LOG_W-1:0] i_n_log2,
+    input logic [FRAMES-1:0]               i_grant,
+    input logic [FRAMES-1:0][  UNIT_W-1:0] i_req_unit,
+    input logic [FRAMES-1:0][ N_LOG_W-1:0] i_fetch_stage,
+    input logic [FRAMES-1:0][   ROW_W-1:0] i_fetch_row,
+    input logic [FRAMES-1:0]               i_fetch_kind_g,
+    input logic [FRAMES-1:0]               i_fetch_first,
+    input logic [FRAMES-1:0]               i_fetch_last,
+    input logic [FRAMES-1:0]               i_fetch_rate0,
+    input logic [FRAMES-1:0]               i_fetch_node,
+    input logic [FRAMES-1:0]               i_fetch_mother,
+    input logic [FRAMES-1:0][ N_LOG_W-1:0] i_n_log2,
     input logic [FRAMES-1:0][BUFFER_W-1:0] i_buffer,
 
     // Operands
@@ -43,22 +43,22 @@ module rsl_sc_engine_groups
     input logic [FRAMES-1:0][LIST_SIZE-1:0][ROW_LLRS-1:0] i_ps_bits,
 
     // Write-back of each frame
-    output logic [FRAMES-1:0]                                          o_wr_valid,
-    output logic [FRAMES-1:0]                                          o_wr_first,
-    output logic [FRAMES-1:0][  N_LOG_W-1:0]                           o_wr_stage,
-    output logic [FRAMES-1:0][    ROW_W-1:0]                           o_wr_row,
+    output logic [FRAMES-1:0]                                         o_wr_valid,
+    output logic [FRAMES-1:0]                                         o_wr_first,
+    output logic [FRAMES-1:0][  N_LOG_W-1:0]                          o_wr_stage,
+    output logic [FRAMES-1:0][    ROW_W-1:0]                          o_wr_row,
     output logic [FRAMES-1:0][LIST_SIZE-1:0][ROW_LLRS-1:0][LLR_W-1:0] o_wr_data,
 
     // Row sums of each frame
-    output logic [FRAMES-1:0]                                o_penalty_valid,
-    output logic [FRAMES-1:0]                                o_penalty_first,
-    output logic [FRAMES-1:0]                                o_penalty_last,
+    output logic [FRAMES-1:0]                               o_penalty_valid,
+    output logic [FRAMES-1:0]                               o_penalty_first,
+    output logic [FRAMES-1:0]                               o_penalty_last,
     output logic [FRAMES-1:0][LIST_SIZE-1:0][PENALTY_W-1:0] o_penalty,
     output logic [FRAMES-1:0][LIST_SIZE-1:0][PENALTY_W-1:0] o_penalty_pos,
 
     // Node rows of each frame, in the compute cycle
-    output logic [FRAMES-1:0]                                           o_node_load,
-    output logic [FRAMES-1:0][  N_LOG_W-1:0]                            o_node_stage,
+    output logic [FRAMES-1:0]                                          o_node_load,
+    output logic [FRAMES-1:0][  N_LOG_W-1:0]                           o_node_stage,
     output logic [FRAMES-1:0][LIST_SIZE-1:0][NODE_LLRS-1:0][LLR_W-1:0] o_node_row
 );
 

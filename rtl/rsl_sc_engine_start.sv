@@ -31,21 +31,21 @@ module rsl_sc_engine_start
     output logic o_abort_busy,
 
     // Frame contexts
-    input  logic         [FRAMES-1:0]               i_busy,
-    input  logic         [FRAMES-1:0]               i_running,
-    input  dec_tag_t     [FRAMES-1:0]               i_tag,
-    input  logic         [FRAMES-1:0]               i_owns_mother,
-    input  logic         [FRAMES-1:0]               i_release,
-    input  logic         [FRAMES-1:0]               i_done,
-    input  dec_outcome_t [FRAMES-1:0]               i_outcome,
-    output logic         [FRAMES-1:0]               o_start,
-    output logic                                    o_start_any,
-    output logic         [BUFFER_W-1:0]             o_start_buffer,
-    output logic         [ FRAME_W-1:0]             o_start_frame,
-    output logic         [FRAMES-1:0][BUFFER_W-1:0] o_buffer,
-    output logic         [ FRAME_W-1:0]             o_older,
-    output logic         [FRAMES-1:0]               o_flush,
-    output logic         [FRAMES-1:0]               o_taken,
+    input  logic         [  FRAMES-1:0]               i_busy,
+    input  logic         [  FRAMES-1:0]               i_running,
+    input  dec_tag_t     [  FRAMES-1:0]               i_tag,
+    input  logic         [  FRAMES-1:0]               i_owns_mother,
+    input  logic         [  FRAMES-1:0]               i_release,
+    input  logic         [  FRAMES-1:0]               i_done,
+    input  dec_outcome_t [  FRAMES-1:0]               i_outcome,
+    output logic         [  FRAMES-1:0]               o_start,
+    output logic                                      o_start_any,
+    output logic         [BUFFER_W-1:0]               o_start_buffer,
+    output logic         [ FRAME_W-1:0]               o_start_frame,
+    output logic         [  FRAMES-1:0][BUFFER_W-1:0] o_buffer,
+    output logic         [ FRAME_W-1:0]               o_older,
+    output logic         [  FRAMES-1:0]               o_flush,
+    output logic         [  FRAMES-1:0]               o_taken,
 
     // Outcomes
     output logic         o_outcome_valid,
@@ -54,17 +54,17 @@ module rsl_sc_engine_start
 );
 
   // Frame start, oldest full buffer first
-  logic         [MOTHER_BUFFERS-1:0]                               bound_r;
-  logic         [MOTHER_BUFFERS-1:0]                               younger_r;
-  logic         [MOTHER_BUFFERS-1:0]                               full_r;
-  logic         [MOTHER_BUFFERS-1:0]                               waiting;
-  logic         [MOTHER_BUFFERS-1:0]                               aborting;
-  logic         [MOTHER_BUFFERS-1:0]                               eligible;
-  logic                                                            start_any;
-  logic         [      BUFFER_W-1:0]                               start_buffer;
-  logic         [       FRAME_W-1:0]                               start_frame;
-  logic         [       FRAME_W-1:0]                               first_frame_r;
-  logic         [        FRAMES-1:0][ BUFFER_W-1:0]                buffer_r;
+  logic [MOTHER_BUFFERS-1:0]               bound_r;
+  logic [MOTHER_BUFFERS-1:0]               younger_r;
+  logic [MOTHER_BUFFERS-1:0]               full_r;
+  logic [MOTHER_BUFFERS-1:0]               waiting;
+  logic [MOTHER_BUFFERS-1:0]               aborting;
+  logic [MOTHER_BUFFERS-1:0]               eligible;
+  logic                                    start_any;
+  logic [      BUFFER_W-1:0]               start_buffer;
+  logic [       FRAME_W-1:0]               start_frame;
+  logic [       FRAME_W-1:0]               first_frame_r;
+  logic [        FRAMES-1:0][BUFFER_W-1:0] buffer_r;
 
   assign waiting = i_mother_full & ~bound_r;
 

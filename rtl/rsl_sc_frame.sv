@@ -44,25 +44,25 @@ module rsl_sc_frame
     output logic         o_release,
 
     // Requests
-    output logic                               o_req_valid,
-    output logic                               o_req_sort,
-    output logic                               o_req_leaf,
-    output logic [      UNIT_W-1:0]            o_req_unit,
-    input  logic                               i_grant,
-    output logic [     N_LOG_W-1:0]            o_fetch_stage,
-    output logic [       ROW_W-1:0]            o_fetch_row,
-    output logic                               o_fetch_kind_g,
-    output logic                               o_fetch_first,
-    output logic                               o_fetch_last,
-    output logic                               o_fetch_rate0,
-    output logic                               o_fetch_node,
-    output logic                               o_fetch_mother,
-    output logic [     N_LOG_W-1:0]            o_n_log2,
-    output logic [   LIST_SIZE-1:0][ PM_W-1:0] o_sort_metric,
-    output logic [   LIST_SIZE-1:0][COST_W-1:0] o_sort_cost,
-    output logic [   LIST_SIZE-1:0]            o_sort_cost_bit,
-    output logic [   LIST_SIZE-1:0]            o_sort_active,
-    output logic                               o_sort_chain,
+    output logic                             o_req_valid,
+    output logic                             o_req_sort,
+    output logic                             o_req_leaf,
+    output logic [   UNIT_W-1:0]             o_req_unit,
+    input  logic                             i_grant,
+    output logic [  N_LOG_W-1:0]             o_fetch_stage,
+    output logic [    ROW_W-1:0]             o_fetch_row,
+    output logic                             o_fetch_kind_g,
+    output logic                             o_fetch_first,
+    output logic                             o_fetch_last,
+    output logic                             o_fetch_rate0,
+    output logic                             o_fetch_node,
+    output logic                             o_fetch_mother,
+    output logic [  N_LOG_W-1:0]             o_n_log2,
+    output logic [LIST_SIZE-1:0][  PM_W-1:0] o_sort_metric,
+    output logic [LIST_SIZE-1:0][COST_W-1:0] o_sort_cost,
+    output logic [LIST_SIZE-1:0]             o_sort_cost_bit,
+    output logic [LIST_SIZE-1:0]             o_sort_active,
+    output logic                             o_sort_chain,
 
     // Next sort's cost by candidate of this sort
     output logic [2*LIST_SIZE-1:0][COST_W-1:0] o_sort_next_cost,
@@ -196,7 +196,7 @@ module rsl_sc_frame
   logic                                     sums_to_node_r;
   logic                                     node_start;
   logic                                     node_complete;
-  logic         [   K_W-1:0]                node_count;
+  logic         [       K_W-1:0]            node_count;
   logic                                     ns_penalty_valid;
   logic         [ LIST_SIZE-1:0][SUM_W-1:0] ns_penalty;
   logic                                     ns_sort_ready;
@@ -213,22 +213,22 @@ module rsl_sc_frame
   dec_outcome_t                             outcome_r;
 
   // Tree walk
-  logic                          leaf_request;
-  logic                          op_request;
-  logic                          op_grant;
-  logic       [   UNIT_W-1:0]   walk_group;
-  logic                          view_last;
-  logic                          view_kind_g;
-  logic                          leaf_next;
-  logic                          view_rate0;
-  logic                          view_fast;
-  logic                          view_rep;
-  node_type_e                    node_type;
-  logic       [  N_LOG_W-1:0]   node_stage;
-  logic       [            1:0] pair_frozen;
-  logic                          root_done;
-  logic                          complete_leaf;
-  logic                          hold;
+  logic                                     leaf_request;
+  logic                                     op_request;
+  logic                                     op_grant;
+  logic         [    UNIT_W-1:0]            walk_group;
+  logic                                     view_last;
+  logic                                     view_kind_g;
+  logic                                     leaf_next;
+  logic                                     view_rate0;
+  logic                                     view_fast;
+  logic                                     view_rep;
+  node_type_e                               node_type;
+  logic         [   N_LOG_W-1:0]            node_stage;
+  logic         [           1:0]            pair_frozen;
+  logic                                     root_done;
+  logic                                     complete_leaf;
+  logic                                     hold;
 
   rsl_sc_frame_walk #(
       .LOG_N_MAX(LOG_N_MAX),
@@ -281,11 +281,11 @@ module rsl_sc_frame
   assign o_fetch_last   = view_last;
 
   // Leaf pair
-  logic                 bit_frozen;
-  logic                 second_frozen;
-  logic                 frozen_update;
-  logic                 sort_result;
-  logic                 leaf_result;
+  logic bit_frozen;
+  logic second_frozen;
+  logic frozen_update;
+  logic sort_result;
+  logic leaf_result;
 
   assign bit_frozen    = bit_r ? pair_frozen[1] : pair_frozen[0];
   assign second_frozen = pair_frozen[1];
@@ -332,15 +332,15 @@ module rsl_sc_frame
     end
   end
 
-  assign o_req_leaf    = leaf_request;
+  assign o_req_leaf = leaf_request;
   assign o_sort_metric = metric;
   assign o_sort_active = active;
-  assign o_sort_chain  = sort_chain;
-  assign o_info_index  = info_index_r[INFO_INDEX_W'(info_count_r)];
+  assign o_sort_chain = sort_chain;
+  assign o_info_index = info_index_r[INFO_INDEX_W'(info_count_r)];
 
   // Path memory
-  assign o_pm_init         = i_start;
-  assign o_pm_remap_valid  = sort_result;
+  assign o_pm_init = i_start;
+  assign o_pm_remap_valid = sort_result;
   assign o_pm_remap_parent = i_sort_parent;
   assign o_pm_remap_active = i_sort_active;
 
@@ -509,9 +509,10 @@ module rsl_sc_frame
       .o_busy              (metric_busy)
   );
 
-  // Fast node. Its rows' sums go to the node sequencer instead of the
-  // metrics, from the grant of its first row until it completes.
-  assign node_start    = op_grant && view_last && view_fast;
+  // Fast node. It starts with the grant of its first row, since a
+  // repetition node's row sums go to the node sequencer as they come, and
+  // it ends when the sequencer is done.
+  assign node_start    = op_grant && o_fetch_first && view_fast;
   assign node_complete = in_node_r && ns_done;
   assign o_node_drop   = i_flush || et_stop;
   assign o_node_sort   = in_node_sort_r;

@@ -207,8 +207,8 @@ module rsl_sc_frame_metric
     end
   end
 
-  assign o_metric        = metric_r;
-  assign o_active        = active_r;
+  assign o_metric = metric_r;
+  assign o_active = active_r;
   assign o_rate0_pending = rate0_pending_r;
   assign o_busy          = rate0_pending_r || rate0_pairs_r || rate0_low_r || rate0_settle_r ||
                            i_node_penalty_valid;

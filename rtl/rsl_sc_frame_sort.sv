@@ -29,41 +29,41 @@ module rsl_sc_frame_sort
     output logic [LIST_SIZE-1:0][MAG_W-1:0] o_bit_cost,
 
     // Fast node
-    input  logic                                                i_node_drop,
-    input  logic                                                i_node_start,
-    input  node_type_e                                          i_node_type,
-    input  logic       [  N_LOG_W-1:0]                          i_node_stage,
-    input  logic       [LIST_SIZE-1:0]                          i_active,
-    input  logic       [      K_W-1:0]                          i_info_index,
-    input  logic                                                i_node_mode,
-    input  logic                                                i_node_complete,
-    output logic                                                o_node_busy,
-    output logic                                                o_node_done,
-    input  logic                                                i_unit_valid,
-    input  logic [LIST_SIZE-1:0][NODE_LLRS-1:0]                 i_unit_beta,
-    input  logic [LIST_SIZE-1:0]                                i_unit_parity,
-    input  logic [LIST_SIZE-1:0][LIST_SIZE-1:0][NODE_POS_W-1:0] i_unit_pos,
-    input  logic [LIST_SIZE-1:0][LIST_SIZE-1:0][NODE_MAG_W-1:0] i_unit_mag,
-    input  logic                                                i_sum_valid,
-    input  logic                                                i_sum_first,
-    input  logic                                                i_sum_last,
-    input  logic [LIST_SIZE-1:0][PENALTY_W-1:0]                 i_sum_neg,
-    input  logic [LIST_SIZE-1:0][PENALTY_W-1:0]                 i_sum_pos,
-    output logic                                                o_penalty_valid,
-    output logic [LIST_SIZE-1:0][NODE_SUM_W-1:0]                o_penalty,
-    output logic                                                o_sort_ready,
-    output logic                                                o_sort_more,
+    input  logic                                                       i_node_drop,
+    input  logic                                                       i_node_start,
+    input  node_type_e                                                 i_node_type,
+    input  logic       [  N_LOG_W-1:0]                                 i_node_stage,
+    input  logic       [LIST_SIZE-1:0]                                 i_active,
+    input  logic       [      K_W-1:0]                                 i_info_index,
+    input  logic                                                       i_node_mode,
+    input  logic                                                       i_node_complete,
+    output logic                                                       o_node_busy,
+    output logic                                                       o_node_done,
+    input  logic                                                       i_unit_valid,
+    input  logic       [LIST_SIZE-1:0][ NODE_LLRS-1:0]                 i_unit_beta,
+    input  logic       [LIST_SIZE-1:0]                                 i_unit_parity,
+    input  logic       [LIST_SIZE-1:0][ LIST_SIZE-1:0][NODE_POS_W-1:0] i_unit_pos,
+    input  logic       [LIST_SIZE-1:0][ LIST_SIZE-1:0][NODE_MAG_W-1:0] i_unit_mag,
+    input  logic                                                       i_sum_valid,
+    input  logic                                                       i_sum_first,
+    input  logic                                                       i_sum_last,
+    input  logic       [LIST_SIZE-1:0][ PENALTY_W-1:0]                 i_sum_neg,
+    input  logic       [LIST_SIZE-1:0][ PENALTY_W-1:0]                 i_sum_pos,
+    output logic                                                       o_penalty_valid,
+    output logic       [LIST_SIZE-1:0][NODE_SUM_W-1:0]                 o_penalty,
+    output logic                                                       o_sort_ready,
+    output logic                                                       o_sort_more,
 
     // Sorter
-    input  logic                                    i_node_sort_valid,
-    input  logic [  LIST_SIZE-1:0][   PATH_W-1:0]   i_sort_parent,
-    input  logic [  LIST_SIZE-1:0]                  i_sort_bit,
-    input  logic [  LIST_SIZE-1:0]                  i_sort_active,
-    input  logic [  LIST_SIZE-1:0][    LLR_W-1:0]   i_sort_next_llr,
-    output logic [  LIST_SIZE-1:0][   COST_W-1:0]   o_cost,
-    output logic [  LIST_SIZE-1:0]                  o_cost_bit,
-    output logic [2*LIST_SIZE-1:0][   COST_W-1:0]   o_next_cost,
-    output logic [2*LIST_SIZE-1:0]                  o_next_cost_bit,
+    input  logic                               i_node_sort_valid,
+    input  logic [  LIST_SIZE-1:0][PATH_W-1:0] i_sort_parent,
+    input  logic [  LIST_SIZE-1:0]             i_sort_bit,
+    input  logic [  LIST_SIZE-1:0]             i_sort_active,
+    input  logic [  LIST_SIZE-1:0][ LLR_W-1:0] i_sort_next_llr,
+    output logic [  LIST_SIZE-1:0][COST_W-1:0] o_cost,
+    output logic [  LIST_SIZE-1:0]             o_cost_bit,
+    output logic [2*LIST_SIZE-1:0][COST_W-1:0] o_next_cost,
+    output logic [2*LIST_SIZE-1:0]             o_next_cost_bit,
 
     // Partial sums of a completion
     output logic [LIST_SIZE-1:0][NODE_LLRS-1:0] o_done_beta,
@@ -125,16 +125,16 @@ module rsl_sc_frame_sort
 
   // Fast node sequencer. Its sums arrive at the group's width and are
   // summed in 16 bits there.
-  logic [  LIST_SIZE-1:0][ NODE_SUM_W-1:0] sum_neg;
-  logic [  LIST_SIZE-1:0][ NODE_SUM_W-1:0] sum_pos;
-  logic [  LIST_SIZE-1:0][     COST_W-1:0] node_cost;
-  logic [  LIST_SIZE-1:0]                  node_cost_bit;
-  logic [2*LIST_SIZE-1:0][     COST_W-1:0] node_next_cost;
-  logic [2*LIST_SIZE-1:0]                  node_next_cost_bit;
-  logic [  LIST_SIZE-1:0][  NODE_LLRS-1:0] node_beta;
+  logic [  LIST_SIZE-1:0][NODE_SUM_W-1:0] sum_neg;
+  logic [  LIST_SIZE-1:0][NODE_SUM_W-1:0] sum_pos;
+  logic [  LIST_SIZE-1:0][    COST_W-1:0] node_cost;
+  logic [  LIST_SIZE-1:0]                 node_cost_bit;
+  logic [2*LIST_SIZE-1:0][    COST_W-1:0] node_next_cost;
+  logic [2*LIST_SIZE-1:0]                 node_next_cost_bit;
+  logic [  LIST_SIZE-1:0][ NODE_LLRS-1:0] node_beta;
   // The frame's own active flags equal the node's at its end
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [  LIST_SIZE-1:0]                  node_active;
+  logic [  LIST_SIZE-1:0]                 node_active;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -196,19 +196,19 @@ module rsl_sc_frame_sort
   always_comb begin
     for (int p = 0; p < LIST_SIZE; p++) begin
       if (i_node_mode) begin
-        o_cost[p]                  = node_cost[p];
-        o_cost_bit[p]              = node_cost_bit[p];
-        o_next_cost[2*p]           = node_next_cost[2*p];
-        o_next_cost[2*p+1]         = node_next_cost[2*p+1];
-        o_next_cost_bit[2*p]       = node_next_cost_bit[2*p];
-        o_next_cost_bit[2*p+1]     = node_next_cost_bit[2*p+1];
+        o_cost[p]              = node_cost[p];
+        o_cost_bit[p]          = node_cost_bit[p];
+        o_next_cost[2*p]       = node_next_cost[2*p];
+        o_next_cost[2*p+1]     = node_next_cost[2*p+1];
+        o_next_cost_bit[2*p]   = node_next_cost_bit[2*p];
+        o_next_cost_bit[2*p+1] = node_next_cost_bit[2*p+1];
       end else begin
-        o_cost[p]                  = llr_cost(bit_llr_r[p]);
-        o_cost_bit[p]              = !bit_llr_r[p][LLR_W-1];
-        o_next_cost[2*p]           = llr_cost(llr1_zero_r[p]);
-        o_next_cost[2*p+1]         = llr_cost(llr1_one_r[p]);
-        o_next_cost_bit[2*p]       = !llr1_zero_r[p][LLR_W-1];
-        o_next_cost_bit[2*p+1]     = !llr1_one_r[p][LLR_W-1];
+        o_cost[p]              = llr_cost(bit_llr_r[p]);
+        o_cost_bit[p]          = !bit_llr_r[p][LLR_W-1];
+        o_next_cost[2*p]       = llr_cost(llr1_zero_r[p]);
+        o_next_cost[2*p+1]     = llr_cost(llr1_one_r[p]);
+        o_next_cost_bit[2*p]   = !llr1_zero_r[p][LLR_W-1];
+        o_next_cost_bit[2*p+1] = !llr1_one_r[p][LLR_W-1];
       end
     end
   end
@@ -229,8 +229,9 @@ module rsl_sc_frame_sort
 
 `ifndef SYNTHESIS
   a_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   $onehot0({i_pair_frozen, i_pair_sorted, i_node_complete}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_pair_frozen, i_pair_sorted, i_node_complete}
+  ));
 `endif
 
 endmodule

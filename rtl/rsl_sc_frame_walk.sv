@@ -60,14 +60,14 @@ module rsl_sc_frame_walk
     output logic [N_LOG_W-1:0] o_n_log2,
 
     // What the granted operation leads to
-    output logic       o_leaf_next,
-    output logic       o_rate0,
-    output logic       o_fast,
-    output logic       o_rep,
-    output node_type_e o_node_type,
-    output logic [N_LOG_W-1:0] o_node_stage,
-    output logic [    K_W-1:0] o_node_count,
-    output logic [1:0] o_pair_frozen,
+    output logic                     o_leaf_next,
+    output logic                     o_rate0,
+    output logic                     o_fast,
+    output logic                     o_rep,
+    output node_type_e               o_node_type,
+    output logic       [N_LOG_W-1:0] o_node_stage,
+    output logic       [    K_W-1:0] o_node_count,
+    output logic       [        1:0] o_pair_frozen,
 
     // Node completion
     output logic               o_root_done,
@@ -84,23 +84,23 @@ module rsl_sc_frame_walk
 
   // Code shape and node tables. Both tables span every value of their index,
   // the tops read as zero.
-  logic [ N_LOG_W-1:0]                  n_log2_r;
-  logic [   N_MAX-1:0]                  frozen_r;
-  logic [NODE_SLOTS-1:0]                frozen_node_r;
+  logic [   N_LOG_W-1:0]                  n_log2_r;
+  logic [     N_MAX-1:0]                  frozen_r;
+  logic [NODE_SLOTS-1:0]                  frozen_node_r;
   logic [NODE_SLOTS-1:0][NODE_TYPE_W-1:0] node_type_r;
 
   // Current operation
-  logic [ N_LOG_W-1:0]                  op_stage_r;
-  logic [ INDEX_W-1:0]                  op_index_r;
-  logic                                 op_kind_g_r;
-  logic [   ROW_W-1:0]                  op_row_r;
-  logic                                 hold_r;
+  logic [   N_LOG_W-1:0]                  op_stage_r;
+  logic [   INDEX_W-1:0]                  op_index_r;
+  logic                                   op_kind_g_r;
+  logic [     ROW_W-1:0]                  op_row_r;
+  logic                                   hold_r;
 
   // Where a leaf pair climbs to, worked out when its stage-1 node is written
-  logic [ N_LOG_W-1:0]                  leaf_top_r;
-  logic                                 leaf_root_done_r;
-  logic [ INDEX_W-1:0]                  leaf_next_index_r;
-  logic [         1:0]                  pair_frozen_r;
+  logic [   N_LOG_W-1:0]                  leaf_top_r;
+  logic                                   leaf_root_done_r;
+  logic [   INDEX_W-1:0]                  leaf_next_index_r;
+  logic [           1:0]                  pair_frozen_r;
 
   // Offset of a stage in our own node tables, which hold stages up to
   // LOG_N_MAX - 1 only
@@ -176,24 +176,24 @@ module rsl_sc_frame_walk
   // Current operation, or the one a leaf completion starts in this cycle. The
   // flags of both are looked up from registers, and the completion, which
   // settles late, only picks one.
-  logic               leaf_view;
-  logic [N_LOG_W-1:0] leaf_next_stage;
-  logic               leaf_view_last;
-  logic               leaf_view_rate0;
-  node_type_e         leaf_view_kind;
-  logic               op_view_last;
-  logic               op_view_rate0;
-  node_type_e         op_view_kind;
-  logic               view_op;
-  logic [N_LOG_W-1:0] view_stage;
-  logic [INDEX_W-1:0] view_index;
-  logic               view_kind_g;
-  logic [  ROW_W-1:0] view_row;
-  logic [N_LOG_W-1:0] view_child;
-  logic               view_last;
-  logic               view_rate0;
-  node_type_e         view_kind;
-  logic               view_fast;
+  logic                     leaf_view;
+  logic       [N_LOG_W-1:0] leaf_next_stage;
+  logic                     leaf_view_last;
+  logic                     leaf_view_rate0;
+  node_type_e               leaf_view_kind;
+  logic                     op_view_last;
+  logic                     op_view_rate0;
+  node_type_e               op_view_kind;
+  logic                     view_op;
+  logic       [N_LOG_W-1:0] view_stage;
+  logic       [INDEX_W-1:0] view_index;
+  logic                     view_kind_g;
+  logic       [  ROW_W-1:0] view_row;
+  logic       [N_LOG_W-1:0] view_child;
+  logic                     view_last;
+  logic                     view_rate0;
+  node_type_e               view_kind;
+  logic                     view_fast;
 
   always_comb begin
     leaf_view       = i_complete_leaf && !leaf_root_done_r;
@@ -368,8 +368,8 @@ module rsl_sc_frame_walk
     end
   end
 
-  assign o_release     = release_r;
-  assign o_owns_mother = owns_mother_r;
+  assign o_release      = release_r;
+  assign o_owns_mother  = owns_mother_r;
 
   // Outputs
   assign o_op_request   = op_request;
@@ -403,8 +403,9 @@ module rsl_sc_frame_walk
 `ifndef SYNTHESIS
   // One completion per cycle
   a_single_completion :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   $onehot0({i_complete_leaf, rate0_complete, i_node_complete}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_complete_leaf, rate0_complete, i_node_complete}
+  ));
 
   // A fast node is granted only as one operation's last row, and its
   // completion comes while the walk holds it
