@@ -674,3 +674,136 @@ passes in the simulator and in Verilator.
 The worst path is the chained next-cost select from ``i_sort_parent`` to
 ``o_next_cost``, timed from port to port. The sequencer is not yet wired
 into the frame, so the engine's figures above do not include it.
+
+Fast nodes in the frame
+-----------------------
+
+The frame is split four ways. ``rsl_sc_frame`` keeps the states, the unit
+requests, the information count, early termination and the outcome.
+``rsl_sc_frame_walk`` holds the current operation, the code's frozen and
+node-type tables and the climb after each completion, and gives the mother
+buffer back. ``rsl_sc_frame_sort`` holds the leaf pair's LLR registers and
+first bits and the node sequencer, gives the sorter the costs of whichever of
+the two the frame is on, and gives the path memory the partial sums of the
+pair or node that completes. ``rsl_sc_frame_metric`` keeps the metrics.
+
+The frame copies ``fast_nodes`` from the job at its start and the node types
+from the code tables beside the all-frozen flags. Without the mode every node
+reads as mixed, so the walk, every cycle and every result are those of the
+standard decoder. In fast mode the walk stops at a rate-0 node as before, at
+a repetition node of stage 2 or more and at a rate-1 or SPC node of stage 2 to
+4. It descends every other node, and stage-1 nodes stay with the leaf unit.
+
+The operation that produces a fast node computes it and writes nothing, as
+for a rate-0 node. Its first row waits until the metrics have settled and is
+not issued in the cycle a leaf pair completes, so the node starts from the
+sorted paths. The grant of that first row starts the node sequencer with the
+node's type, stage, active paths and first information index, and the frame
+adds the node's information bits to its count at once. A rate-1 or SPC row is
+shown to the node unit in the group's compute cycle. The row sums of a
+repetition node go to the sequencer instead of the metrics, from the grant of
+its first row until it completes. After the last row is granted, the frame
+waits in ``FS_NODE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - What the frame does
+   * - ``FS_NODE``
+     - Requests the next split from the sequencer's registers once
+       ``o_sort_ready`` is high and the metrics have settled. Completes the
+       node when the sequencer is done, and goes on to the next operation
+       (``FS_OP``) or to the winner (``FS_FINAL``).
+   * - ``FS_NODE_SORT``
+     - One split in the sorter. When its result comes back and the sequencer
+       has another split, the frame requests it from the sorter's output
+       flops in the same cycle (a chained split) and stays. If the other
+       frame wins the sorter, the frame goes back to ``FS_NODE`` and asks
+       again from the sequencer's registers.
+
+The sequencer's penalty (min(s0, s1) of a repetition node, or the parity
+penalty of an SPC node) enters the metric module as a second source of its
+rate-0 update. It adds onto the metrics in one cycle and settles over the
+next three, as a one-row rate-0 node does, and the metric module reports busy
+from the penalty's cycle, which holds back the first split. Every split's
+result replaces the metrics and goes to the path memory's pointers and
+partial sums as a leaf bit's sort does, and the sequencer follows the same
+map a cycle later in its own registers. At the node's end the path memory
+takes the sequencer's β as the node's partial sums (16 bits a path), and the
+climb to the next operation is that of a rate-0 node, from the operation
+registers, which hold the node's operation until then. The leaf pair's sums
+and the node's are zero outside their own completion, so they join by an OR
+in front of the path memory, not a select.
+
+For example, an SPC node of four LLRs whose G row is granted to group D in
+cycle 0 is computed in cycle 1 and shown to the node unit. The node unit's
+result reaches the sequencer in cycle 4, its parity penalty the metrics in
+cycle 6, and the metrics settle in cycle 9. The three splits are requested in
+cycles 10, 12 and 14, the last comes back in cycle 16, the node completes in
+cycle 17, and the next operation issues in cycle 18. A rate-1 node has no
+penalty, so its first split is requested in cycle 6. The 128-LLR repetition
+node of the level-16 code issues its four rows in cycles 0 to 3, its sums
+arrive in cycles 3 to 6, and its one sort is requested in cycle 12.
+
+The sequencer hands the node to the CRC unit's queue one cycle after it is
+done, and holds it until the queue is free. A frame requests no leaf-bit sort
+while a node's hand-off is waiting, so its bits keep their decoding order. In
+fast mode the frame looks at the alive bits for early termination in the
+cycles in which the CRC unit reports a leaf bit or a node applied, instead of
+two cycles after each CRC bit, and it asks for the winner only once its
+queue is idle and no hand-off waits. An abort, a flush or an early stop drops
+the sequencer's node and the frame's row in the node unit in that cycle, and
+the CRC unit drops the frame's queue on the abort or on the frame's next
+start. Results of the node unit and the groups that arrive later fall within
+the frame's five flush cycles.
+
+Engine hookup
+-------------
+
+The engine's own logic is split three ways as well. ``rsl_sc_engine_groups``
+holds the five PE groups, the top-stage rows from the mother-code buffer and
+the merge of the groups' results by frame (the row to write, the row sums,
+and the node rows for the node unit). ``rsl_sc_engine_start`` starts frames,
+flushes them on an abort and picks the outcome, and ``rsl_sc_engine`` keeps
+the frames, path memories, arbitration, the leaf unit, the node unit, the
+sorter and the CRC unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Connection
+     - From
+     - To
+   * - node row, stage and load per frame, in the compute cycle
+     - the group of the node's stage (B, C or D)
+     - node unit (``i_load``, ``i_stage``, ``i_row``), older frame first
+   * - node unit result of a frame
+     - node unit (``o_valid`` with ``o_frame``)
+     - the frame's sequencer
+   * - positive and negative row sums
+     - every group
+     - the frame, which sends them to its metrics or its sequencer
+   * - cost, charged bit and each candidate's next cost
+     - each frame, from its leaf LLRs or its sequencer
+     - sorter sources 1 and 2. Source 0, the chained request, takes the
+       sorter's own outputs.
+   * - node hand-off (first index, count, u bits, map, active)
+     - each frame's sequencer
+     - CRC unit, one node a cycle, from a frame whose queue is free, older
+       frame first
+   * - ``o_applied``, ``o_idle`` per frame
+     - CRC unit
+     - the frame's early termination and winner request
+   * - drop of a frame's node row
+     - the frame on an abort, flush or early stop
+     - node unit (``i_flush``)
+
+A sorter result of a frame that is in ``FS_NODE_SORT`` is a split and does
+not reach the CRC unit as a leaf bit. The CRC unit also takes the code
+tables' information order at the frame's start, for its own look-up of a
+node's bits.
+
+With the mode off, ``engine_unit``, ``engine_chain``, ``engine_saturate``,
+``engine_share`` and ``engine_reduced`` report the same busy cycles and
+waits as before the feature.
