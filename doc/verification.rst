@@ -338,6 +338,26 @@ reads, which gives three error points.
      - ``rsl_sc_engine``
      - an abort or clear of a frame whose chained sort is in the sorter's first stage or output flops
      - ``engine_chain``, ``engine_share``, ``engine_reduced``
+   * - ``node_f0_rep_s2`` to ``node_f0_rep_s8``, ``node_f0_rate1_s2`` to ``node_f0_rate1_s4``, ``node_f0_spc_s2`` to ``node_f0_spc_s4``, and the same 13 with ``f1``
+     - ``rsl_sc_engine``
+     - a fast node of each type starts at each stage it is decoded at, in frame 0 and in frame 1
+     - not yet measured
+   * - ``node_chain_meets_frame_sort``
+     - ``rsl_sc_engine``
+     - a chained split of a fast node and the other frame's sort request in the same cycle
+     - not yet measured
+   * - ``abort_hits_node_split``
+     - ``rsl_sc_engine``
+     - an abort of a frame with a split of a fast node in the sorter
+     - not yet measured
+   * - ``node_rows_both_frames``
+     - ``rsl_sc_engine``
+     - both frames show a node row to the node unit in the same cycle
+     - not yet measured
+   * - ``node_end_queue_busy``
+     - ``rsl_sc_node_seq``
+     - a fast node's last split is back while the CRC unit's queue still holds the hand-off of the node before
+     - not yet measured
    * - ``abort_in_rate_recovery``, ``abort_in_constructor``, ``abort_in_engine``
      - ``rsl_rate_recover``, ``rsl_code_construct``, ``rsl_sc_engine``
      - an abort drops a partly filled buffer, a build or queued start, and a running frame

@@ -14,7 +14,14 @@ module cover_engine
     input logic               stage1_valid,
     input logic [FRAME_W-1:0] stage1_frame,
     input logic               sorted_valid,
-    input logic [FRAME_W-1:0] sorted_frame
+    input logic [FRAME_W-1:0] sorted_frame,
+
+    // Fast nodes
+    input logic       [FRAMES-1:0]              node_start,
+    input node_type_e [FRAMES-1:0]              node_type,
+    input logic       [FRAMES-1:0][N_LOG_W-1:0] node_stage,
+    input logic       [FRAMES-1:0]              node_sort,
+    input logic       [FRAMES-1:0]              node_load
 );
 
   // Chained sort against the other frame's sort request
@@ -62,6 +69,117 @@ module cover_engine
   flush_hits_chain_in_sorter :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) flush_hits_chain);
 
+  // Each fast node type at each stage it is decoded at, in each frame
+  logic [FRAMES-1:0][NODE_SPC:0][FROZEN_NODE_STAGE_HI:0] node_seen;
+
+  always_comb begin
+    node_seen = '0;
+    for (int f = 0; f < FRAMES; f++) begin
+      if (node_start[f]) node_seen[f][node_type[f]][node_stage[f]] = 1'b1;
+    end
+  end
+
+  node_f0_rep_s2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[0][NODE_REP][2]);
+
+  node_f0_rep_s3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[0][NODE_REP][3]);
+
+  node_f0_rep_s4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[0][NODE_REP][4]);
+
+  node_f0_rep_s5 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[0][NODE_REP][5]);
+
+  node_f0_rep_s6 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[0][NODE_REP][6]);
+
+  node_f0_rep_s7 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[0][NODE_REP][7]);
+
+  node_f0_rep_s8 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[0][NODE_REP][8]);
+
+  node_f0_rate1_s2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[0][NODE_RATE1][2]);
+
+  node_f0_rate1_s3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[0][NODE_RATE1][3]);
+
+  node_f0_rate1_s4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[0][NODE_RATE1][4]);
+
+  node_f0_spc_s2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[0][NODE_SPC][2]);
+
+  node_f0_spc_s3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[0][NODE_SPC][3]);
+
+  node_f0_spc_s4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[0][NODE_SPC][4]);
+
+  node_f1_rep_s2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[1][NODE_REP][2]);
+
+  node_f1_rep_s3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[1][NODE_REP][3]);
+
+  node_f1_rep_s4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[1][NODE_REP][4]);
+
+  node_f1_rep_s5 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[1][NODE_REP][5]);
+
+  node_f1_rep_s6 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[1][NODE_REP][6]);
+
+  node_f1_rep_s7 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[1][NODE_REP][7]);
+
+  node_f1_rep_s8 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[1][NODE_REP][8]);
+
+  node_f1_rate1_s2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[1][NODE_RATE1][2]);
+
+  node_f1_rate1_s3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[1][NODE_RATE1][3]);
+
+  node_f1_rate1_s4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[1][NODE_RATE1][4]);
+
+  node_f1_spc_s2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[1][NODE_SPC][2]);
+
+  node_f1_spc_s3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[1][NODE_SPC][3]);
+
+  node_f1_spc_s4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_seen[1][NODE_SPC][4]);
+
+  // A chained split against the other frame's sort request, an abort of a
+  // frame with a split in the sorter, and node rows of both frames at once
+  logic node_chain_meets_sort;
+  logic abort_hits_node_chain;
+
+  always_comb begin
+    node_chain_meets_sort = 1'b0;
+    abort_hits_node_chain = 1'b0;
+    for (int f = 0; f < FRAMES; f++) begin
+      if (node_sort[f] && sort_chain[f] && req_sort[FRAMES-1-f]) node_chain_meets_sort = 1'b1;
+      if (node_sort[f] && frames_aborted[f]) abort_hits_node_chain = 1'b1;
+    end
+  end
+
+  node_chain_meets_frame_sort :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) node_chain_meets_sort);
+
+  abort_hits_node_split :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) abort_hits_node_chain);
+
+  node_rows_both_frames :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) &node_load);
+
 endmodule
 
 bind rsl_sc_engine cover_engine u_cover (
@@ -77,5 +195,10 @@ bind rsl_sc_engine cover_engine u_cover (
     .stage1_valid  (u_sort.stage1_valid_r),
     .stage1_frame  (u_sort.stage1_frame_r),
     .sorted_valid  (sorted_valid),
-    .sorted_frame  (sorted_frame)
+    .sorted_frame  (sorted_frame),
+    .node_start    ({g_frame[1].u_frame.node_start, g_frame[0].u_frame.node_start}),
+    .node_type     ({g_frame[1].u_frame.node_type, g_frame[0].u_frame.node_type}),
+    .node_stage    ({g_frame[1].u_frame.node_stage, g_frame[0].u_frame.node_stage}),
+    .node_sort     (node_sort),
+    .node_load     (node_load)
 );
