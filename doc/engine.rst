@@ -109,11 +109,11 @@ second bit in cycle 104, and fetches the next G in cycle 106 while the
 second sort's survivors are written into the pointers and partial sums.
 
 A chained sort takes nothing from its frame in the cycle it issues. With the
-first sort's request the frame also hands the sorter the second bit's LLR of
-every candidate (candidate 2p + b gets path p's G for a first bit b). The
-sorter picks these by rank beside the metrics and registers the survivors'
-values (``o_next_llr``), so the second sort's metrics and LLRs are the
-sorter's own output flops. Whether a result starts a chained sort is a flop
+first sort's request the frame also hands the sorter the second bit's cost
+and charged bit of every candidate (candidate 2p + b gets |G| of path p for a
+first bit b, charged against its sign). The sorter picks these by rank beside
+the metrics and registers the survivors' values (``o_next_cost``), so the
+second sort's metrics and costs are the sorter's own output flops. Whether a result starts a chained sort is a flop
 of the frame too, set while it waits for a first bit whose second bit is an
 information bit.
 
@@ -478,35 +478,51 @@ Assertions
    * - ``rsl_path_mem``
      - the buffers written and their writing lanes match the allocation of
        the written stage
-   * - ``rsl_sc_frame``
-     - at most one node completes in a cycle
+   * - ``rsl_sc_frame_walk``
+     - at most one node completes in a cycle, a fast node is granted only at
+       stage 2 or more and never as rate-0, and its completion comes while
+       the frame waits for it
    * - ``rsl_sc_frame_metric``
      - a frozen update finds an active path with metric 0, which its 8-bit
        search relies on
    * - ``rsl_sc_frame``
-     - a sort is never requested while a rate-0 node is in flight
+     - a sort from the frame's registers is never requested while a rate-0
+       node or a node penalty is in flight
    * - ``rsl_sc_frame_metric``
-     - a rate-0 node's first row sum lands after the previous one has settled
+     - a rate-0 node's first row sum or a node penalty lands after the
+       previous update has settled, a node penalty comes alone and fits the
+       metric module's 16-bit total
    * - ``rsl_sc_frame``
-     - leaf, sorter and penalty results only arrive when the frame expects
-       them, and the information count stays below K_MAX
+     - leaf, sorter, node unit and penalty results only arrive when the frame
+       expects them, and the information count stays within K_MAX, also
+       after a node's bits
+   * - ``rsl_sc_frame``
+     - a leaf bit never reaches the CRC unit while a node's hand-off waits, a
+       node starts only in fast mode, and the sequencer is busy while the
+       frame waits for its node
+   * - ``rsl_sc_frame_sort``
+     - a leaf pair and a node never complete in the same cycle
+   * - ``rsl_sc_engine_groups``
+     - one write-back, one node row and one row sum per frame and cycle, node
+       rows only from groups of at most 16 PEs, and the registered write-back
+       fields equal the groups' own
    * - ``rsl_sc_engine``
-     - one write-back per frame and cycle, no unit granted to both frames, and
-       the sorter's and the leaf unit's inputs taken from the frame that holds
-       the grant
+     - no unit granted to both frames, the sorter's and the leaf unit's
+       inputs taken from the frame that holds the grant, and a node handed
+       to the CRC unit only while that frame's queue is free
    * - ``rsl_sc_engine``
      - the build is no larger than the package, and its list size is a power
        of two from 2 up
-   * - ``rsl_sc_engine``
+   * - ``rsl_sc_engine_start``, ``rsl_sc_engine``
      - a mother-code buffer is released only while full, and the top stage is
        read only from a buffer the frame owns
    * - ``rsl_sc_engine``
      - the path memory and its frame agree on the active paths
-   * - ``rsl_sc_engine``
+   * - ``rsl_sc_engine_start``
      - no start of a job whose slot context is aborted in that cycle, and no
        outcome of a slot context after its abort has finished until that
        context starts again
-   * - ``rsl_sc_engine``
+   * - ``rsl_sc_engine_start``
      - the outcome stays valid and unchanged while ``i_outcome_ready`` is low
        (unless an abort or a clear comes in that cycle)
    * - ``rsl_sc_pe_group``
@@ -672,8 +688,8 @@ passes in the simulator and in Verilator.
      - +116.3 ps
 
 The worst path is the chained next-cost select from ``i_sort_parent`` to
-``o_next_cost``, timed from port to port. The sequencer is not yet wired
-into the frame, so the engine's figures above do not include it.
+``o_next_cost``, timed from port to port. The engine's figures above were
+measured before the sequencer was wired into the frame.
 
 Fast nodes in the frame
 -----------------------
