@@ -83,6 +83,7 @@ module rsl_sc_engine
   logic         [    FRAMES-1:0]                                fetch_last;
   logic         [    FRAMES-1:0]                                fetch_rate0;
   logic         [    FRAMES-1:0]                                fetch_node;
+  logic         [    FRAMES-1:0]                                fetch_rep;
   logic         [    FRAMES-1:0]                                fetch_mother;
   logic         [    FRAMES-1:0][   N_LOG_W-1:0]                n_log2;
   logic         [    FRAMES-1:0][ LIST_SIZE-1:0][     PM_W-1:0] sort_metric;
@@ -256,6 +257,7 @@ module rsl_sc_engine
         .o_fetch_last        (fetch_last[f]),
         .o_fetch_rate0       (fetch_rate0[f]),
         .o_fetch_node        (fetch_node[f]),
+        .o_fetch_rep         (fetch_rep[f]),
         .o_fetch_mother      (fetch_mother[f]),
         .o_n_log2            (n_log2[f]),
         .o_sort_metric       (sort_metric[f]),
@@ -382,6 +384,7 @@ module rsl_sc_engine
       .i_fetch_last   (fetch_last),
       .i_fetch_rate0  (fetch_rate0),
       .i_fetch_node   (fetch_node),
+      .i_fetch_rep    (fetch_rep),
       .i_fetch_mother (fetch_mother),
       .i_n_log2       (n_log2),
       .i_buffer       (buffer_r),

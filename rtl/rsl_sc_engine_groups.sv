@@ -32,6 +32,7 @@ module rsl_sc_engine_groups
     input logic [FRAMES-1:0]               i_fetch_last,
     input logic [FRAMES-1:0]               i_fetch_rate0,
     input logic [FRAMES-1:0]               i_fetch_node,
+    input logic [FRAMES-1:0]               i_fetch_rep,
     input logic [FRAMES-1:0]               i_fetch_mother,
     input logic [FRAMES-1:0][ N_LOG_W-1:0] i_n_log2,
     input logic [FRAMES-1:0][BUFFER_W-1:0] i_buffer,
@@ -211,6 +212,29 @@ module rsl_sc_engine_groups
     end
   end
 
+  // Row-sum selects by group and frame, registered from the issue beside the
+  // groups' own three-cycle sum pipeline. The sums then fan out to the frames
+  // from flops, with a copy of their own for the positive sums, which only
+  // a repetition node reads.
+  logic [2:0][GROUPS-1:0][FRAMES-1:0] sum_for_r;
+  logic [2:0][GROUPS-1:0][FRAMES-1:0] pos_for_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sum_for_r <= '0;
+      pos_for_r <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        for (int f = 0; f < FRAMES; f++) begin
+          sum_for_r[0][g][f] <= group_issue[g] && group_frame[g] == FRAME_W'(f) && i_fetch_rate0[f];
+          pos_for_r[0][g][f] <= group_issue[g] && group_frame[g] == FRAME_W'(f) && i_fetch_rep[f];
+        end
+      end
+      sum_for_r[2:1] <= sum_for_r[1:0];
+      pos_for_r[2:1] <= pos_for_r[1:0];
+    end
+  end
+
   // Write data, row sums and node rows, at most one group per frame and
   // cycle, so an OR of the hits rather than a priority chain
   always_comb begin
@@ -237,13 +261,13 @@ module rsl_sc_engine_groups
             end
           end
         end
-        if (group_penalty_valid[g] && group_penalty_frame[g] == FRAME_W'(f)) begin
+        if (sum_for_r[2][g][f]) begin
           o_penalty_valid[f] = 1'b1;
           o_penalty_first[f] = o_penalty_first[f] | group_penalty_first[g];
           o_penalty_last[f]  = o_penalty_last[f] | group_penalty_last[g];
           o_penalty[f]       = o_penalty[f] | group_penalty[g];
-          o_penalty_pos[f]   = o_penalty_pos[f] | group_penalty_pos[g];
         end
+        if (pos_for_r[2][g][f]) o_penalty_pos[f] = o_penalty_pos[f] | group_penalty_pos[g];
       end
     end
   end
@@ -271,6 +295,20 @@ module rsl_sc_engine_groups
 
   a_one_writer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) &writers_ok);
+
+  // The registered sum selects match the groups' own sum outputs
+  for (genvar g = 0; g < GROUPS; g++) begin : g_sum_check
+    for (genvar f = 0; f < FRAMES; f++) begin : g_frame
+      a_sum_select :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       sum_for_r[2][g][f] ==
+                       (group_penalty_valid[g] && group_penalty_frame[g] == FRAME_W'(f)));
+
+      a_pos_select :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       pos_for_r[2][g][f] |-> sum_for_r[2][g][f]);
+    end
+  end
 
   // Node rows come only from groups whose row fits the node unit
   for (genvar g = 0; g < GROUPS; g++) begin : g_node_check

@@ -56,6 +56,7 @@ module rsl_sc_frame
     output logic                             o_fetch_last,
     output logic                             o_fetch_rate0,
     output logic                             o_fetch_node,
+    output logic                             o_fetch_rep,
     output logic                             o_fetch_mother,
     output logic [  N_LOG_W-1:0]             o_n_log2,
     output logic [LIST_SIZE-1:0][  PM_W-1:0] o_sort_metric,
@@ -278,6 +279,7 @@ module rsl_sc_frame
   );
 
   assign o_fetch_kind_g = view_kind_g;
+  assign o_fetch_rep    = view_rep;
   assign o_fetch_last   = view_last;
 
   // Leaf pair
@@ -497,10 +499,11 @@ module rsl_sc_frame
       .i_sort_metric       (i_sort_metric),
       .i_sort_active       (i_sort_active),
       .i_rate0_complete    (op_grant && view_last && view_rate0),
-      .i_penalty_valid     (i_penalty_valid && !sums_to_node_r),
+      .i_penalty_valid     (i_penalty_valid),
       .i_penalty_first     (i_penalty_first),
       .i_penalty_last      (i_penalty_last),
       .i_penalty           (i_penalty),
+      .i_penalty_node      (sums_to_node_r),
       .i_node_penalty_valid(ns_penalty_valid),
       .i_node_penalty      (ns_penalty),
       .o_metric            (metric),

@@ -34,6 +34,7 @@ module rsl_sc_frame_metric
     input logic                                i_penalty_first,
     input logic                                i_penalty_last,
     input logic [LIST_SIZE-1:0][PENALTY_W-1:0] i_penalty,
+    input logic                                i_penalty_node,
 
     // Fast node penalty
     input logic                                 i_node_penalty_valid,
@@ -58,6 +59,9 @@ module rsl_sc_frame_metric
   logic [LIST_SIZE/2-1:0][PENALTY_W:0] rate0_lesser_r;
   logic                                rate0_settle_r;
   logic [  LIST_SIZE-1:0][PENALTY_W:0] rate0_total_r;
+  logic [  LIST_SIZE-1:0][PENALTY_W:0] node_total_r;
+  logic                                node_selected_r;
+  logic [  LIST_SIZE-1:0][PENALTY_W:0] total;
   logic [    PENALTY_W:0]              rate0_floor_r;
 
   // Best active total of a rate-0 update, over two cycles: the lesser of
@@ -152,10 +156,10 @@ module rsl_sc_frame_metric
     end else if (i_start) begin
       metric_r <= '0;
       active_r <= LIST_SIZE'(1);
-    end else if (rate0_settle_r) begin
-      metric_r <= settle(metric_r, rate0_total_r, rate0_floor_r, active_r);
     end else if (i_frozen_update) begin
       metric_r <= frozen_settle(metric_r, i_bit_cost, active_r);
+    end else if (rate0_settle_r) begin
+      metric_r <= settle(metric_r, total, rate0_floor_r, active_r);
     end else if (i_sort_result) begin
       metric_r <= i_sort_metric;
       active_r <= i_sort_active;
@@ -176,36 +180,56 @@ module rsl_sc_frame_metric
       rate0_low_r     <= 1'b0;
       rate0_settle_r  <= 1'b0;
     end else begin
-      rate0_pairs_r  <= (i_penalty_valid && i_penalty_last) || i_node_penalty_valid;
-      rate0_low_r    <= rate0_pairs_r;
+      rate0_pairs_r  <= (i_penalty_valid && i_penalty_last && !i_penalty_node) ||
+          i_node_penalty_valid;
+      rate0_low_r <= rate0_pairs_r;
       rate0_settle_r <= rate0_low_r;
       if (i_rate0_complete) begin
         rate0_pending_r <= 1'b1;
-      end else if (i_penalty_valid && i_penalty_last) begin
+      end else if (i_penalty_valid && i_penalty_last && !i_penalty_node) begin
         rate0_pending_r <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (rate0_pairs_r) rate0_lesser_r <= pair_lowest(rate0_total_r, active_r);
+    if (rate0_pairs_r) rate0_lesser_r <= pair_lowest(total, active_r);
     if (rate0_low_r) rate0_floor_r <= lowest(rate0_lesser_r);
   end
 
   // The metrics hold still while a rate-0 node is in flight, so its rows
-  // accumulate straight onto them
+  // accumulate straight onto them. A repetition node's rows land here too and
+  // are never used, which keeps the row sums' late select off this adder.
   always_ff @(posedge i_clk) begin
     if (i_penalty_valid) begin
       for (int p = 0; p < LIST_SIZE; p++) begin
         rate0_total_r[p] <= (i_penalty_first ? (PENALTY_W + 1)'(metric_r[p]) : rate0_total_r[p]) +
             (PENALTY_W + 1)'(i_penalty[p]);
       end
-    end else if (i_node_penalty_valid) begin
+    end
+  end
+
+  // A node penalty has a total of its own, picked by a flop in the two
+  // stages after it
+  always_ff @(posedge i_clk) begin
+    if (i_node_penalty_valid) begin
       for (int p = 0; p < LIST_SIZE; p++) begin
-        rate0_total_r[p] <= (PENALTY_W + 1)'(metric_r[p]) + (PENALTY_W + 1)'(i_node_penalty[p]);
+        node_total_r[p] <= (PENALTY_W + 1)'(metric_r[p]) + (PENALTY_W + 1)'(i_node_penalty[p]);
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      node_selected_r <= 1'b0;
+    end else if (i_node_penalty_valid) begin
+      node_selected_r <= 1'b1;
+    end else if (i_penalty_valid && i_penalty_last && !i_penalty_node) begin
+      node_selected_r <= 1'b0;
+    end
+  end
+
+  assign total = node_selected_r ? node_total_r : rate0_total_r;
 
   assign o_metric = metric_r;
   assign o_active = active_r;
@@ -224,6 +248,13 @@ module rsl_sc_frame_metric
     end
   end
 
+  // The updates exclude each other, so their order above only serves timing,
+  // the frozen update's late result going last
+  a_one_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {i_frozen_update, rate0_settle_r, i_sort_result}
+  ));
+
   a_best_metric_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_frozen_update |-> zero_metric);
 
@@ -231,7 +262,7 @@ module rsl_sc_frame_metric
   // has settled, and never beside a sorter result
   a_rate0_ordered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ((i_penalty_valid && i_penalty_first) || i_node_penalty_valid) |->
+                   ((i_penalty_valid && i_penalty_first && !i_penalty_node) || i_node_penalty_valid) |->
                    !(rate0_pairs_r || rate0_low_r || rate0_settle_r));
 
   a_node_penalty_alone :

@@ -34,7 +34,7 @@ bind rsl_sc_frame_metric cover_frame_metric #(
 ) u_cover (
     .i_clk  (i_clk),
     .i_rst_n(i_rst_n),
-    .settle (rate0_settle_r && !i_flush),
+    .settle (rate0_settle_r && !node_selected_r && !i_flush),
     .total  (rate0_total_r),
     .metric (metric_r),
     .active (active_r)
