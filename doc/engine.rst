@@ -325,15 +325,26 @@ with a list of two or eight.
    * - Build (``make synth TOP=rsl_sc_engine``)
      - Cells (of them registers)
      - Worst setup slack, slow corner, 2,604 ps clock
-   * - full size
+   * - full size, with the fast nodes wired in
+     - 682,344 (113,146)
+     - +9.9 ps
+   * - full size, before the node unit and sequencers
      - 563,287 (95,919)
      - +103.0 ps
-   * - ``SYNTH_PARAMS="LIST_SIZE=4 LOG_N_MAX=7"``
+   * - ``SYNTH_PARAMS="LIST_SIZE=4 LOG_N_MAX=7"``, before the node unit and
+       sequencers
      - 151,854 (20,857)
      - +340.7 ps
 
-These are with the sorter's cost interface and the groups' positive sums,
-while the node unit is not yet in the engine. The layout below was made
+With the fast nodes wired in, the worst path is a frame's frozen-bit update,
+from its metrics through the 8-bit best-total search back into the metrics,
+and the synthesis estimate of the layout meets the clock by 1 ps. Two runs
+before it missed by 13.7 ps, from a group's row-sum frame flag through the
+frame compare and the fan-out of the sums into the rate-0 total's adder
+(the positive sums had doubled that fan-out), and then by 7.1 ps on the
+frozen-bit update. The row-sum selects are now registered from the issue, and
+the frozen update's result passes the last select in front of the metrics. The reduced size has
+not been synthesized with the fast nodes. The layout below was made
 before those changes and has not been repeated. Laid out by ``make pnr``
 at that size, the engine takes 200,871 cells with
 its hold buffers, routes every net with no DRC violation, and has +577.9 ps
@@ -814,6 +825,14 @@ sorter and the CRC unit.
    * - drop of a frame's node row
      - the frame on an abort, flush or early stop
      - node unit (``i_flush``)
+
+The groups module registers, from each issue, which frame a group's row sums
+will belong to three cycles later, beside the groups' own sum pipeline, so
+the sums fan out to the frames from flops rather than behind a frame compare.
+The positive sums have a select of their own, set only for a repetition
+node's rows. A frame's metric module takes every row sum into its rate-0
+total, and ignores those of a repetition node, which keeps the node's select
+off the total's adder. A node penalty has a total register of its own.
 
 A sorter result of a frame that is in ``FS_NODE_SORT`` is a split and does
 not reach the CRC unit as a leaf bit. The CRC unit also takes the code
