@@ -773,6 +773,15 @@ penalty, so its first split is requested in cycle 6. The 128-LLR repetition
 node of the level-16 code issues its four rows in cycles 0 to 3, its sums
 arrive in cycles 3 to 6, and its one sort is requested in cycle 12.
 
+Alone in the engine, the level-16 code (A = 140, E = 1,728, N = 512) takes
+784 engine cycles in fast mode and 1,143 in standard mode, the A = 100,
+E = 864 code 652 cycles and the N = 128 codes of the set 284 to 286 cycles
+(``engine_fast_two_frames``, first pass, one decode at a time). The plan's
+estimate for the level-16 code was about 650 cycles, and the difference has
+not been broken down. By design each node penalty settles for four cycles
+before the first split, and a node's end costs one cycle before the next
+operation issues.
+
 The sequencer hands the node to the CRC unit's queue one cycle after it is
 done, and holds it until the queue is free. A frame requests no leaf-bit sort
 while a node's hand-off is waiting, so its bits keep their decoding order. In
