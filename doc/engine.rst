@@ -552,11 +552,18 @@ Assertions
    * - ``rsl_dec_core``
      - ``o_abort_busy`` is never high for more than 8 cycles in a row
    * - ``rsl_sc_node_seq``
+     - the flops behind ``o_sort_ready`` and ``o_sort_more`` equal the state
+       decodes they copy
+   * - ``rsl_sc_node_seq``
      - a node starts only when idle, at a stage its type allows, and node
        data and sorter results arrive only when the node waits for them
    * - ``rsl_sc_node_seq``
      - two sorter results of a node are at least two cycles apart, which the
        precomputed chained costs rely on
+   * - ``rsl_sc_node_seq``
+     - on active paths, the costs loaded by parent select equal the costs
+       worked out from the updated path registers, and the precomputed
+       chained costs and flips equal theirs one cycle after a result
    * - ``rsl_sc_node_seq``
      - the node unit's magnitudes ascend on active lanes, an SPC node ends
        with even parity on every active path, and the CRC hand-off holds
@@ -571,7 +578,7 @@ starts it with the node's type, stage, active paths and first information
 index, and it then collects what the node needs: the node unit's hard
 decisions, parity and least reliable positions of every lane, or the row sums
 s0 and s1 of a repetition node. From these it hands the frame the metric
-penalty (min(s0, s1) for a repetition node, |λ at i_1| on SPC lanes with odd
+penalty (min(s0, s1) for a repetition node, \|λ at i_1\| on SPC lanes with odd
 parity) and the cost of every split. The frame owns the sorter requests, the
 metrics and the path memory, and the sequencer keeps only what the node adds:
 per node-entry lane the position and magnitude list and the sums, and per
@@ -588,8 +595,8 @@ next costs picked by the survivors' parents and bits. Those next costs are
 precomputed from our own registers for every path and both values of
 bit xor b, so only a select by parent and a select by bit lie between the
 sorter's flops and its next request. For example, an SPC path p whose i_1 is
-not flipped offers |λ at i_3| + |λ at i_1| to candidate 2p and
-|λ at i_3| − |λ at i_1| to candidate 2p + 1, because the flip at split 2
+not flipped offers \|λ at i_3\| + \|λ at i_1\| to candidate 2p and
+\|λ at i_3\| − \|λ at i_1\| to candidate 2p + 1, because the flip at split 2
 toggles i_1.
 
 Each result updates β, the entry lane and the flip flag of every path one
@@ -623,7 +630,7 @@ Nv for rate-1, bits 1 to Nv − 1 for SPC and the last bit for repetition.
        ``i_unit_pos``, ``i_unit_mag``
      - 1, L × 16, L, L × L × 4, L × L × 7
      - Node unit result, one cycle, after the start of a rate-1 or SPC node:
-       per lane β, its parity over Nv, and L positions of ascending |λ|
+       per lane β, its parity over Nv, and L positions of ascending \|λ\|
        (lower position first on ties) with their magnitudes.
    * - ``i_sum_valid``, ``i_sum_first``, ``i_sum_last``, ``i_sum_neg``,
        ``i_sum_pos``
@@ -698,12 +705,19 @@ passes in the simulator and in Verilator.
      - Cells (of them registers)
      - Worst setup slack, slow corner, 2,604 ps clock
    * - L = 8
-     - 16,899 (1,954)
-     - +116.3 ps
+     - 16,742 (1,964)
+     - +75.8 ps
+   * - L = 4 (``SYNTH_PARAMS="LIST_SIZE=4"``)
+     - 5,551 (826)
+     - +336.4 ps
 
 The worst path is the chained next-cost select from ``i_sort_parent`` to
-``o_next_cost``, timed from port to port. The engine's figures above were
-measured before the sequencer was wired into the frame.
+``o_next_cost``, timed from port to port, where the input and the output
+delay take 781 ps of the cycle each. In the engine the select sits between the
+sorter's output flops and its stage-1 flops, with only the frame's source
+select (driven by a flop) and the engine's pick of the sorting frame after it.
+``o_sort_ready``, ``o_sort_more``, ``o_cost`` and ``o_cost_bit`` come
+straight from flops.
 
 Fast nodes in the frame
 -----------------------
