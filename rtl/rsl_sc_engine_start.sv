@@ -99,9 +99,11 @@ module rsl_sc_engine_start
       buffer_r      <= '0;
       first_frame_r <= '0;
     end else begin
-      full_r <= i_mother_full;
+      // A released buffer is unbound at once, because the next job may fill
+      // it again before its full flag has been seen low
+      full_r <= i_mother_full & ~o_mother_release;
       for (int b = 0; b < MOTHER_BUFFERS; b++) begin
-        if (!i_mother_full[b]) bound_r[b] <= 1'b0;
+        if (!i_mother_full[b] || o_mother_release[b]) bound_r[b] <= 1'b0;
         if (i_mother_full[b] && !full_r[b]) younger_r[b] <= |(waiting & ~(MOTHER_BUFFERS'(1) << b));
         if (!(|(waiting & ~(MOTHER_BUFFERS'(1) << b)))) younger_r[b] <= 1'b0;
       end
@@ -199,6 +201,20 @@ module rsl_sc_engine_start
   a_outcome_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    outcome_stall_r |-> (o_outcome_valid && o_outcome == outcome_last_r));
+
+  // A buffer stays bound only while a frame owns it
+  logic [MOTHER_BUFFERS-1:0] owned;
+
+  always_comb begin
+    owned = '0;
+    for (int f = 0; f < FRAMES; f++) begin
+      if (i_owns_mother[f]) owned[buffer_r[f]] = 1'b1;
+    end
+  end
+
+  a_bound_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (bound_r & ~o_mother_release & ~owned) == '0);
 
   // A mother buffer is released only while it is full
   a_release_full :
