@@ -321,6 +321,31 @@ module tb_engine #(
     $display("%0d cases in pairs", done_count);
   endtask
 
+  // Cases two at a time through buffer 0, the second loaded in the cycle after
+  // the engine hands the buffer back, before the engine has seen it empty
+  task automatic run_refill();
+    longint limit;
+    done_count = 0;
+    for (int c = 0; c + 1 < case_count; c += 2) begin
+      while (mother_full != '0 || tables_valid != '0 || frames_busy != '0) @(negedge i_clk);
+      finished[c]   = 1'b0;
+      finished[c+1] = 1'b0;
+      load(0, c);
+      limit = cycle + TIMEOUT;
+      while (!mother_release[0] && cycle < limit) @(negedge i_clk);
+      @(negedge i_clk);
+      load(0, c + 1);
+
+      while (!(finished[c] && finished[c+1]) && cycle < limit) @(negedge i_clk);
+      if (cycle >= limit) begin
+        $display("FAIL time-out in the refill of cases %0d and %0d", c, c + 1);
+        errors++;
+        return;
+      end
+    end
+    $display("%0d cases with buffer 0 filled again on its release", done_count);
+  endtask
+
   // Two decodes, one per slot context, and an abort of one context at a random time
   task automatic abort_round(input int first, input int second, input int delay,
                              input bit slot_ctx);
@@ -395,6 +420,7 @@ module tb_engine #(
     i_rst_n <= 1'b1;
     run(1);
     if ($test$plusargs("pairs")) run_pairs();
+    if ($test$plusargs("refill")) run_refill();
     run(2);
     for (int round = 0; round < 24; round++) begin
       int first;
