@@ -358,8 +358,10 @@ Two frames
 ----------
 
 A decode starts in a free context when its mother-code buffer is full and its
-tables are valid, and the buffer that filled first starts first. The frame
-that started first wins every unit it asks for in the same cycle as the other
+tables are valid, and the buffer that filled first starts first. A buffer is
+free again from the cycle in which the engine hands it back, so a job written
+into it in the next cycle starts even though the engine never saw it empty.
+The frame that started first wins every unit it asks for in the same cycle as the other
 frame, and that includes a chained sort of the younger frame. The losing
 chain waits one cycle in ``FS_BIT`` and is then requested again from the
 frame's own registers. The sorter gets the chained request and every frame's

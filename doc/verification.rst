@@ -696,10 +696,17 @@ changes.
 The abort and clear delays were chosen from the plan's timing of a
 fast-mode decode, not measured, because the engine does not decode fast
 nodes yet. The fast tests are in ``dv/known_issues.list`` until it does.
-``engine_fast_codes_standard`` is listed there too. On the release engine,
-in its run with two decodes in flight, one decode (A = 1, E = 25) never
-gets an outcome, although the same decode finishes alone in 146 cycles.
-This has not been diagnosed.
+
+In the run of ``engine_fast_codes_standard`` with two decodes in flight, one
+decode (A = 1, E = 25) used to get no outcome. The testbench had written it
+into mother buffer 0 in the cycle after the engine handed that buffer back,
+so the engine never saw the buffer empty. It kept the buffer bound to the
+frame that had just released it, and the new job never started. The engine
+now unbinds a buffer in the cycle it hands it back, and an assertion checks
+that every bound buffer is owned by a frame. ``engine_refill``
+(``engine/refill.txt`` with ``+refill``) loads the second decode of each pair
+into buffer 0 in the cycle after its release. It timed out before the change
+and passes with it, as does ``engine_fast_codes_standard``.
 
 UCI encoder
 -----------
