@@ -61,7 +61,7 @@ module rsl_sc_frame_metric
   logic [  LIST_SIZE-1:0][PENALTY_W:0] rate0_total_r;
   logic [  LIST_SIZE-1:0][PENALTY_W:0] node_total_r;
   logic                                node_selected_r;
-  logic [  LIST_SIZE-1:0][PENALTY_W:0] total;
+  logic [  LIST_SIZE-1:0][PENALTY_W:0] settle_total;
   logic [    PENALTY_W:0]              rate0_floor_r;
 
   // Best active total of a rate-0 update, over two cycles: the lesser of
@@ -159,7 +159,7 @@ module rsl_sc_frame_metric
     end else if (i_frozen_update) begin
       metric_r <= frozen_settle(metric_r, i_bit_cost, active_r);
     end else if (rate0_settle_r) begin
-      metric_r <= settle(metric_r, total, rate0_floor_r, active_r);
+      metric_r <= settle(metric_r, settle_total, rate0_floor_r, active_r);
     end else if (i_sort_result) begin
       metric_r <= i_sort_metric;
       active_r <= i_sort_active;
@@ -193,7 +193,7 @@ module rsl_sc_frame_metric
   end
 
   always_ff @(posedge i_clk) begin
-    if (rate0_pairs_r) rate0_lesser_r <= pair_lowest(total, active_r);
+    if (rate0_pairs_r) rate0_lesser_r <= pair_lowest(settle_total, active_r);
     if (rate0_low_r) rate0_floor_r <= lowest(rate0_lesser_r);
   end
 
@@ -229,7 +229,7 @@ module rsl_sc_frame_metric
     end
   end
 
-  assign total = node_selected_r ? node_total_r : rate0_total_r;
+  assign settle_total = node_selected_r ? node_total_r : rate0_total_r;
 
   assign o_metric = metric_r;
   assign o_active = active_r;
