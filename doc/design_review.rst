@@ -793,9 +793,10 @@ documents in scope.
 Review of the fast-node plan
 ----------------------------
 
-The fast-node plan of the architecture was reviewed once against the
-requirements. This table gives the findings that are closed in the RTL so
-far.
+The fast-node plan of the architecture was reviewed once, before its RTL,
+by a reviewer who had the requirements and the whole plan, across ordinary
+decodes, limits, mode changes and the budgets. Four faults were found and
+fixed in the plan.
 
 .. list-table::
    :header-rows: 1
@@ -806,6 +807,30 @@ far.
      - Severity
      - Fix
      - Covered by
+   * - F1
+     - The first node of every level-16 decode is a repetition node of 128
+       LLRs, whose sums s0 and s1 reach 16,256. Charged whole, both
+       candidates would saturate the sorter's 11-bit values and tie, and
+       the b = 1 path would get the wrong metric. SPC split penalties reach
+       254 with LLRs at ±127, past an 8-bit carried value.
+     - high
+     - min(s0, s1) and the SPC parity penalty go through the frame's rate-0
+       update. The sort charges min(\|s1 - s0|, 1023) to one choice. The
+       sorter's cost input and carried cost are 10 bits, and values stay at
+       or below 2,046.
+     - ``engine_fast`` and ``engine_fast_corner`` (the level-16 code clean,
+       on noise and with LLRs at ±127, SPC nodes with pinned LLRs),
+       ``core_fast``, ``top_level16``, all bit-exact against the model;
+       ``sort_unit`` (costs up to 1,023), mutant m401
+   * - F2
+     - Both frames produce a node row in one cycle from two different
+       groups. An unwritten row exists nowhere else, so the loser's row would
+       be lost and its frame would hang or decode garbage.
+     - high
+     - The node unit has one registered input row per frame. The older
+       frame's row is served first and the other one cycle later.
+     - ``engine_fast_two_frames``, ``node_unit`` (both frames loading in one
+       cycle), cover point ``node_rows_both_frames``, mutant m403
    * - F3
      - Firmware that clears ``CTRL.FAST_NODES`` while a slot is pending
        gets decodes of one slot in two modes, and a candidate sharing a
@@ -815,6 +840,17 @@ far.
      - Each slot context latches the bit at its ``slot_open`` admission,
        the job carries the slot's mode, and every result and ``slot_done``
        record of the slot carries it in bit 82 and bit 48.
-     - ``top_fast_toggle`` (listed as a known issue until the engine
-       decodes fast nodes), ``seq_*``, ``writer_unit``, ``host_unit``,
+     - ``top_fast_toggle``, ``seq_*``, ``writer_unit``, ``host_unit``,
        mutants m303 to m305
+   * - F4
+     - Composing the survivor maps at a node's end and picking each path's
+       β by parent would put two or three selects in front of the pointers,
+       the fetch crossbar and the partial sums, which hold the engine's worst
+       paths.
+     - high
+     - Each split's map goes to the path memory as it arrives, as a leaf
+       sort's does. β and the entry lane are registers of the node sequencer,
+       updated a cycle later, and the composed map is built only for the
+       CRC queue.
+     - ``make synth TOP=rsl_sc_engine`` and ``make synth TOP=rsl_dec_core``
+       (README, Measured results), ``node_seq_unit``
