@@ -53,6 +53,21 @@ test``) and in Verilator (``make test SIM=verilator``). A test that fails
 stays in ``dv/tests.list``. It is also listed with its reason in
 ``dv/known_issues.list``, which keeps it from failing CI.
 
+Most tests start from unknown register values, so a check must fail when a
+design value has unknown bits. A plain ``!=`` inside an ``if`` does not,
+because the comparison is unknown and the ``if`` is not taken. We therefore
+compare design values with ``!==`` (or ``===`` where equality passes), test
+``$isunknown`` before a value is cast to ``int`` or used as an index, and
+keep captured outputs in four-state variables. The bus models and benches
+also fail on an unknown valid or ready. Three deliberate test bugs of
+``dv/mutants/mutants.tsv`` leave a value unknown after reset: m201 a
+register read field (``top_dedup_rnti``), m202 the counts of a ``slot_done``
+record (``top_review_expiry_job``) and m203 an uplink byte
+(``top_uci_mix``). The benches before this rule let m202 pass. They caught
+m201 only through the RTL's own read-data assertion (``a_known_read`` in
+``rsl_host_regs``), which the gate-level test does not have, and m203
+through the uplink sink, which already tested ``$isunknown``.
+
 Invariants
 ----------
 
@@ -81,6 +96,39 @@ Invariants
    * - Each admitted candidate reports exactly once, within a bound
      - top-level record checker by ring index, sequencer assertions, and a
        bounded proof at a table of four entries (``formal/seq``)
+
+Model checking
+--------------
+
+``make model`` runs the Murphi models of the sequencer page (Model
+checking) with rumur, each within five minutes. The figures below are from
+one run on this machine with a load average of about 10 from other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Time
+     - Result
+   * - ``dispatch_pipeline``, each context expiring once a run
+     - 281,680
+     - 42 s
+     - no error and no deadlock
+   * - ``slot_protocol``
+     - 6,121,309
+     - 116 s
+     - no error
+   * - ``slot_protocol_host``
+     - 138,447
+     - 4 s
+     - no error
+
+An earlier run, with a load average of about 45, stopped ``slot_protocol``
+at the 300 s limit after 2,060,000 states and so failed, so the limit holds
+only on a machine that is not heavily shared. With ``EXPIRY_DROPS_JOB`` and
+``SLOT_DONE_AFTER_ABORT`` both false, the dispatch model still finds the P2
+case (Design review, Release review).
 
 Proofs
 ------
@@ -588,6 +636,13 @@ full, LLRs pinned at 127, LLRs of 0 from puncturing, tied magnitudes, odd
 and even SPC parity, a repetition cost cut to 1,023 and a metric at 1,023
 after a node. No downlink code visits a rate-0 node above stage 7.
 
+Fast and standard decoding agree on most decodes, so every fast set also
+holds noisy decodes whose fast-mode record (mask, metric or payload)
+differs from the standard one, found by decoding batches of frames near the
+waterfall in both modes. An engine or core that ignored the mode bit would
+fail those. The generators print how many records of each set the mode
+changes.
+
 .. list-table::
    :header-rows: 1
 
@@ -596,8 +651,16 @@ after a node. No downlink code visits a rate-0 node above stage 7.
      - What it adds
    * - ``engine_fast``
      - ``engine/fast.txt``
-     - the basic codes clean and noisy, noise only, and the level-16 code's
-       128-LLR repetition node clean, noisy and pinned at 127
+     - the basic codes clean and noisy, and noise only
+   * - ``engine_fast_codes_standard``
+     - ``engine/fast_codes_standard.txt``
+     - the decodes of ``engine/fast.txt`` in the standard mode, with the
+       standard records
+   * - ``engine_fast_corner``
+     - ``engine/fast_corner.txt``
+     - the level-16 code's 128-LLR repetition node clean, noisy, pinned at
+       127 and with its cost cut to 1,023, LLRs of 0 from puncturing,
+       pinned LLRs and metrics at 1,023
    * - ``engine_fast_two_frames``
      - ``engine/fast_two_frames.txt``
      - pairs of decodes of one code loaded in the same cycle (``+pairs``),
@@ -619,12 +682,16 @@ after a node. No downlink code visits a rate-0 node above stage 7.
    * - ``core_fast_clear``
      - ``core/fast.txt``
      - the same, with the clear stepped from 150 to 450 cycles after the
-       last LLR beat of two level-16 decodes, every 15 cycles, and the
+       last LLR beat of two level-16 decodes, every 30 cycles, and the
        in-flight abort at 260 cycles
 
 The abort and clear delays were chosen from the plan's timing of a
 fast-mode decode, not measured, because the engine does not decode fast
-nodes yet. All six tests are in ``dv/known_issues.list`` until it does.
+nodes yet. The fast tests are in ``dv/known_issues.list`` until it does.
+``engine_fast_codes_standard`` is listed there too. On the release engine,
+in its run with two decodes in flight, one decode (A = 1, E = 25) never
+gets an outcome, although the same decode finishes alone in 146 cycles.
+This has not been diagnosed.
 
 UCI encoder
 -----------
