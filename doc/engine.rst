@@ -110,11 +110,11 @@ second bit in cycle 104, and fetches the next G in cycle 106 while the
 second sort's survivors are written into the pointers and partial sums.
 
 A chained sort takes nothing from its frame in the cycle it issues. With the
-first sort's request the frame also hands the sorter the second bit's LLR of
-every candidate (candidate 2p + b gets path p's G for a first bit b). The
-sorter picks these by rank beside the metrics and registers the survivors'
-values (``o_next_llr``), so the second sort's metrics and LLRs are the
-sorter's own output flops. Whether a result starts a chained sort is a flop
+first sort's request the frame also hands the sorter the second bit's cost
+and charged bit of every candidate (candidate 2p + b gets |G| of path p for a
+first bit b, charged against its sign). The sorter picks these by rank beside
+the metrics and registers the survivors' values (``o_next_cost``), so the
+second sort's metrics and costs are the sorter's own output flops. Whether a result starts a chained sort is a flop
 of the frame too, set while it waits for a first bit whose second bit is an
 information bit.
 
@@ -498,15 +498,26 @@ with a list of two or eight.
    * - Build (``make synth TOP=rsl_sc_engine``)
      - Cells (of them registers)
      - Worst setup slack, slow corner, 2,604 ps clock
-   * - full size
+   * - full size, with the fast nodes wired in
+     - 682,344 (113,146)
+     - +9.9 ps
+   * - full size, before the node unit and sequencers
      - 563,287 (95,919)
      - +103.0 ps
-   * - ``SYNTH_PARAMS="LIST_SIZE=4 LOG_N_MAX=7"``
+   * - ``SYNTH_PARAMS="LIST_SIZE=4 LOG_N_MAX=7"``, before the node unit and
+       sequencers
      - 151,854 (20,857)
      - +340.7 ps
 
-These are with the sorter's cost interface and the groups' positive sums,
-while the node unit is not yet in the engine. The layout below was made
+With the fast nodes wired in, the worst path is a frame's frozen-bit update,
+from its metrics through the 8-bit best-total search back into the metrics,
+and the synthesis estimate of the layout meets the clock by 1 ps. Two runs
+before it missed by 13.7 ps, from a group's row-sum frame flag through the
+frame compare and the fan-out of the sums into the rate-0 total's adder
+(the positive sums had doubled that fan-out), and then by 7.1 ps on the
+frozen-bit update. The row-sum selects are now registered from the issue, and
+the frozen update's result passes the last select in front of the metrics. The reduced size has
+not been synthesized with the fast nodes. The layout below was made
 before those changes and has not been repeated. Laid out by ``make pnr``
 at that size, the engine takes 200,871 cells with
 its hold buffers, routes every net with no DRC violation, and has +577.9 ps
@@ -651,35 +662,51 @@ Assertions
    * - ``rsl_path_mem``
      - the buffers written and their writing lanes match the allocation of
        the written stage
-   * - ``rsl_sc_frame``
-     - at most one node completes in a cycle
+   * - ``rsl_sc_frame_walk``
+     - at most one node completes in a cycle, a fast node is granted only at
+       stage 2 or more and never as rate-0, and its completion comes while
+       the frame waits for it
    * - ``rsl_sc_frame_metric``
      - a frozen update finds an active path with metric 0, which its 8-bit
        search relies on
    * - ``rsl_sc_frame``
-     - a sort is never requested while a rate-0 node is in flight
+     - a sort from the frame's registers is never requested while a rate-0
+       node or a node penalty is in flight
    * - ``rsl_sc_frame_metric``
-     - a rate-0 node's first row sum lands after the previous one has settled
+     - a rate-0 node's first row sum or a node penalty lands after the
+       previous update has settled, a node penalty comes alone and fits the
+       metric module's 16-bit total
    * - ``rsl_sc_frame``
-     - leaf, sorter and penalty results only arrive when the frame expects
-       them, and the information count stays below K_MAX
+     - leaf, sorter, node unit and penalty results only arrive when the frame
+       expects them, and the information count stays within K_MAX, also
+       after a node's bits
+   * - ``rsl_sc_frame``
+     - a leaf bit never reaches the CRC unit while a node's hand-off waits, a
+       node starts only in fast mode, and the sequencer is busy while the
+       frame waits for its node
+   * - ``rsl_sc_frame_sort``
+     - a leaf pair and a node never complete in the same cycle
+   * - ``rsl_sc_engine_groups``
+     - one write-back, one node row and one row sum per frame and cycle, node
+       rows only from groups of at most 16 PEs, and the registered write-back
+       fields equal the groups' own
    * - ``rsl_sc_engine``
-     - one write-back per frame and cycle, no unit granted to both frames, and
-       the sorter's and the leaf unit's inputs taken from the frame that holds
-       the grant
+     - no unit granted to both frames, the sorter's and the leaf unit's
+       inputs taken from the frame that holds the grant, and a node handed
+       to the CRC unit only while that frame's queue is free
    * - ``rsl_sc_engine``
      - the build is no larger than the package, and its list size is a power
        of two from 2 up
-   * - ``rsl_sc_engine``
+   * - ``rsl_sc_engine_start``, ``rsl_sc_engine``
      - a mother-code buffer is released only while full, and the top stage is
        read only from a buffer the frame owns
    * - ``rsl_sc_engine``
      - the path memory and its frame agree on the active paths
-   * - ``rsl_sc_engine``
+   * - ``rsl_sc_engine_start``
      - no start of a job whose slot context is aborted in that cycle, and no
        outcome of a slot context after its abort has finished until that
        context starts again
-   * - ``rsl_sc_engine``
+   * - ``rsl_sc_engine_start``
      - the outcome stays valid and unchanged while ``i_outcome_ready`` is low
        (unless an abort or a clear comes in that cycle)
    * - ``rsl_crc_et_queue``
@@ -862,9 +889,146 @@ passes in the simulator and in Verilator.
      - +336.4 ps
 
 The worst path is the chained next-cost select from ``i_sort_parent`` to
-``o_next_cost``, timed from port to port, where the input and the output
-delay take 781 ps of the cycle each. In the engine the select sits between the
-sorter's output flops and its stage-1 flops with nothing else on the way.
-``o_sort_ready``, ``o_sort_more``, ``o_cost`` and ``o_cost_bit`` come
-straight from flops. The sequencer is not yet wired
-into the frame, so the engine's figures above do not include it.
+``o_next_cost``, timed from port to port. The engine's figures above were
+measured before the sequencer was wired into the frame.
+
+Fast nodes in the frame
+-----------------------
+
+The frame is split four ways. ``rsl_sc_frame`` keeps the states, the unit
+requests, the information count, early termination and the outcome.
+``rsl_sc_frame_walk`` holds the current operation, the code's frozen and
+node-type tables and the climb after each completion, and gives the mother
+buffer back. ``rsl_sc_frame_sort`` holds the leaf pair's LLR registers and
+first bits and the node sequencer, gives the sorter the costs of whichever of
+the two the frame is on, and gives the path memory the partial sums of the
+pair or node that completes. ``rsl_sc_frame_metric`` keeps the metrics.
+
+The frame copies ``fast_nodes`` from the job at its start and the node types
+from the code tables beside the all-frozen flags. Without the mode every node
+reads as mixed, so the walk, every cycle and every result are those of the
+standard decoder. In fast mode the walk stops at a rate-0 node as before, at
+a repetition node of stage 2 or more and at a rate-1 or SPC node of stage 2 to
+4. It descends every other node, and stage-1 nodes stay with the leaf unit.
+
+The operation that produces a fast node computes it and writes nothing, as
+for a rate-0 node. Its first row waits until the metrics have settled and is
+not issued in the cycle a leaf pair completes, so the node starts from the
+sorted paths. The grant of that first row starts the node sequencer with the
+node's type, stage, active paths and first information index, and the frame
+adds the node's information bits to its count at once. A rate-1 or SPC row is
+shown to the node unit in the group's compute cycle. The row sums of a
+repetition node go to the sequencer instead of the metrics, from the grant of
+its first row until it completes. After the last row is granted, the frame
+waits in ``FS_NODE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - What the frame does
+   * - ``FS_NODE``
+     - Requests the next split from the sequencer's registers once
+       ``o_sort_ready`` is high and the metrics have settled. Completes the
+       node when the sequencer is done, and goes on to the next operation
+       (``FS_OP``) or to the winner (``FS_FINAL``).
+   * - ``FS_NODE_SORT``
+     - One split in the sorter. When its result comes back and the sequencer
+       has another split, the frame requests it from the sorter's output
+       flops in the same cycle (a chained split) and stays. If the other
+       frame wins the sorter, the frame goes back to ``FS_NODE`` and asks
+       again from the sequencer's registers.
+
+The sequencer's penalty (min(s0, s1) of a repetition node, or the parity
+penalty of an SPC node) enters the metric module as a second source of its
+rate-0 update. It adds onto the metrics in one cycle and settles over the
+next three, as a one-row rate-0 node does, and the metric module reports busy
+from the penalty's cycle, which holds back the first split. Every split's
+result replaces the metrics and goes to the path memory's pointers and
+partial sums as a leaf bit's sort does, and the sequencer follows the same
+map a cycle later in its own registers. At the node's end the path memory
+takes the sequencer's β as the node's partial sums (16 bits a path), and the
+climb to the next operation is that of a rate-0 node, from the operation
+registers, which hold the node's operation until then. The leaf pair's sums
+and the node's are zero outside their own completion, so they join by an OR
+in front of the path memory, not a select.
+
+For example, an SPC node of four LLRs whose G row is granted to group D in
+cycle 0 is computed in cycle 1 and shown to the node unit. The node unit's
+result reaches the sequencer in cycle 4, its parity penalty the metrics in
+cycle 6, and the metrics settle in cycle 9. The three splits are requested in
+cycles 10, 12 and 14, the last comes back in cycle 16, the node completes in
+cycle 17, and the next operation issues in cycle 18. A rate-1 node has no
+penalty, so its first split is requested in cycle 6. The 128-LLR repetition
+node of the level-16 code issues its four rows in cycles 0 to 3, its sums
+arrive in cycles 3 to 6, and its one sort is requested in cycle 12.
+
+The sequencer hands the node to the CRC unit's queue one cycle after it is
+done, and holds it until the queue is free. A frame requests no leaf-bit sort
+while a node's hand-off is waiting, so its bits keep their decoding order. In
+fast mode the frame looks at the alive bits for early termination in the
+cycles in which the CRC unit reports a leaf bit or a node applied, instead of
+two cycles after each CRC bit, and it asks for the winner only once its
+queue is idle and no hand-off waits. An abort, a flush or an early stop drops
+the sequencer's node and the frame's row in the node unit in that cycle, and
+the CRC unit drops the frame's queue on the abort or on the frame's next
+start. Results of the node unit and the groups that arrive later fall within
+the frame's five flush cycles.
+
+Engine hookup
+-------------
+
+The engine's own logic is split three ways as well. ``rsl_sc_engine_groups``
+holds the five PE groups, the top-stage rows from the mother-code buffer and
+the merge of the groups' results by frame (the row to write, the row sums,
+and the node rows for the node unit). ``rsl_sc_engine_start`` starts frames,
+flushes them on an abort and picks the outcome, and ``rsl_sc_engine`` keeps
+the frames, path memories, arbitration, the leaf unit, the node unit, the
+sorter and the CRC unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Connection
+     - From
+     - To
+   * - node row, stage and load per frame, in the compute cycle
+     - the group of the node's stage (B, C or D)
+     - node unit (``i_load``, ``i_stage``, ``i_row``), older frame first
+   * - node unit result of a frame
+     - node unit (``o_valid`` with ``o_frame``)
+     - the frame's sequencer
+   * - positive and negative row sums
+     - every group
+     - the frame, which sends them to its metrics or its sequencer
+   * - cost, charged bit and each candidate's next cost
+     - each frame, from its leaf LLRs or its sequencer
+     - sorter sources 1 and 2. Source 0, the chained request, takes the
+       sorter's own outputs.
+   * - node hand-off (first index, count, u bits, map, active)
+     - each frame's sequencer
+     - CRC unit, one node a cycle, from a frame whose queue is free, older
+       frame first
+   * - ``o_applied``, ``o_idle`` per frame
+     - CRC unit
+     - the frame's early termination and winner request
+   * - drop of a frame's node row
+     - the frame on an abort, flush or early stop
+     - node unit (``i_flush``)
+
+The groups module registers, from each issue, which frame a group's row sums
+will belong to three cycles later, beside the groups' own sum pipeline, so
+the sums fan out to the frames from flops rather than behind a frame compare.
+The positive sums have a select of their own, set only for a repetition
+node's rows. A frame's metric module takes every row sum into its rate-0
+total, and ignores those of a repetition node, which keeps the node's select
+off the total's adder. A node penalty has a total register of its own.
+
+A sorter result of a frame that is in ``FS_NODE_SORT`` is a split and does
+not reach the CRC unit as a leaf bit. The CRC unit also takes the code
+tables' information order at the frame's start, for its own look-up of a
+node's bits.
+
+With the mode off, ``engine_unit``, ``engine_chain``, ``engine_saturate``,
+``engine_share`` and ``engine_reduced`` report the same busy cycles and
+waits as before the feature.
