@@ -64,8 +64,7 @@ over every row of the node, so a repetition node can be decoded at any stage
 from 2 up, including the multi-row nodes of group A. With ``i_node`` the row
 belongs to a rate-1 or SPC node of child stage 2 to 4, which only groups B, C
 and D produce. The row is shown on ``o_data`` with ``o_node_valid`` and
-``o_frame`` in the compute cycle, and the node unit registers it there. The
-engine ties ``i_node`` low until the frames issue fast nodes.
+``o_frame`` in the compute cycle, and the node unit registers it there.
 
 Schedule of one frame
 ---------------------
@@ -180,11 +179,12 @@ gives its two sums in bits 1:0, and a node of stage 2 to 4 its 2^s sums in
 bits 0 to 2^s - 1. Above stage 4 only repetition and rate-0 nodes complete,
 so bit 0 stands for every bit of the node: all b for a repetition node whose
 information bit is b, and 0 for a rate-0 node. The replicated bit enters the
-same combining network as a leaf pair's sums. The frame completes only leaf
-pairs and rate-0 nodes so far, and the engine zero-extends its two bits.
+same combining network as a leaf pair's sums. The frame zero-extends a leaf
+pair's two bits and gives a fast node's β from its node sequencer.
 ``path_mem_unit`` completes nodes of every stage with all 16 bits random (a
 quarter of them all zero), so bits beyond a node's own must be ignored, and
 checks the stored sums against its own per-path copies.
+
 CRC unit
 --------
 
@@ -311,13 +311,11 @@ An abort, a flush, a clear or the frame's next start drops the frame's node,
 its waiting leaf bits and its step register in that cycle. No ``o_applied``
 follows, and ``o_idle`` and ``o_node_ready`` are high in the next cycle.
 
-Each frame's copy of the interleaver table is 1,312 flops. Until the frames
-hand over nodes, the engine ties the node inputs, the table and ``i_flush``
-to zero. The abort port names one frame, so when both frames are flushed in
-one cycle the engine's abort drops only frame 0's CRC work. That was enough
-while a frame's CRC work ended two cycles after its last bit, but a node can
-keep the queue busy for longer, so ``i_flush`` is meant to carry every
-flushed frame.
+Each frame's copy of the interleaver table is 1,312 flops. The abort port
+names one frame, so when both frames are flushed in one cycle the engine's
+abort drops only frame 0's CRC work. That was enough while a frame's CRC work
+ended two cycles after its last bit, but a node can keep the queue busy for
+longer, so the engine also gives ``i_flush`` every flushed frame.
 
 .. list-table::
    :header-rows: 1
@@ -336,7 +334,8 @@ The unit grows by the two interleaver tables and their lookups, the node and
 leaf registers, and an apply stage per frame with two bits a step. Its worst
 path runs from a step register's index through the row subtraction, the
 generator-row table and the second bit's comparison into the alive bits.
-With the node inputs tied off, ``make synth TOP=rsl_sc_engine`` gives 569,327
+With the node inputs tied off, before the frames handed over nodes,
+``make synth TOP=rsl_sc_engine`` gave 569,327
 cells (95,945 registers) at +183.6 ps, and the reduced build 153,372 cells
 (20,871) at +73.4 ps, against 151,101 cells at +165.1 ps for the reduced
 build of the same RTL before the queues. The worst paths of all three runs
@@ -351,9 +350,9 @@ soon as the queue is free in both frames, leaf bits behind a node, aborts in
 the middle of a node, decodes in which every path fails at the first CRC
 bit inside a node, so that the frame stops on the pulse, PBCH, and the RNTIs
 0xFFFF and 0xFFFE, which differ only in the last CRC bit, with exactly one
-winner. The test fails if one of these cases never occurs. No frame hands
-over nodes yet, so the queue has run only in this test, and the engine and
-core tests run it with the node inputs tied off.
+winner. The test fails if one of these cases never occurs. The frames hand
+over nodes in fast mode, so the engine's and core's fast cases run the queue
+too.
 
 Two frames
 ----------
@@ -709,13 +708,6 @@ Assertions
    * - ``rsl_sc_engine_start``
      - the outcome stays valid and unchanged while ``i_outcome_ready`` is low
        (unless an abort or a clear comes in that cycle)
-   * - ``rsl_crc_et_queue``
-     - a node arrives only while the queue is ready, with 1 to 16 bits inside
-       the interleaver table and never with a leaf bit, and no leaf bit finds
-       the FIFO full
-   * - ``rsl_crc_et``
-     - the winner is requested only when none of the frame's CRC work is
-       queued or in the step register
    * - ``rsl_sc_pe_group``
      - both row sums equal the sums of the computed row's negative and
        positive magnitudes, and no fetch is flagged both rate-0 and node
@@ -726,6 +718,13 @@ Assertions
    * - ``rsl_sc_node``
      - a frame loads only when its input register is free, a waiting row is
        served in the next cycle, and no LLR inside the node is −128
+   * - ``rsl_crc_et_queue``
+     - a node arrives only while the queue is ready, with 1 to 16 bits inside
+       the interleaver table and never with a leaf bit, and no leaf bit finds
+       the FIFO full
+   * - ``rsl_crc_et``
+     - the winner is requested only when none of the frame's CRC work is
+       queued or in the step register
    * - ``rsl_dec_core``
      - ``o_abort_busy`` is never high for more than 8 cycles in a row
    * - ``rsl_sc_node_seq``
@@ -889,8 +888,12 @@ passes in the simulator and in Verilator.
      - +336.4 ps
 
 The worst path is the chained next-cost select from ``i_sort_parent`` to
-``o_next_cost``, timed from port to port. The engine's figures above were
-measured before the sequencer was wired into the frame.
+``o_next_cost``, timed from port to port, where the input and the output
+delay take 781 ps of the cycle each. In the engine the select sits between the
+sorter's output flops and its stage-1 flops, with only the frame's source
+select (driven by a flop) and the engine's pick of the sorting frame after it.
+``o_sort_ready``, ``o_sort_more``, ``o_cost`` and ``o_cost_bit`` come
+straight from flops.
 
 Fast nodes in the frame
 -----------------------
@@ -962,6 +965,15 @@ cycle 17, and the next operation issues in cycle 18. A rate-1 node has no
 penalty, so its first split is requested in cycle 6. The 128-LLR repetition
 node of the level-16 code issues its four rows in cycles 0 to 3, its sums
 arrive in cycles 3 to 6, and its one sort is requested in cycle 12.
+
+Alone in the engine, the level-16 code (A = 140, E = 1,728, N = 512) takes
+784 engine cycles in fast mode and 1,143 in standard mode, the A = 100,
+E = 864 code 652 cycles and the N = 128 codes of the set 284 to 286 cycles
+(``engine_fast_two_frames``, first pass, one decode at a time). The plan's
+estimate for the level-16 code was about 650 cycles, and the difference has
+not been broken down. By design each node penalty settles for four cycles
+before the first split, and a node's end costs one cycle before the next
+operation issues.
 
 The sequencer hands the node to the CRC unit's queue one cycle after it is
 done, and holds it until the queue is free. A frame requests no leaf-bit sort

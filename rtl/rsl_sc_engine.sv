@@ -565,8 +565,8 @@ module rsl_sc_engine
   assign start_job    = i_mother_job[start_buffer];
   assign start_tables = i_tables[start_buffer];
 
-  // Aborted frames drop their CRC work in flight. When both are aborted at
-  // once, the frames' own flush time covers the second one.
+  // Aborted frames drop their CRC work in flight, both of them when both are
+  // aborted at once, through the per-frame flush
   logic               crc_abort;
   logic [FRAME_W-1:0] crc_abort_frame;
   // The winner's index is for tests of the CRC unit
@@ -601,6 +601,7 @@ module rsl_sc_engine
       .i_clear             (i_clear),
       .i_abort             (crc_abort),
       .i_abort_frame       (crc_abort_frame),
+      .i_flush             (flush),
       .i_start             (start_any && !start_tables.error),
       .i_start_frame       (start_frame),
       .i_a                 (start_tables.a),
