@@ -261,6 +261,8 @@ module tb_top;
   longint calibration = 0;
   longint group_sum[GROUPS];
   int group_count[GROUPS];
+  int late_started = 0;
+  int late_started_longest = 0;
   string case_path;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -377,6 +379,11 @@ module tb_top;
     seen_record[index] = value;
     seen_cycle[index] = cycle;
     if (value[3:0] == 4'(REC_RESULT) && value[7:4] < 4) status_seen[value[5:4]]++;
+    if (value[3:0] == 4'(REC_RESULT) && value[7:4] == 4'(2) && value[111:88] !== '0) begin
+      late_started++;
+      if (!$isunknown(value[111:88]) && int'(value[111:88]) > late_started_longest)
+        late_started_longest = int'(value[111:88]);
+    end
     if (value[3:0] == 4'(REC_SLOT_DONE)) check_slot_done(index, value);
     if (value[3:0] == 4'(REC_UCI_DONE)) check_uci_done(index, value);
   endfunction
@@ -965,6 +972,47 @@ module tb_top;
           end else begin
             fail("level-16 record missing, no figure");
           end
+        end
+        "measure": begin
+          int index, group;
+          index = read_int();
+          group = read_int();
+          if (seen_record.exists(index) && !$isunknown(seen_record[index][111:88])) begin
+            $display("record %0d: cycles field %0d (group %0d)", index, seen_record[index][111:88], group);
+            group_sum[group] += seen_record[index][111:88];
+            group_count[group]++;
+          end else begin
+            fail($sformatf("record %0d missing or its cycles field unknown, no figure", index));
+            group_sum[group] += 64'd1 << 40;
+            group_count[group]++;
+          end
+        end
+        "faster": begin
+          int fast, standard;
+          string label;
+          longint fast_mean, standard_mean;
+          fast = read_int();
+          standard = read_int();
+          void'($fscanf(file, "%s", label));
+          if (group_count[fast] == 0 || group_count[standard] == 0 ||
+              group_sum[fast] >= (64'd1 << 40) || group_sum[standard] >= (64'd1 << 40)) begin
+            fail($sformatf("%s: a figure is missing, no comparison", label));
+          end else begin
+            fast_mean = group_sum[fast] / group_count[fast];
+            standard_mean = group_sum[standard] / group_count[standard];
+            $display("%s: %0d cycles against %0d cycles (%0d and %0d measurements)", label,
+                     fast_mean, standard_mean, group_count[fast], group_count[standard]);
+            if (fast_mean >= standard_mean)
+              fail($sformatf("%s: %0d cycles is not below %0d cycles", label, fast_mean, standard_mean));
+          end
+        end
+        "latestarted": begin
+          int least;
+          least = read_int();
+          $display("late records from started decodes: %0d, longest cycles field %0d", late_started,
+                   late_started_longest);
+          if (late_started < least)
+            fail($sformatf("%0d late records from started decodes, fewer than %0d", late_started, least));
         end
         "resolve": begin
           int index, group;
