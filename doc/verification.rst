@@ -701,6 +701,122 @@ in its run with two decodes in flight, one decode (A = 1, E = 25) never
 gets an outcome, although the same decode finishes alone in 146 cycles.
 This has not been diagnosed.
 
+Top level in fast mode
+----------------------
+
+``CTRL.FAST_NODES`` is set at reset, and the top-level case generator keeps
+it set in every ``CTRL`` write, so every top-level test decodes in fast mode
+and expects the model's fast-mode records. A case built with
+``fast_nodes=False`` clears the bit in its first enabling write, before its
+first ``slot_open``. Seven tests run that way, each named after its fast
+test with ``_standard`` appended: the three cycle targets,
+``top_dci_levels``, the soak's first seed and the two expiry cases of the
+release review. Their case files are the release 1.0 cases under a new
+name, and ``level16_standard.txt`` has one ``measure`` step more.
+
+Each fast target test runs its slot a second time after clearing the bit
+between the slots, with the same LLRs and descriptors under another slot
+number, and its ``faster`` step (``dv/tb/README.rst``) fails unless the fast
+figure is below the standard one. ``top_slot48_et`` does this for each of
+its ten seeds and compares the two means. The requirement's limit is
+checked on the fast figure there, and on the standard figure in the
+``_standard`` test, by the same ``level16`` and ``target`` steps as in
+release 1.0. We ran copies of ``level16``, ``level16_standard``, ``slot48``
+and ``slot48_standard`` with the limit just below the measured figure, and
+of ``level16`` with the two groups of ``faster`` swapped, and each of the
+five failed on that check. The figures below are from one run of each test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Fast mode
+     - Standard mode
+     - Tests
+   * - level-16 candidate, A = 140, record's cycles field
+     - 1,500 cycles
+     - 910
+     - 1,269
+     - ``top_level16``, ``top_level16_standard``
+   * - 48 candidates, early termination off, last LLR write to
+       ``slot_done``
+     - 24,000 cycles
+     - 10,544
+     - 14,065
+     - ``top_slot48``, ``top_slot48_standard``
+   * - the same with noise in 46 candidates and early termination on, mean
+       of ten seeds
+     - under 12,000 cycles
+     - 9,565
+     - 11,505
+     - ``top_slot48_et``, ``top_slot48_et_standard``
+
+The standard figures are those of release 1.0, and the fast target tests
+measure the same standard figures in their second run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``top_fast_deadline``
+     - 63 slots, each with two level-16 decodes (A = 140) in the engine's
+       two frames and a level-4 decode behind them. A calibration slot of
+       the same mix gives the cycles from the ring write to the second
+       level-16 record (1,084 in our run), and every later deadline is set
+       from it, in steps of 20 cycles over the last 1,000 cycles and then in
+       steps of 3 across the record. Every record may be ``ok`` or
+       ``late``, and ``latestarted`` asks for at least 10 ``late`` records
+       with a nonzero cycles field, so from decodes that had started. Our
+       run had 157 ``late`` records, 153 of them from started decodes.
+   * - ``top_fast_pbch``
+     - three slots of the same data (fast, standard, fast), each with a
+       clean PBCH, one at -6 dB, one at -14 dB, a second descriptor sharing
+       the clean decode, three DCI candidates and a PBCH whose record tells
+       the modes apart (``ok`` in fast mode, ``nodci`` in the standard one)
+   * - ``top_fast_rnti_pair``
+     - 16 pairs of one candidate under 0xFFFF and 0xFFFE, with each RNTI
+       sent and each listed first, at A and AL of 12 and 1, 39 and 2, 57 and
+       4, and 57 and 8, noiseless and at 0 dB. Every pair shares one
+       decode, and exactly one of its candidates gets ``ok``.
+   * - ``top_fast_crc_fail``
+     - two noise-only candidates of each code below, once with early
+       termination on and once off. All records are ``nodci``, and the
+       mean of their cycles fields must be lower with early termination
+       (417 against 586 cycles in our run).
+
+In ``top_fast_crc_fail`` the first CRC bit in decoding order lies inside a
+node that fast mode decodes whole. The generator keeps a candidate only
+when the model, stopped right after that bit, has eight active paths and
+none alive, and the model's early termination then ends the decode at the
+node's last leaf.
+
+.. list-table::
+   :header-rows: 1
+
+   * - AL, A
+     - First CRC leaf
+     - Node
+   * - 1, 57
+     - 51
+     - rate-1, leaves 48 to 63
+   * - 1, 39
+     - 56
+     - SPC, leaves 48 to 63
+   * - 2, 57
+     - 188
+     - SPC, leaves 184 to 191
+   * - 2, 100
+     - 125
+     - rate-1, leaves 112 to 127
+
+Only the records show where a deadline met a decode. Whether an expiry in
+``top_fast_deadline`` met a split chain is left to the cover point
+``abort_hits_node_split``, which only ``make coverage`` measures, and that
+was not run. Neither were the gate-level test nor the Verilator run of
+these tests.
+
 UCI encoder
 -----------
 

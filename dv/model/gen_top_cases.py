@@ -7,8 +7,9 @@ import numpy as np
 
 from . import slot_model as sm
 from .channel import qpsk_soft, quantise, llr_from_bits
-from .decoder import decode
-from .polar import DCI, encode_dci, encode_pbch
+from .decoder import ListDecoder, clamp_input, decode, recover_fixed
+from .fast import NODE_RATE1, NODE_SPC, fast_walk as fast_nodes_walk
+from .polar import DCI, PBCH, downlink_code, encode_dci, encode_pbch
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 OUT_DIR = ROOT / "dv" / "tests" / "cases" / "top"
@@ -75,7 +76,7 @@ def pack_llrs(llrs):
 class Case:
     """A case file under construction, with the model following every step."""
 
-    def __init__(self, name, seed, early_term=False, deadline_never=NEVER, fast_nodes=False):
+    def __init__(self, name, seed, early_term=False, deadline_never=NEVER, fast_nodes=True):
         self.name = name
         self.rng = np.random.default_rng(seed)
         self.early_term = early_term
@@ -105,6 +106,15 @@ class Case:
         if address == REG_CTRL:
             self.mode_write(bool(data & CTRL_FAST_NODES))
         self.step("write", hex_of(address, 12), hex_of(data & 0xFFFFFFFF, 32))
+
+    def ctrl(self, bits):
+        """A CTRL write that keeps the case's mode."""
+        self.write(REG_CTRL, bits | (CTRL_FAST_NODES if self.fast_nodes else 0))
+
+    def set_mode(self, fast_nodes):
+        """Enables the ring in the given mode, with the case's early termination."""
+        self.fast_nodes = fast_nodes
+        self.ctrl(CTRL_ENABLE | (CTRL_EARLY_TERM if self.early_term else 0))
 
     def mode_write(self, fast_nodes):
         """A slot takes the mode at its admission, so a change must not race a slot_open."""
@@ -153,8 +163,7 @@ class Case:
         self.write(REG_RES_SIZE, res_size)
         self.write(REG_IRQ_ENABLE, irq_enable)
         if enable:
-            self.write(REG_CTRL, CTRL_ENABLE | (CTRL_EARLY_TERM if self.early_term else 0)
-                       | (CTRL_FAST_NODES if self.fast_nodes else 0))
+            self.ctrl(CTRL_ENABLE | (CTRL_EARLY_TERM if self.early_term else 0))
 
     # Demodulator packets
 
@@ -339,9 +348,9 @@ def slot48_mix(rng):
 
 # Cases
 
-def dci_levels(name="dci_levels", seed=1, uci=((), ())):
+def dci_levels(name="dci_levels", seed=1, uci=((), ()), fast_nodes=True):
     """uci gives each slot's (A, E) jobs, placed one after each level's candidates."""
-    case = Case(name, seed)
+    case = Case(name, seed, fast_nodes=fast_nodes)
     regions = [(0, 128), (128, 64), (192, 16)]
     case.setup(regions)
     if any(uci):
@@ -568,31 +577,36 @@ def bad_descriptors():
     return case
 
 
+def deadline_slot(case, number, region, deadline_value, mix, calibrated=None):
+    """One slot of (AL, A) candidates in a 64-unit region, with its data sent first."""
+    tag = number & 0xFF
+    allocator = Allocator({region: 64})
+    descriptors = [sm.slot_open_desc(number, deadline_value, 1 << region)]
+    for al, A in mix:
+        rnti = case.rnti()
+        _, units = case.dci_units(A, rnti, al)
+        reg, unit = allocator.take(al)
+        case.units(reg, unit, tag, units)
+        descriptors.append(sm.dci_desc(len(descriptors), reg, unit, al, [A], [rnti]))
+    descriptors.append(sm.slot_close_desc(number))
+    indices = case.ring(*descriptors)
+    if calibrated is not None:
+        # The deadline is set by the testbench from the calibration slot
+        case.steps = [line for line in case.steps if not line.startswith(f"desc {indices[0]} ")]
+        case.step("descd", case.entry(indices[0]), calibrated, hex_of(descriptors[0], 256))
+    case.publish(wait_admission=False)
+    case.wait_record(indices[-1])
+    case.wait(16)
+    return indices
+
+
 def deadline():
     case = Case("deadline", 5)
     case.setup([(0, 64), (64, 64)])
     case.knob("step_limit", 400000)
 
     def slot(number, region, deadline_value, mix, calibrated=None):
-        tag = number & 0xFF
-        allocator = Allocator({region: 64})
-        descriptors = [sm.slot_open_desc(number, deadline_value, 1 << region)]
-        for al, A in mix:
-            rnti = case.rnti()
-            _, units = case.dci_units(A, rnti, al)
-            reg, unit = allocator.take(al)
-            case.units(reg, unit, tag, units)
-            descriptors.append(sm.dci_desc(len(descriptors), reg, unit, al, [A], [rnti]))
-        descriptors.append(sm.slot_close_desc(number))
-        indices = case.ring(*descriptors)
-        if calibrated is not None:
-            # The deadline is set by the testbench from the calibration slot
-            case.steps = [line for line in case.steps if not line.startswith(f"desc {indices[0]} ")]
-            case.step("descd", case.entry(indices[0]), calibrated, hex_of(descriptors[0], 256))
-        case.publish(wait_admission=False)
-        case.wait_record(indices[-1])
-        case.wait(16)
-        return indices
+        return deadline_slot(case, number, region, deadline_value, mix, calibrated)
 
     # Expiry before anything can finish
     slot(300, 0, 8, [(4, 57), (8, 57), (2, 39)])
@@ -762,7 +776,7 @@ def soft_reset():
     case.wait(1500)
     case.soft_reset()
     # Configuration stays, job state and counters go
-    case.read(REG_CTRL, CTRL_ENABLE | CTRL_EARLY_TERM)
+    case.read(REG_CTRL, CTRL_ENABLE | CTRL_EARLY_TERM | (CTRL_FAST_NODES if case.fast_nodes else 0))
     case.read(REG_IRQ_ENABLE, 0xF)
     case.read(REG_JOB_BASE_LO, JOB_BASE)
     case.read(REG_JOB_SIZE, JOB_SIZE)
@@ -819,7 +833,7 @@ def axi_errors():
     case.soft_reset(mid_traffic=False)
 
     # Both rings move away from the failing job ring address
-    case.write(REG_CTRL, 0)
+    case.ctrl(0)
     case.setup([(0, 64)], job_base=JOB_BASE + 0x2000)
 
     # A failed record write halts the result ring at that entry
@@ -835,7 +849,7 @@ def axi_errors():
     case.soft_reset()
 
     # Move the result ring away from the failing address and run clean
-    case.write(REG_CTRL, 0)
+    case.ctrl(0)
     case.setup([(0, 64)], job_base=JOB_BASE + 0x2000, res_base=RES_BASE + 0x1_0000)
     indices = traffic_slot(case, 802, candidates=6)
     case.wait_record(indices[-1])
@@ -870,34 +884,53 @@ def result_full():
     return case
 
 
-def level16():
-    case = Case("level16", 14)
+# Measurement groups of the testbench
+GROUP_FAST = 0
+GROUP_STANDARD = 1
+GROUP_SLOT48 = 0
+GROUP_SLOT48_ET = 1
+GROUP_STANDARD_REPEAT = 2
+
+
+def modes_of(fast_nodes):
+    """A fast-mode target case runs its slot again with the mode cleared, for the comparison."""
+    return (True, False) if fast_nodes else (False,)
+
+
+def level16(fast_nodes=True):
+    case = Case("level16" if fast_nodes else "level16_standard", 14, fast_nodes=fast_nodes)
     case.setup([(0, 16)])
     rnti = case.rnti()
     _, units = case.dci_units(140, rnti, 16)
-    case.units(0, 0, 0x10, units)
-    indices = case.ring(sm.slot_open_desc(0x1010, NEVER, 1), sm.dci_desc(1, 0, 0, 16, [140], [rnti]),
-                        sm.slot_close_desc(0x1010))
-    case.publish(wait_admission=False)
-    case.wait_record(indices[1])
-    case.step("level16", indices[1], 1500)
+    for number, fast in zip((0x1010, 0x1011), modes_of(fast_nodes)):
+        if fast != case.fast_nodes:
+            case.set_mode(fast)
+        case.units(0, 0, number & 0xFF, units)
+        indices = case.ring(sm.slot_open_desc(number, NEVER, 1), sm.dci_desc(1, 0, 0, 16, [140], [rnti]),
+                            sm.slot_close_desc(number))
+        case.publish(wait_admission=False)
+        case.wait_record(indices[1])
+        if fast == fast_nodes:
+            case.step("level16", indices[1], 1500)
+        case.step("measure", indices[1], GROUP_FAST if fast else GROUP_STANDARD)
+        case.wait_record(indices[-1])
+    if fast_nodes:
+        case.step("faster", GROUP_FAST, GROUP_STANDARD, "level16-record-cycles-fast-against-standard")
     case.finish()
     return case
 
 
-def slot48(seeds=1, early_term=False, noisy=0):
-    name = "slot48_et" if early_term else "slot48"
-    case = Case(name, 15 + int(early_term), early_term=early_term)
+def slot48(seeds=1, early_term=False, noisy=0, fast_nodes=True):
+    name = ("slot48_et" if early_term else "slot48") + ("" if fast_nodes else "_standard")
+    case = Case(name, 15 + int(early_term), early_term=early_term, fast_nodes=fast_nodes)
     case.setup([(0, 168)])
     case.knob("step_limit", 400000)
-    group = 1 if early_term else 0
+    group = GROUP_SLOT48_ET if early_term else GROUP_SLOT48
     for seed in range(seeds):
-        number = 0x4800 + seed
-        tag = number & 0xFF
         allocator = Allocator({0: 168})
         mix = slot48_mix(case.rng)
         noise_only = set(case.rng.choice(len(mix), noisy, replace=False).tolist()) if noisy else set()
-        descriptors = [sm.slot_open_desc(number, NEVER, 1)]
+        body, packets = [], []
         for position, (al, A) in enumerate(mix):
             rnti = case.rnti()
             if position in noise_only:
@@ -905,18 +938,28 @@ def slot48(seeds=1, early_term=False, noisy=0):
             else:
                 _, units = case.dci_units(A, rnti, al)
             region, unit = allocator.take(al)
-            case.units(region, unit, tag, units)
-            descriptors.append(sm.dci_desc(position, region, unit, al, [A], [rnti]))
-        descriptors.append(sm.slot_close_desc(number))
-        indices = case.ring(*descriptors)
-        case.publish(wait_admission=False)
-        case.wait_record(indices[-1])
-        case.step("resolve", indices[-1], group)
-        case.wait(16)
+            packets.append((region, unit, units))
+            body.append(sm.dci_desc(position, region, unit, al, [A], [rnti]))
+
+        # The same slot in each mode, the standard one under its own slot number
+        for repeat, fast in enumerate(modes_of(fast_nodes)):
+            if fast != case.fast_nodes:
+                case.set_mode(fast)
+            number = 0x4800 + 0x80 * repeat + seed
+            for region, unit, units in packets:
+                case.units(region, unit, number & 0xFF, units)
+            indices = case.ring(sm.slot_open_desc(number, NEVER, 1), *body, sm.slot_close_desc(number))
+            case.publish(wait_admission=False)
+            case.wait_record(indices[-1])
+            case.step("resolve", indices[-1], group + GROUP_STANDARD_REPEAT * repeat)
+            case.wait(16)
     if early_term:
         case.step("target", group, 12000, "slot48-early-termination-mean")
     else:
         case.step("target", group, 24000, "slot48-last-LLR-to-slot_done")
+    if fast_nodes:
+        label = "slot48-early-termination-mean" if early_term else "slot48-last-LLR-to-slot_done"
+        case.step("faster", group, group + GROUP_STANDARD_REPEAT, f"{label}-fast-against-standard")
     case.finish()
     return case
 
@@ -1124,8 +1167,9 @@ class Soak:
     depends on timing is kept out of the checks or given every allowed outcome.
     """
 
-    def __init__(self, seed):
-        self.case = Case(f"soak_{seed}", 7000 + seed)
+    def __init__(self, seed, fast_nodes=True):
+        suffix = "" if fast_nodes else "_standard"
+        self.case = Case(f"soak_{seed}{suffix}", 7000 + seed, fast_nodes=fast_nodes)
         self.rng = self.case.rng
         self.number = 0x1000 * seed + 0x40
         self.payload_next = PAYLOAD_BASE + 0x4000
@@ -1160,7 +1204,7 @@ class Soak:
         if after == "hard":
             case.read(0x000, ID_VALUE)
         elif after == "soft":
-            case.write(REG_CTRL, 0)
+            case.ctrl(0)
         # Each epoch moves both rings, away from the error ranges of the last one
         case.setup(SOAK_REGIONS, job_size=self.job_size, res_size=self.res_size,
                    irq_enable=self.pick(0, 15), job_base=JOB_BASE + 0x4000 * self.epoch,
@@ -1664,7 +1708,7 @@ class Soak:
                 self.flood()
             self.slot(close=position == slots - 1 or not self.chance(0.12))
             if self.chance(0.25):
-                case.write(REG_CTRL, CTRL_ENABLE | (CTRL_EARLY_TERM if self.chance(0.5) else 0))
+                case.ctrl(CTRL_ENABLE | (CTRL_EARLY_TERM if self.chance(0.5) else 0))
                 self.count("early termination changes")
             if self.chance(0.2):
                 case.step("consumer", 0)
@@ -1722,8 +1766,8 @@ class Soak:
         self.close_epoch("end")
 
 
-def soak(seed):
-    run = Soak(seed)
+def soak(seed, fast_nodes=True):
+    run = Soak(seed, fast_nodes)
     endings = list(SOAK_ENDINGS)
     run.rng.shuffle(endings)
     flood_epoch = run.pick(0, len(endings))
@@ -1762,7 +1806,7 @@ def review_region_move(moved=True):
         return case.ring(*descriptors)
 
     def quiet():
-        case.write(REG_CTRL, 0)
+        case.ctrl(0)
         case.wait(50)
         case.read(REG_STATUS, 0, 0x0003_7F0F)
 
@@ -1786,7 +1830,7 @@ def review_region_move(moved=True):
         move_region(case, 1, 8, 8)
     move_region(case, 2, 200, 8)
     case.knob("demod_gap", 0)
-    case.write(REG_CTRL, CTRL_ENABLE)
+    case.ctrl(CTRL_ENABLE)
     indices = slot(0x0131, 0b110, [(1, 0, 4, first), (1, 4, 2, second), (2, 0, 4, third)])
     case.publish()
     case.units(1, 0, tag, case.dci_units(39, first, 4)[1])
@@ -1811,7 +1855,7 @@ def review_region_move(moved=True):
     else:
         move_region(case, 1, base1, 8)
         move_region(case, 0, base0, 8)
-    case.write(REG_CTRL, CTRL_ENABLE)
+    case.ctrl(CTRL_ENABLE)
     indices = slot(0x0132, 0b011, [(1, 0, 4, first), (0, 0, 2, second)])
     case.publish()
     # The model is untimed, so the packets that complete the slot go last
@@ -1827,10 +1871,11 @@ def review_region_move(moved=True):
     return case
 
 
-def review_expiry_job():
+def review_expiry_job(fast_nodes=True):
     # Each slot expires while level-16 decodes fill the engine, gather and
     # the job register, and the next slot reuses its region at once
-    case = Case("review_expiry_job", 62)
+    name = "review_expiry_job" if fast_nodes else "review_expiry_job_standard"
+    case = Case(name, 62, fast_nodes=fast_nodes)
     case.setup([(0, 96), (96, 96)])
     case.knob("step_limit", 100000)
     number = 0x0240
@@ -1859,10 +1904,11 @@ def review_expiry_job():
     return case
 
 
-def review_expiry_outcome():
+def review_expiry_outcome(fast_nodes=True):
     # X and Y are the same dci and share a decode, Z has its own, and the
     # deadline sweeps across the outcomes cycle by cycle
-    case = Case("review_expiry_outcome", 63)
+    name = "review_expiry_outcome" if fast_nodes else "review_expiry_outcome_standard"
+    case = Case(name, 63, fast_nodes=fast_nodes)
     case.setup([(0, 16), (16, 16)])
     case.knob("step_limit", 100000)
 
@@ -1914,7 +1960,7 @@ def review_table_entries():
     case.step("consumer", 1)
     case.wait_record(indices[-1])
     case.soft_reset(mid_traffic=False)
-    case.write(REG_CTRL, 0)
+    case.ctrl(0)
     case.setup([(0, 64), (64, 64)])
 
     # 64 candidates without data fill the table. They share one decode, to
@@ -1996,7 +2042,7 @@ def review_slot_done_release():
     case.soft_reset(mid_traffic=False)
 
     # The same slot on a clean result ring
-    case.write(REG_CTRL, 0)
+    case.ctrl(0)
     case.setup([(0, 16), (16, 16)], res_base=RES_BASE + 0x1000)
     case.units(0, 0, tag, case.dci_units(20, rnti, 1)[1])
     indices = case.ring(sm.slot_open_desc(number, NEVER, 0b01), sm.dci_desc(1, 0, 0, 1, [20], [rnti]),
@@ -2278,6 +2324,206 @@ def fast_toggle():
     return case
 
 
+# Fast-node mode at the top level
+
+def fast_deadline():
+    """Expiry swept through two level-16 fast decodes in the engine's two frames.
+
+    A calibration slot gives the cycles from the ring write to the second
+    level-16 record, and the deadline of every later slot is set from it, in
+    steps of 20 cycles over the last 1,000 cycles before that record and then
+    in steps of 3 across it.
+    """
+    case = Case("fast_deadline", 81)
+    case.setup([(0, 64), (64, 64)])
+    case.knob("step_limit", 400000)
+    mix = [(16, 140), (16, 140), (4, 57)]
+    calibration = deadline_slot(case, 0x0810, 0, NEVER, mix)
+    case.step("calib", calibration[2])
+    number = 0x0811
+    for offset in list(range(-1000, -40, 20)) + list(range(-40, 4, 3)):
+        deadline_slot(case, number, number % 2, 5000, mix, calibrated=offset)
+        number += 1
+    # Records that are late with a nonzero cycles field come from decodes that had started
+    case.step("latestarted", 10)
+    case.step("cntlate")
+    case.finish()
+    return case
+
+
+def telling_units(case, kind, rnti=None, A=57, al=16, tries=300):
+    """Units whose fast-mode record differs from the standard one: LLRs at 31 with a quarter of
+    the signs flipped, where the standard decoder's internal LLRs clip and the node sums do not."""
+    for _ in range(tries):
+        if kind == PBCH:
+            E, bits, rntis = sm.PBCH_E, encode_pbch(case.rng.integers(0, 2, sm.PBCH_A)), [0]
+            A, al = sm.PBCH_A, sm.PBCH_UNITS
+        else:
+            E, rntis = sm.UNIT_LLRS * al, [rnti]
+            bits = encode_dci(case.rng.integers(0, 2, A), rnti, E)
+        units = case.coded_units(bits, al, magnitude=np.full(E, 31))
+        units = np.where(case.rng.random(units.shape) < 0.25, -units, units)
+        llrs = units.reshape(-1)[:E]
+        standard = decode(llrs, A, E, kind, rntis)
+        fast = decode(llrs, A, E, kind, rntis, fast=True)
+        if (standard.ok_mask, standard.metric) != (fast.ok_mask, fast.metric):
+            return units
+    raise RuntimeError(f"{case.name}: no candidate tells the modes apart")
+
+
+def fast_pbch():
+    """PBCH in fast mode: clean, noisy, swamped, shared and one whose record tells the modes apart,
+    then the same PBCH data in a slot opened with the mode cleared."""
+    case = Case("fast_pbch", 82)
+    case.setup([(0, 64), (64, 40)])
+    pbch = {"clean": case.pbch_units()[1], "noisy": case.pbch_units(-6.0)[1],
+            "swamped": case.pbch_units(-14.0)[1], "telling": telling_units(case, PBCH)}
+    places = {name: 8 * position for position, name in enumerate(pbch)}
+    dci_items = [(4, 39), (16, 140), (2, 57)]
+    dci_units = [(al, A, rnti, case.dci_units(A, rnti, al)[1])
+                 for al, A, rnti in ((al, A, case.rnti()) for al, A in dci_items)]
+
+    for number, fast in ((0x0B80, True), (0x0B81, False), (0x0B82, True)):
+        if fast != case.fast_nodes:
+            case.set_mode(fast)
+        tag = number & 0xFF
+        allocator = Allocator({0: 64})
+        descriptors = [sm.slot_open_desc(number, NEVER, 0b11)]
+        for position, name in enumerate(pbch):
+            case.units(1, places[name], tag, pbch[name])
+            descriptors.append(sm.pbch_desc(0x10 + position, 1, places[name]))
+            if position < len(dci_units):
+                al, A, rnti, units = dci_units[position]
+                region, unit = allocator.take(al)
+                case.units(region, unit, tag, units)
+                descriptors.append(sm.dci_desc(0x20 + position, region, unit, al, [A], [rnti]))
+        # A second descriptor on the clean units shares its decode
+        descriptors.append(sm.pbch_desc(0x1F, 1, places["clean"]))
+        descriptors.append(sm.slot_close_desc(number, tag=0x2F))
+        indices = case.ring(*descriptors)
+        case.publish(wait_admission=False)
+        case.wait_record(indices[-1])
+        case.wait(16)
+    case.check_counters()
+    case.finish()
+    for candidate in case.model.candidates:
+        kind = "pbch" if candidate.kind == sm.DESC_PBCH else "dci"
+        case.notes.append(f"slot {candidate.slot.number:04x} ring {candidate.ring_index} {kind}: "
+                          f"{sm.STATUS_NAMES[candidate.record[0]]} metric {sm.get(candidate.record[1], 72, 10)}")
+    return case
+
+
+def fast_rnti_pair():
+    """Identical candidates under 0xFFFF and 0xFFFE, which differ in the last CRC bit only,
+    share one fast decode, noiseless and noisy, with each RNTI sent and listed first."""
+    case = Case("fast_rnti_pair", 83)
+    case.setup([(0, 64)])
+    number = 0x0C80
+    tag = number & 0xFF
+    allocator = Allocator({0: 64})
+    descriptors = [sm.slot_open_desc(number, NEVER, 1)]
+    position = 0
+    for first, second in ((0xFFFF, 0xFFFE), (0xFFFE, 0xFFFF)):
+        for A, al in ((12, 1), (39, 2), (57, 4), (57, 8)):
+            for noise in (None, 0.0):
+                _, units = case.dci_units(A, first, al, noise=noise)
+                region, unit = allocator.take(al)
+                case.units(region, unit, tag, units)
+                descriptors.append(sm.dci_desc(position, region, unit, al, [A], [first]))
+                descriptors.append(sm.dci_desc(position + 1, region, unit, al, [A], [second]))
+                position += 2
+    descriptors.append(sm.slot_close_desc(number))
+    indices = case.ring(*descriptors)
+    case.publish(wait_admission=False)
+    case.wait_record(indices[-1])
+    assert case.model.counters["shared"] == position // 2
+    case.check_counters()
+    case.finish()
+    for candidate in case.model.candidates:
+        case.notes.append(f"ring {candidate.ring_index} rnti {candidate.rntis[0]:04x}: "
+                          f"{sm.STATUS_NAMES[candidate.record[0]]}")
+    return case
+
+
+# (AL, A) of codes whose first CRC bit in decoding order lies inside a rate-1 or SPC node
+CRC_FAIL_CODES = ((1, 57), (1, 39), (2, 57), (2, 100))
+
+
+def first_crc_node(code, A):
+    """The first CRC leaf in decoding order and the fast node holding it, as (leaf, stage, first, type)."""
+    leaf = int(min(position for k, position in enumerate(code.info) if code.order[k] >= A))
+    for stage, first, kind in fast_nodes_walk(code.frozen, code.n):
+        if stage >= 2 and first <= leaf < first + (1 << stage):
+            return leaf, stage, first, kind
+    raise RuntimeError("no node holds the first CRC leaf")
+
+
+def first_crc_failures(case, al, A, rnti, count):
+    """Noise-only units of a fast decode in which all eight paths fail at the first CRC bit."""
+    code = downlink_code(A, sm.UNIT_LLRS * al)
+    leaf, stage, first, kind = first_crc_node(code, A)
+    if kind not in (NODE_RATE1, NODE_SPC):
+        raise RuntimeError(f"the first CRC leaf of A = {A}, AL {al} is not in a rate-1 or SPC node")
+    E = sm.UNIT_LLRS * al
+    found = []
+
+    class Watch(ListDecoder):
+        def apply_bit(self, position, bits, stop_leaf=None):
+            original = super().apply_bit(position, bits, stop_leaf)
+            if position == leaf:
+                self.dead = ~self.alive[:, :self.active, :].any(axis=(1, 2))
+                self.full = self.active == self.list_size
+            return original
+
+    for _ in range(200):
+        batch = [case.noise_units(al) for _ in range(64)]
+        e = np.stack([units.reshape(-1)[:E] for units in batch])
+        watch = Watch(code, A, DCI, [rnti], fast=True)
+        watch.run(recover_fixed(clamp_input(e), code))
+        for frame in np.flatnonzero(watch.dead & watch.full):
+            outcome = decode(e[frame], A, E, DCI, [rnti], et=True, fast=True)
+            assert outcome.et_leaf == first + (1 << stage) - 1 and outcome.ok_mask == 0
+            found.append(batch[frame])
+            if len(found) == count:
+                return found
+    raise RuntimeError(f"{case.name}: too few first-CRC failures for A = {A}, AL {al}")
+
+
+def fast_crc_fail():
+    """Fast decodes whose paths all fail at the first CRC bit inside a rate-1 or SPC node, in a
+    slot with early termination on and again with it off. The record of each such decode must
+    come sooner with early termination."""
+    case = Case("fast_crc_fail", 84, early_term=True)
+    case.setup([(0, 64)])
+    sites = []
+    for al, A in CRC_FAIL_CODES:
+        rnti = case.rnti()
+        for units in first_crc_failures(case, al, A, rnti, 2):
+            sites.append((al, A, rnti, units))
+    for number, early_term, group in ((0x0D80, True, GROUP_FAST), (0x0D81, False, GROUP_STANDARD)):
+        if early_term != case.early_term:
+            case.early_term = early_term
+            case.ctrl(CTRL_ENABLE)
+        tag = number & 0xFF
+        allocator = Allocator({0: 64})
+        descriptors = [sm.slot_open_desc(number, NEVER, 1)]
+        for position, (al, A, rnti, units) in enumerate(sites):
+            region, unit = allocator.take(al)
+            case.units(region, unit, tag, units)
+            descriptors.append(sm.dci_desc(position, region, unit, al, [A], [rnti]))
+        descriptors.append(sm.slot_close_desc(number))
+        indices = case.ring(*descriptors)
+        case.publish(wait_admission=False)
+        case.wait_record(indices[-1])
+        for index in indices[1:-1]:
+            assert case.model.status_of(index) == sm.NODCI
+            case.step("measure", index, group)
+        case.wait(16)
+    case.step("faster", GROUP_FAST, GROUP_STANDARD, "first-CRC-failure-record-cycles-early-termination-on-against-off")
+    case.finish()
+    return case
+
+
 CASES = {
     "dci_levels": dci_levels,
     "dci_levels_uci": lambda: dci_levels("dci_levels_uci", 24, uci=(
@@ -2311,6 +2557,17 @@ CASES = {
     "review_slot_done_release": review_slot_done_release,
     "pbch_mix": pbch_mix,
     "fast_toggle": fast_toggle,
+    "dci_levels_standard": lambda: dci_levels("dci_levels_standard", fast_nodes=False),
+    "level16_standard": lambda: level16(fast_nodes=False),
+    "slot48_standard": lambda: slot48(fast_nodes=False),
+    "slot48_et_standard": lambda: slot48(seeds=10, early_term=True, noisy=46, fast_nodes=False),
+    "soak_1_standard": lambda: soak(1, fast_nodes=False),
+    "review_expiry_job_standard": lambda: review_expiry_job(fast_nodes=False),
+    "review_expiry_outcome_standard": lambda: review_expiry_outcome(fast_nodes=False),
+    "fast_deadline": fast_deadline,
+    "fast_pbch": fast_pbch,
+    "fast_rnti_pair": fast_rnti_pair,
+    "fast_crc_fail": fast_crc_fail,
 }
 
 
