@@ -811,6 +811,14 @@ node's last leaf.
      - 125
      - rate-1, leaves 112 to 127
 
+Every top-level test passes in fast mode except ``top_soak_seed13``, in
+which two RTL assertions fire one cycle apart (``a_header_stable`` of the
+gather's read side and ``a_latency`` of the sorter) while every record
+matches the model. Its last two epochs alone, run from a reset, still fire
+the first of them. The release case of that seed, with the bit cleared,
+still passes. The test is listed in ``dv/known_issues.list``, and
+``top_fast_toggle`` has left that list because it now passes.
+
 Only the records show where a deadline met a decode. Whether an expiry in
 ``top_fast_deadline`` met a split chain is left to the cover point
 ``abort_hits_node_split``, which only ``make coverage`` measures, and that
