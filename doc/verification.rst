@@ -814,10 +814,14 @@ node's last leaf.
 Every top-level test passes in fast mode except ``top_soak_seed13``, in
 which two RTL assertions fire one cycle apart (``a_header_stable`` of the
 gather's read side and ``a_latency`` of the sorter) while every record
-matches the model. Its last two epochs alone, run from a reset, still fire
-the first of them. The release case of that seed, with the bit cleared,
-still passes. The test is listed in ``dv/known_issues.list``, and
-``top_fast_toggle`` has left that list because it now passes.
+matches the model. The release case of that seed, with the bit cleared,
+still passes. Its third epoch alone, run from a reset, fires the gather's
+assertion within 20 cycles of the one-cycle hard reset in mid-traffic that
+ends the epoch, and the same epoch in the standard mode fires the sorter's,
+so the fault does not need the fast mode. These two cuts are the tests
+``top_soak_seed13_hard_reset`` and ``top_soak_seed13_hard_reset_standard``.
+All three are listed in ``dv/known_issues.list``, and ``top_fast_toggle``
+has left that list because it now passes.
 
 Only the records show where a deadline met a decode. Whether an expiry in
 ``top_fast_deadline`` met a split chain is left to the cover point

@@ -1782,6 +1782,16 @@ def soak(seed, fast_nodes=True):
 
 
 
+def soak_hard_reset(fast_nodes=True):
+    """The third epoch of soak seed 13 alone from reset. It ends in a one-cycle hard reset
+    in mid-traffic, and the case waits 20 cycles after it."""
+    case = soak(13, fast_nodes)
+    case.name = "soak_13_hard_reset" + ("" if fast_nodes else "_standard")
+    case.head = []
+    case.epochs = [case.epochs[2] + ["wait 20"]]
+    return case
+
+
 # Release review: region moves, expiry, outcomes, ring errors, table entries and region release
 
 def move_region(case, region, base, count):
@@ -2564,6 +2574,8 @@ CASES = {
     "soak_1_standard": lambda: soak(1, fast_nodes=False),
     "review_expiry_job_standard": lambda: review_expiry_job(fast_nodes=False),
     "review_expiry_outcome_standard": lambda: review_expiry_outcome(fast_nodes=False),
+    "soak_13_hard_reset": soak_hard_reset,
+    "soak_13_hard_reset_standard": lambda: soak_hard_reset(fast_nodes=False),
     "fast_deadline": fast_deadline,
     "fast_pbch": fast_pbch,
     "fast_rnti_pair": fast_rnti_pair,
