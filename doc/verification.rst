@@ -818,17 +818,19 @@ node's last leaf.
      - 125
      - rate-1, leaves 112 to 127
 
-Every top-level test passes in fast mode except ``top_soak_seed13``, in
-which two RTL assertions fire one cycle apart (``a_header_stable`` of the
-gather's read side and ``a_latency`` of the sorter) while every record
-matches the model. The release case of that seed, with the bit cleared,
-still passes. Its third epoch alone, run from a reset, fires the gather's
-assertion within 20 cycles of the one-cycle hard reset in mid-traffic that
-ends the epoch, and the same epoch in the standard mode fires the sorter's,
-so the fault does not need the fast mode. These two cuts are the tests
-``top_soak_seed13_hard_reset`` and ``top_soak_seed13_hard_reset_standard``.
-All three are listed in ``dv/known_issues.list``, and ``top_fast_toggle``
-has left that list because it now passes.
+Every top-level test passes in fast mode, ``top_fast_toggle`` and
+``top_soak_seed13`` included. The seed-13 soak ends its third epoch with a
+one-cycle hard reset in mid-traffic, which ``top_soak_seed13_hard_reset``
+(fast mode) and ``top_soak_seed13_hard_reset_standard`` run alone. At that
+reset edge the gather's header was waiting for the core and the engine had
+a sort request on the sorter's input. Both are cleared by the reset, as
+specified, but ``a_header_stable`` of the gather's read side and
+``a_latency`` of the sorter still started a check at that edge, because the
+disable sees a reset of one edge released already, and they fired one and
+two cycles later. Like the checks of C16, these two and ``a_llr_stable``
+now start only in a cycle sampled out of reset. A planted header withdrawal,
+a dropped back-to-back sort and a beat advanced without ready still fire
+them in ``gather_unit`` and ``sort_unit``.
 
 Only the records show where a deadline met a decode. Whether an expiry in
 ``top_fast_deadline`` met a split chain is left to the cover point

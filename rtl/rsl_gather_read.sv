@@ -389,16 +389,18 @@ module rsl_gather_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_bank_read & i_bank_busy) == '0)
   else $error("rsl_gather_read: read of a bank a stream writes");
 
+  // The sampled reset in the antecedent keeps a reset of one edge, which
+  // the disable sees released already, from starting a check
   a_llr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
-      o_llr_valid && !i_llr_ready |=> o_llr_valid && $stable(
+      i_rst_n && o_llr_valid && !i_llr_ready |=> o_llr_valid && $stable(
       {o_llr, o_llr_last}
   ))
   else $error("rsl_gather_read: LLR beat changed while waiting");
 
   a_header_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
-      o_core_job_valid && !i_core_job_ready |=> o_core_job_valid && $stable(
+      i_rst_n && o_core_job_valid && !i_core_job_ready |=> o_core_job_valid && $stable(
       o_core_job
   ))
   else $error("rsl_gather_read: header changed while waiting");

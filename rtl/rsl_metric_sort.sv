@@ -266,8 +266,10 @@ module rsl_metric_sort #(
   a_select :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot(i_select));
 
+  // The sampled reset in the antecedent keeps a reset of one edge, which
+  // the disable sees released already, from starting a check
   property p_latency;
-    @(posedge i_clk) disable iff (!i_rst_n) ##2 (o_valid == $past(
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> ##2 (o_valid == $past(
         i_valid, 2
     ));
   endproperty
