@@ -694,8 +694,8 @@ changes.
        in-flight abort at 260 cycles
 
 The abort and clear delays were chosen from the plan's timing of a
-fast-mode decode, not measured, because the engine does not decode fast
-nodes yet. The fast tests are in ``dv/known_issues.list`` until it does.
+fast-mode decode before the engine decoded fast nodes, and were not tuned
+afterwards. Every fast test passes.
 
 In the run of ``engine_fast_codes_standard`` with two decodes in flight, one
 decode (A = 1, E = 25) used to get no outcome. The testbench had written it
