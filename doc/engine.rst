@@ -452,11 +452,12 @@ The other figures come from the decoder core and the whole block.
    * - the same with early termination, mean over 10 slots
      - 11,481 cycles
      - ``make test TEST_ONLY=top_slot48_et``
-   * - worst setup slack of ``rsl_dec_core``, slow corner, 2,604 ps clock
-     - +124.7 ps
+   * - worst setup slack of ``rsl_dec_core``, slow corner, 2,604 ps clock,
+       with the fast nodes
+     - +65.2 ps (release 1.0 +124.7 ps)
      - ``make synth TOP=rsl_dec_core``
-   * - cells of ``rsl_dec_core`` (of them registers)
-     - 674,726 (112,498)
+   * - cells of ``rsl_dec_core`` (of them registers), with the fast nodes
+     - 814,778 (131,487), release 1.0 674,726 (112,498)
      - ``make synth TOP=rsl_dec_core``
 
 The slack is taken with ideal clocks and wires estimated by fan-out. The
@@ -499,6 +500,10 @@ with a list of two or eight.
    * - Build (``make synth TOP=rsl_sc_engine``)
      - Cells (of them registers)
      - Worst setup slack, slow corner, 2,604 ps clock
+   * - full size, final RTL of the fast nodes (after the mother-buffer
+       hand-back fix)
+     - 685,508 (113,348)
+     - +75.8 ps
    * - full size, with the fast nodes wired in
      - 682,344 (113,146)
      - +9.9 ps
