@@ -124,7 +124,7 @@ synth:
 # gives a unit parameters for a reduced build.
 PNR_UNITS ?= rsl_host rsl_result_writer rsl_slot_seq rsl_llr_gather rsl_rate_recover \
 	rsl_code_construct rsl_metric_sort rsl_crc_et rsl_uci_enc rsl_path_mem rsl_sc_pe_group \
-	rsl_sc_leaf rsl_sc_frame rsl_sc_engine
+	rsl_sc_leaf rsl_sc_node rsl_sc_frame rsl_sc_engine
 PNR_CORES ?= 4
 # The engine is laid out with a list of four and codes up to N = 128, the
 # smallest size at which every PE group also reads the path memory
