@@ -185,7 +185,6 @@ pairs and rate-0 nodes so far, and the engine zero-extends its two bits.
 ``path_mem_unit`` completes nodes of every stage with all 16 bits random (a
 quarter of them all zero), so bits beyond a node's own must be ignored, and
 checks the stored sums against its own per-path copies.
-
 CRC unit
 --------
 
@@ -330,13 +329,18 @@ flushed frame.
      - 18,412 (3,148)
      - +276.7 ps
    * - with the node queues
-     - 45,588 (6,606)
-     - +389.0 ps
+     - 45,533 (6,606)
+     - +467.4 ps
 
 The unit grows by the two interleaver tables and their lookups, the node and
 leaf registers, and an apply stage per frame with two bits a step. Its worst
 path runs from a step register's index through the row subtraction, the
 generator-row table and the second bit's comparison into the alive bits.
+With the node inputs tied off, ``make synth TOP=rsl_sc_engine`` gives 569,327
+cells (95,945 registers) at +183.6 ps, and the reduced build 153,372 cells
+(20,871) at +73.4 ps, against 151,101 cells at +165.1 ps for the reduced
+build of the same RTL before the queues. The worst paths of all three runs
+lie outside the CRC unit, in the frames, the path memories and a PE group.
 
 The test ``crc_node_unit`` (and ``crc_node_unit_seed2``) runs 400 decodes
 over both frames, mixing leaf bits and nodes of 1 to 16 bits, against a model
@@ -479,9 +483,11 @@ every unit present: both frames with their path memories, all five PE
 groups, the leaf unit, the sorter with its chained source and the CRC unit.
 The pipeline depths do not change. N = 128 is the smallest size at which
 group A reads the path memory (parent stage 6) as well as the mother-code
-buffer, from which it fetches two rows per operation. At both sizes the worst
+buffer, from which it fetches two rows per operation. At full size the worst
 path runs from one frame's next operation through the unit arbitration into
-the other frame's partial sums. The test ``engine_reduced`` runs the engine
+the other frame's partial sums, and at the reduced size from a frame's
+operation stage through the arbitration into group A's operand registers.
+The test ``engine_reduced`` runs the engine
 testbench at this size on ``dv/tests/cases/engine/reduced.txt``, which the
 model decodes with a list of four. A few of those cases decode differently
 with a list of two or eight.
@@ -493,13 +499,16 @@ with a list of two or eight.
      - Cells (of them registers)
      - Worst setup slack, slow corner, 2,604 ps clock
    * - full size
-     - 562,840 (95,895)
-     - +9.7 ps
+     - 563,287 (95,919)
+     - +103.0 ps
    * - ``SYNTH_PARAMS="LIST_SIZE=4 LOG_N_MAX=7"``
-     - 151,310 (20,845)
-     - +269.3 ps
+     - 151,854 (20,857)
+     - +340.7 ps
 
-Laid out by ``make pnr`` at that size, the engine takes 200,871 cells with
+These are with the sorter's cost interface and the groups' positive sums,
+while the node unit is not yet in the engine. The layout below was made
+before those changes and has not been repeated. Laid out by ``make pnr``
+at that size, the engine takes 200,871 cells with
 its hold buffers, routes every net with no DRC violation, and has +577.9 ps
 of setup and +56.2 ps of hold slack at the slow corner and +774.9 ps and
 +17.1 ps at the fast one. ``make equiv`` proves the routed netlist equal to
@@ -673,6 +682,13 @@ Assertions
    * - ``rsl_sc_engine``
      - the outcome stays valid and unchanged while ``i_outcome_ready`` is low
        (unless an abort or a clear comes in that cycle)
+   * - ``rsl_crc_et_queue``
+     - a node arrives only while the queue is ready, with 1 to 16 bits inside
+       the interleaver table and never with a leaf bit, and no leaf bit finds
+       the FIFO full
+   * - ``rsl_crc_et``
+     - the winner is requested only when none of the frame's CRC work is
+       queued or in the step register
    * - ``rsl_sc_pe_group``
      - both row sums equal the sums of the computed row's negative and
        positive magnitudes, and no fetch is flagged both rate-0 and node
@@ -683,13 +699,6 @@ Assertions
    * - ``rsl_sc_node``
      - a frame loads only when its input register is free, a waiting row is
        served in the next cycle, and no LLR inside the node is −128
-   * - ``rsl_crc_et_queue``
-     - a node arrives only while the queue is ready, with 1 to 16 bits inside
-       the interleaver table and never with a leaf bit, and no leaf bit finds
-       the FIFO full
-   * - ``rsl_crc_et``
-     - the winner is requested only when none of the frame's CRC work is
-       queued or in the step register
    * - ``rsl_dec_core``
      - ``o_abort_busy`` is never high for more than 8 cycles in a row
    * - ``rsl_sc_node_seq``
