@@ -47,10 +47,11 @@ ifneq ($(filter rsl_uci_enc,$(DESIGN_NAME)),)
 export MACRO_PLACEMENT_TCL = $(PROJECT_ROOT)/syn/uci_enc_macros.tcl
 endif
 
-# A 32-PE group (6,550 pins on a die of 133 um) and a frame controller
-# (3,562 pins on 72 um) have more pins than every second track takes, so
-# theirs also go on every track
-ifneq ($(filter rsl_sc_pe_group rsl_sc_frame,$(DESIGN_NAME)),)
+# A 32-PE group (6,672 pins on a die of 145 um), a frame controller
+# (3,562 pins on 72 um) and the constructor with its node types (5,805 pins
+# on 138 um) have more pins than every second track takes, so theirs also
+# go on every track
+ifneq ($(filter rsl_sc_pe_group rsl_sc_frame rsl_code_construct,$(DESIGN_NAME)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
