@@ -430,9 +430,11 @@ valid), and no field of the interface that is cut short.
        long stretches and fail on the previous RTL.
    * - P3
      - An outcome that waits at the core's port while the previous outcome's
-       merges go out (``o_outcome_ready`` low, ``rsl_seq_table.sv`` line 751)
-       is discarded if its slot expires before it is taken, because expiry
-       clears the running mark (lines 577 to 585). The interface says an
+       merges go out (``o_outcome_ready`` of ``rsl_seq_table`` low while
+       ``rsl_seq_merge`` holds the previous outcome, ``merge_held``) is
+       discarded if its slot expires before it is taken, because expiry
+       moves every running decode of the slot from ``DEC_RUNNING`` to
+       ``DEC_DONE`` in the table's decode state (``state_nxt``). The interface says an
        outcome that reaches the sequencer in the cycle of expiry or earlier
        counts. Either the interface should say "is accepted", or a waiting
        outcome should count.
@@ -692,3 +694,127 @@ and the test or run that covers it. C5 closes P6 and C7 follows up P2.
      - low
      - Both are reset.
      - the tests of C2
+
+Code review of release 1.0
+--------------------------
+
+Release 1.0 was read once more as a whole, with the testbenches, models and
+documents in scope.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - About 160 checks compared a design value with ``!=`` inside an
+       ``if``. An unknown bit makes such a comparison unknown, the ``if`` is
+       not taken and the check passes, for example a register read or
+       ``waitreg`` of ``tb_top``, its ``slot_done`` count check, or a value
+       cast to ``int`` before the compare, which turns unknown bits into 0.
+     - medium
+     - Every check of a design value compares with ``!==`` or tests
+       ``$isunknown`` first (135 comparisons, 2 equality tests and 25
+       unknown tests in ``tb_top``, its bus models, ``tb_core`` and the unit
+       benches). The bus models and benches also fail on an unknown valid or
+       ready, and captured outputs stay four-state. Comparisons of the
+       testbench's own values are unchanged. The benches added for the
+       fast nodes follow the same rule (``tb_crc_node``, ``tb_node``,
+       ``tb_node_seq``, ``tb_sort_chain`` and the engine bench's waits).
+     - mutant m202 (the writer's slot counts without reset,
+       ``top_review_expiry_job``), which the previous benches let pass, and
+       m201 (``CNT_SHARED`` without reset, ``top_dedup_rnti``) and m203 (an
+       uplink byte read from an unwritten queue word, ``top_uci_mix``), which
+       an RTL assertion and the uplink sink caught before
+   * - G2
+     - ``tb_gls_reset`` formatted four messages with ``$sformatf`` in every
+       cycle, also with the valid low.
+     - low
+     - A message is formatted only for a payload check that fails.
+     - ``make gls`` not run again. The bench was bound to the RTL of
+       ``rsl_top`` in one ``top_level16`` run, which passed with every
+       payload known.
+   * - G3
+     - The slot model left the RNTI and A of ``late`` and ``error`` records
+       unchecked, and the tag and status of ``slot_done`` were checked only
+       in the soak and ``top_pbch_mix``.
+     - medium
+     - The model gives every field that the interface defines, RNTI slot 0
+       and A0 of the descriptor for ``late`` and ``error``, and the tag of
+       the closing descriptor and status 0 for ``slot_done``. Only an
+       ``error`` for a descriptor of unknown kind leaves RNTI and A open,
+       since the interface names none. The top-level cases are generated
+       again.
+     - ``test_slot_model.py``, the top-level tests, mutant m204 (RNTI 0 in
+       every admission record, ``top_bad_descriptors``), which the previous
+       cases let pass
+   * - G4
+     - The dispatch model expired a slot at most once a run, so an abort
+       never waited behind the other context's abort.
+     - low
+     - Each slot context can expire once a run, both in one run and both in
+       one cycle. A slot expires at most once, and each context carries one
+       slot a run, so this covers every expiry of the protocol
+       (Verification, Model checking).
+     - ``make model`` (``dispatch_pipeline``, 281,680 states)
+   * - G5
+     - Row P3 cited line numbers of ``rsl_seq_table`` from before its
+       split.
+     - cosmetic
+     - P3 names the modules and signals.
+     - none needed
+   * - G6
+     - ``first_index`` stood in three copies, in ``rsl_seq_table``,
+       ``rsl_seq_merge`` and ``rsl_seq_complete``.
+     - cosmetic
+     - One function in ``rsl_seq_pkg`` over a vector of the full table,
+       which a smaller table passes zero-extended. Synthesis gives the same
+       127,969 cells, 24,167 registers and +203.1 ps as before.
+     - ``seq_*``, ``make synth TOP=rsl_slot_seq``
+   * - G7
+     - Of the three assertions of ``rsl_seq_check``, only the RNTI-count one
+       had been shown to fire on a planted fault.
+     - low
+     - Mutants m301 (a decode with no counting slot) and m302 (two sizes
+       of one length) make the other two fire.
+     - ``make mutants``: both killed by ``seq_random`` through the
+       assertion's own message
+   * - G8
+     - The two sorter proof harnesses, ``sort_formal.sv`` and
+       ``sort_select_formal.sv``, each carried a copy of the reference sort.
+     - cosmetic
+     - Both use one reference module, ``formal/sort/sort_reference.sv``.
+     - ``make formal`` (the sort tasks)
+
+Review of the fast-node plan
+----------------------------
+
+The fast-node plan of the architecture was reviewed once against the
+requirements. This table gives the findings that are closed in the RTL so
+far.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - F3
+     - Firmware that clears ``CTRL.FAST_NODES`` while a slot is pending
+       gets decodes of one slot in two modes, and a candidate sharing a
+       decode inherits its mode, so no one can say which mode produced a
+       record.
+     - high
+     - Each slot context latches the bit at its ``slot_open`` admission,
+       the job carries the slot's mode, and every result and ``slot_done``
+       record of the slot carries it in bit 82 and bit 48.
+     - ``top_fast_toggle`` (listed as a known issue until the engine
+       decodes fast nodes), ``seq_*``, ``writer_unit``, ``host_unit``,
+       mutants m303 to m305

@@ -64,8 +64,7 @@ over every row of the node, so a repetition node can be decoded at any stage
 from 2 up, including the multi-row nodes of group A. With ``i_node`` the row
 belongs to a rate-1 or SPC node of child stage 2 to 4, which only groups B, C
 and D produce. The row is shown on ``o_data`` with ``o_node_valid`` and
-``o_frame`` in the compute cycle, and the node unit registers it there. The
-engine ties ``i_node`` low until the frames issue fast nodes.
+``o_frame`` in the compute cycle, and the node unit registers it there.
 
 Schedule of one frame
 ---------------------
@@ -110,11 +109,11 @@ second bit in cycle 104, and fetches the next G in cycle 106 while the
 second sort's survivors are written into the pointers and partial sums.
 
 A chained sort takes nothing from its frame in the cycle it issues. With the
-first sort's request the frame also hands the sorter the second bit's LLR of
-every candidate (candidate 2p + b gets path p's G for a first bit b). The
-sorter picks these by rank beside the metrics and registers the survivors'
-values (``o_next_llr``), so the second sort's metrics and LLRs are the
-sorter's own output flops. Whether a result starts a chained sort is a flop
+first sort's request the frame also hands the sorter the second bit's cost
+and charged bit of every candidate (candidate 2p + b gets |G| of path p for a
+first bit b, charged against its sign). The sorter picks these by rank beside
+the metrics and registers the survivors' values (``o_next_cost``), so the
+second sort's metrics and costs are the sorter's own output flops. Whether a result starts a chained sort is a flop
 of the frame too, set while it waits for a first bit whose second bit is an
 information bit.
 
@@ -180,11 +179,12 @@ gives its two sums in bits 1:0, and a node of stage 2 to 4 its 2^s sums in
 bits 0 to 2^s - 1. Above stage 4 only repetition and rate-0 nodes complete,
 so bit 0 stands for every bit of the node: all b for a repetition node whose
 information bit is b, and 0 for a rate-0 node. The replicated bit enters the
-same combining network as a leaf pair's sums. The frame completes only leaf
-pairs and rate-0 nodes so far, and the engine zero-extends its two bits.
+same combining network as a leaf pair's sums. The frame zero-extends a leaf
+pair's two bits and gives a fast node's β from its node sequencer.
 ``path_mem_unit`` completes nodes of every stage with all 16 bits random (a
 quarter of them all zero), so bits beyond a node's own must be ignored, and
 checks the stored sums against its own per-path copies.
+
 CRC unit
 --------
 
@@ -311,13 +311,11 @@ An abort, a flush, a clear or the frame's next start drops the frame's node,
 its waiting leaf bits and its step register in that cycle. No ``o_applied``
 follows, and ``o_idle`` and ``o_node_ready`` are high in the next cycle.
 
-Each frame's copy of the interleaver table is 1,312 flops. Until the frames
-hand over nodes, the engine ties the node inputs, the table and ``i_flush``
-to zero. The abort port names one frame, so when both frames are flushed in
-one cycle the engine's abort drops only frame 0's CRC work. That was enough
-while a frame's CRC work ended two cycles after its last bit, but a node can
-keep the queue busy for longer, so ``i_flush`` is meant to carry every
-flushed frame.
+Each frame's copy of the interleaver table is 1,312 flops. The abort port
+names one frame, so when both frames are flushed in one cycle the engine's
+abort drops only frame 0's CRC work. That was enough while a frame's CRC work
+ended two cycles after its last bit, but a node can keep the queue busy for
+longer, so the engine also gives ``i_flush`` every flushed frame.
 
 .. list-table::
    :header-rows: 1
@@ -336,7 +334,8 @@ The unit grows by the two interleaver tables and their lookups, the node and
 leaf registers, and an apply stage per frame with two bits a step. Its worst
 path runs from a step register's index through the row subtraction, the
 generator-row table and the second bit's comparison into the alive bits.
-With the node inputs tied off, ``make synth TOP=rsl_sc_engine`` gives 569,327
+With the node inputs tied off, before the frames handed over nodes,
+``make synth TOP=rsl_sc_engine`` gave 569,327
 cells (95,945 registers) at +183.6 ps, and the reduced build 153,372 cells
 (20,871) at +73.4 ps, against 151,101 cells at +165.1 ps for the reduced
 build of the same RTL before the queues. The worst paths of all three runs
@@ -351,16 +350,18 @@ soon as the queue is free in both frames, leaf bits behind a node, aborts in
 the middle of a node, decodes in which every path fails at the first CRC
 bit inside a node, so that the frame stops on the pulse, PBCH, and the RNTIs
 0xFFFF and 0xFFFE, which differ only in the last CRC bit, with exactly one
-winner. The test fails if one of these cases never occurs. No frame hands
-over nodes yet, so the queue has run only in this test, and the engine and
-core tests run it with the node inputs tied off.
+winner. The test fails if one of these cases never occurs. The frames hand
+over nodes in fast mode, so the engine's and core's fast cases run the queue
+too.
 
 Two frames
 ----------
 
 A decode starts in a free context when its mother-code buffer is full and its
-tables are valid, and the buffer that filled first starts first. The frame
-that started first wins every unit it asks for in the same cycle as the other
+tables are valid, and the buffer that filled first starts first. A buffer is
+free again from the cycle in which the engine hands it back, so a job written
+into it in the next cycle starts even though the engine never saw it empty.
+The frame that started first wins every unit it asks for in the same cycle as the other
 frame, and that includes a chained sort of the younger frame. The losing
 chain waits one cycle in ``FS_BIT`` and is then requested again from the
 frame's own registers. The sorter gets the chained request and every frame's
@@ -498,15 +499,26 @@ with a list of two or eight.
    * - Build (``make synth TOP=rsl_sc_engine``)
      - Cells (of them registers)
      - Worst setup slack, slow corner, 2,604 ps clock
-   * - full size
+   * - full size, with the fast nodes wired in
+     - 682,344 (113,146)
+     - +9.9 ps
+   * - full size, before the node unit and sequencers
      - 563,287 (95,919)
      - +103.0 ps
-   * - ``SYNTH_PARAMS="LIST_SIZE=4 LOG_N_MAX=7"``
+   * - ``SYNTH_PARAMS="LIST_SIZE=4 LOG_N_MAX=7"``, before the node unit and
+       sequencers
      - 151,854 (20,857)
      - +340.7 ps
 
-These are with the sorter's cost interface and the groups' positive sums,
-while the node unit is not yet in the engine. The layout below was made
+With the fast nodes wired in, the worst path is a frame's frozen-bit update,
+from its metrics through the 8-bit best-total search back into the metrics,
+and the synthesis estimate of the layout meets the clock by 1 ps. Two runs
+before it missed by 13.7 ps, from a group's row-sum frame flag through the
+frame compare and the fan-out of the sums into the rate-0 total's adder
+(the positive sums had doubled that fan-out), and then by 7.1 ps on the
+frozen-bit update. The row-sum selects are now registered from the issue, and
+the frozen update's result passes the last select in front of the metrics. The reduced size has
+not been synthesized with the fast nodes. The layout below was made
 before those changes and has not been repeated. Laid out by ``make pnr``
 at that size, the engine takes 200,871 cells with
 its hold buffers, routes every net with no DRC violation, and has +577.9 ps
@@ -651,44 +663,53 @@ Assertions
    * - ``rsl_path_mem``
      - the buffers written and their writing lanes match the allocation of
        the written stage
-   * - ``rsl_sc_frame``
-     - at most one node completes in a cycle
+   * - ``rsl_sc_frame_walk``
+     - at most one node completes in a cycle, a fast node is granted only at
+       stage 2 or more and never as rate-0, and its completion comes while
+       the frame waits for it
    * - ``rsl_sc_frame_metric``
      - a frozen update finds an active path with metric 0, which its 8-bit
        search relies on
    * - ``rsl_sc_frame``
-     - a sort is never requested while a rate-0 node is in flight
+     - a sort from the frame's registers is never requested while a rate-0
+       node or a node penalty is in flight
    * - ``rsl_sc_frame_metric``
-     - a rate-0 node's first row sum lands after the previous one has settled
+     - a rate-0 node's first row sum or a node penalty lands after the
+       previous update has settled, a node penalty comes alone and fits the
+       metric module's 16-bit total
    * - ``rsl_sc_frame``
-     - leaf, sorter and penalty results only arrive when the frame expects
-       them, and the information count stays below K_MAX
+     - leaf, sorter, node unit and penalty results only arrive when the frame
+       expects them, and the information count stays within K_MAX, also
+       after a node's bits
+   * - ``rsl_sc_frame``
+     - a leaf bit never reaches the CRC unit while a node's hand-off waits, a
+       node starts only in fast mode, and the sequencer is busy while the
+       frame waits for its node
+   * - ``rsl_sc_frame_sort``
+     - a leaf pair and a node never complete in the same cycle
+   * - ``rsl_sc_engine_groups``
+     - one write-back, one node row and one row sum per frame and cycle, node
+       rows only from groups of at most 16 PEs, and the registered write-back
+       fields equal the groups' own
    * - ``rsl_sc_engine``
-     - one write-back per frame and cycle, no unit granted to both frames, and
-       the sorter's and the leaf unit's inputs taken from the frame that holds
-       the grant
+     - no unit granted to both frames, the sorter's and the leaf unit's
+       inputs taken from the frame that holds the grant, and a node handed
+       to the CRC unit only while that frame's queue is free
    * - ``rsl_sc_engine``
      - the build is no larger than the package, and its list size is a power
        of two from 2 up
-   * - ``rsl_sc_engine``
+   * - ``rsl_sc_engine_start``, ``rsl_sc_engine``
      - a mother-code buffer is released only while full, and the top stage is
        read only from a buffer the frame owns
    * - ``rsl_sc_engine``
      - the path memory and its frame agree on the active paths
-   * - ``rsl_sc_engine``
+   * - ``rsl_sc_engine_start``
      - no start of a job whose slot context is aborted in that cycle, and no
        outcome of a slot context after its abort has finished until that
        context starts again
-   * - ``rsl_sc_engine``
+   * - ``rsl_sc_engine_start``
      - the outcome stays valid and unchanged while ``i_outcome_ready`` is low
        (unless an abort or a clear comes in that cycle)
-   * - ``rsl_crc_et_queue``
-     - a node arrives only while the queue is ready, with 1 to 16 bits inside
-       the interleaver table and never with a leaf bit, and no leaf bit finds
-       the FIFO full
-   * - ``rsl_crc_et``
-     - the winner is requested only when none of the frame's CRC work is
-       queued or in the step register
    * - ``rsl_sc_pe_group``
      - both row sums equal the sums of the computed row's negative and
        positive magnitudes, and no fetch is flagged both rate-0 and node
@@ -699,6 +720,13 @@ Assertions
    * - ``rsl_sc_node``
      - a frame loads only when its input register is free, a waiting row is
        served in the next cycle, and no LLR inside the node is −128
+   * - ``rsl_crc_et_queue``
+     - a node arrives only while the queue is ready, with 1 to 16 bits inside
+       the interleaver table and never with a leaf bit, and no leaf bit finds
+       the FIFO full
+   * - ``rsl_crc_et``
+     - the winner is requested only when none of the frame's CRC work is
+       queued or in the step register
    * - ``rsl_dec_core``
      - ``o_abort_busy`` is never high for more than 8 cycles in a row
    * - ``rsl_sc_node_seq``
@@ -864,7 +892,157 @@ passes in the simulator and in Verilator.
 The worst path is the chained next-cost select from ``i_sort_parent`` to
 ``o_next_cost``, timed from port to port, where the input and the output
 delay take 781 ps of the cycle each. In the engine the select sits between the
-sorter's output flops and its stage-1 flops with nothing else on the way.
+sorter's output flops and its stage-1 flops, with only the frame's source
+select (driven by a flop) and the engine's pick of the sorting frame after it.
 ``o_sort_ready``, ``o_sort_more``, ``o_cost`` and ``o_cost_bit`` come
-straight from flops. The sequencer is not yet wired
-into the frame, so the engine's figures above do not include it.
+straight from flops.
+
+Fast nodes in the frame
+-----------------------
+
+The frame is split four ways. ``rsl_sc_frame`` keeps the states, the unit
+requests, the information count, early termination and the outcome.
+``rsl_sc_frame_walk`` holds the current operation, the code's frozen and
+node-type tables and the climb after each completion, and gives the mother
+buffer back. ``rsl_sc_frame_sort`` holds the leaf pair's LLR registers and
+first bits and the node sequencer, gives the sorter the costs of whichever of
+the two the frame is on, and gives the path memory the partial sums of the
+pair or node that completes. ``rsl_sc_frame_metric`` keeps the metrics.
+
+The frame copies ``fast_nodes`` from the job at its start and the node types
+from the code tables beside the all-frozen flags. Without the mode every node
+reads as mixed, so the walk, every cycle and every result are those of the
+standard decoder. In fast mode the walk stops at a rate-0 node as before, at
+a repetition node of stage 2 or more and at a rate-1 or SPC node of stage 2 to
+4. It descends every other node, and stage-1 nodes stay with the leaf unit.
+
+The operation that produces a fast node computes it and writes nothing, as
+for a rate-0 node. Its first row waits until the metrics have settled and is
+not issued in the cycle a leaf pair completes, so the node starts from the
+sorted paths. The grant of that first row starts the node sequencer with the
+node's type, stage, active paths and first information index, and the frame
+adds the node's information bits to its count at once. A rate-1 or SPC row is
+shown to the node unit in the group's compute cycle. The row sums of a
+repetition node go to the sequencer instead of the metrics, from the grant of
+its first row until it completes. After the last row is granted, the frame
+waits in ``FS_NODE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - What the frame does
+   * - ``FS_NODE``
+     - Requests the next split from the sequencer's registers once
+       ``o_sort_ready`` is high and the metrics have settled. Completes the
+       node when the sequencer is done, and goes on to the next operation
+       (``FS_OP``) or to the winner (``FS_FINAL``).
+   * - ``FS_NODE_SORT``
+     - One split in the sorter. When its result comes back and the sequencer
+       has another split, the frame requests it from the sorter's output
+       flops in the same cycle (a chained split) and stays. If the other
+       frame wins the sorter, the frame goes back to ``FS_NODE`` and asks
+       again from the sequencer's registers.
+
+The sequencer's penalty (min(s0, s1) of a repetition node, or the parity
+penalty of an SPC node) enters the metric module as a second source of its
+rate-0 update. It adds onto the metrics in one cycle and settles over the
+next three, as a one-row rate-0 node does, and the metric module reports busy
+from the penalty's cycle, which holds back the first split. Every split's
+result replaces the metrics and goes to the path memory's pointers and
+partial sums as a leaf bit's sort does, and the sequencer follows the same
+map a cycle later in its own registers. At the node's end the path memory
+takes the sequencer's β as the node's partial sums (16 bits a path), and the
+climb to the next operation is that of a rate-0 node, from the operation
+registers, which hold the node's operation until then. The leaf pair's sums
+and the node's are zero outside their own completion, so they join by an OR
+in front of the path memory, not a select.
+
+For example, an SPC node of four LLRs whose G row is granted to group D in
+cycle 0 is computed in cycle 1 and shown to the node unit. The node unit's
+result reaches the sequencer in cycle 4, its parity penalty the metrics in
+cycle 6, and the metrics settle in cycle 9. The three splits are requested in
+cycles 10, 12 and 14, the last comes back in cycle 16, the node completes in
+cycle 17, and the next operation issues in cycle 18. A rate-1 node has no
+penalty, so its first split is requested in cycle 6. The 128-LLR repetition
+node of the level-16 code issues its four rows in cycles 0 to 3, its sums
+arrive in cycles 3 to 6, and its one sort is requested in cycle 12.
+
+Alone in the engine, the level-16 code (A = 140, E = 1,728, N = 512) takes
+784 engine cycles in fast mode and 1,143 in standard mode, the A = 100,
+E = 864 code 652 cycles and the N = 128 codes of the set 284 to 286 cycles
+(``engine_fast_two_frames``, first pass, one decode at a time). The plan's
+estimate for the level-16 code was about 650 cycles, and the difference has
+not been broken down. By design each node penalty settles for four cycles
+before the first split, and a node's end costs one cycle before the next
+operation issues.
+
+The sequencer hands the node to the CRC unit's queue one cycle after it is
+done, and holds it until the queue is free. A frame requests no leaf-bit sort
+while a node's hand-off is waiting, so its bits keep their decoding order. In
+fast mode the frame looks at the alive bits for early termination in the
+cycles in which the CRC unit reports a leaf bit or a node applied, instead of
+two cycles after each CRC bit, and it asks for the winner only once its
+queue is idle and no hand-off waits. An abort, a flush or an early stop drops
+the sequencer's node and the frame's row in the node unit in that cycle, and
+the CRC unit drops the frame's queue on the abort or on the frame's next
+start. Results of the node unit and the groups that arrive later fall within
+the frame's five flush cycles.
+
+Engine hookup
+-------------
+
+The engine's own logic is split three ways as well. ``rsl_sc_engine_groups``
+holds the five PE groups, the top-stage rows from the mother-code buffer and
+the merge of the groups' results by frame (the row to write, the row sums,
+and the node rows for the node unit). ``rsl_sc_engine_start`` starts frames,
+flushes them on an abort and picks the outcome, and ``rsl_sc_engine`` keeps
+the frames, path memories, arbitration, the leaf unit, the node unit, the
+sorter and the CRC unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Connection
+     - From
+     - To
+   * - node row, stage and load per frame, in the compute cycle
+     - the group of the node's stage (B, C or D)
+     - node unit (``i_load``, ``i_stage``, ``i_row``), older frame first
+   * - node unit result of a frame
+     - node unit (``o_valid`` with ``o_frame``)
+     - the frame's sequencer
+   * - positive and negative row sums
+     - every group
+     - the frame, which sends them to its metrics or its sequencer
+   * - cost, charged bit and each candidate's next cost
+     - each frame, from its leaf LLRs or its sequencer
+     - sorter sources 1 and 2. Source 0, the chained request, takes the
+       sorter's own outputs.
+   * - node hand-off (first index, count, u bits, map, active)
+     - each frame's sequencer
+     - CRC unit, one node a cycle, from a frame whose queue is free, older
+       frame first
+   * - ``o_applied``, ``o_idle`` per frame
+     - CRC unit
+     - the frame's early termination and winner request
+   * - drop of a frame's node row
+     - the frame on an abort, flush or early stop
+     - node unit (``i_flush``)
+
+The groups module registers, from each issue, which frame a group's row sums
+will belong to three cycles later, beside the groups' own sum pipeline, so
+the sums fan out to the frames from flops rather than behind a frame compare.
+The positive sums have a select of their own, set only for a repetition
+node's rows. A frame's metric module takes every row sum into its rate-0
+total, and ignores those of a repetition node, which keeps the node's select
+off the total's adder. A node penalty has a total register of its own.
+
+A sorter result of a frame that is in ``FS_NODE_SORT`` is a split and does
+not reach the CRC unit as a leaf bit. The CRC unit also takes the code
+tables' information order at the frame's start, for its own look-up of a
+node's bits.
+
+With the mode off, ``engine_unit``, ``engine_chain``, ``engine_saturate``,
+``engine_share`` and ``engine_reduced`` report the same busy cycles and
+waits as before the feature.

@@ -53,6 +53,21 @@ test``) and in Verilator (``make test SIM=verilator``). A test that fails
 stays in ``dv/tests.list``. It is also listed with its reason in
 ``dv/known_issues.list``, which keeps it from failing CI.
 
+Most tests start from unknown register values, so a check must fail when a
+design value has unknown bits. A plain ``!=`` inside an ``if`` does not,
+because the comparison is unknown and the ``if`` is not taken. We therefore
+compare design values with ``!==`` (or ``===`` where equality passes), test
+``$isunknown`` before a value is cast to ``int`` or used as an index, and
+keep captured outputs in four-state variables. The bus models and benches
+also fail on an unknown valid or ready. Three deliberate test bugs of
+``dv/mutants/mutants.tsv`` leave a value unknown after reset: m201 a
+register read field (``top_dedup_rnti``), m202 the counts of a ``slot_done``
+record (``top_review_expiry_job``) and m203 an uplink byte
+(``top_uci_mix``). The benches before this rule let m202 pass. They caught
+m201 only through the RTL's own read-data assertion (``a_known_read`` in
+``rsl_host_regs``), which the gate-level test does not have, and m203
+through the uplink sink, which already tested ``$isunknown``.
+
 Invariants
 ----------
 
@@ -81,6 +96,47 @@ Invariants
    * - Each admitted candidate reports exactly once, within a bound
      - top-level record checker by ring index, sequencer assertions, and a
        bounded proof at a table of four entries (``formal/seq``)
+
+Model checking
+--------------
+
+``make model`` runs the Murphi models of the sequencer page (Model
+checking) with rumur, each within five minutes. The figures below are from
+one run on this machine with a load average of about 10 from other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Time
+     - Result
+   * - ``dispatch_pipeline``, each context expiring once a run
+     - 281,680
+     - 42 s
+     - no error and no deadlock
+   * - ``slot_protocol``
+     - 6,121,309
+     - 116 s
+     - no error
+   * - ``slot_protocol_host``
+     - 138,447
+     - 4 s
+     - no error
+
+Each context of the dispatch model carries one slot a run, with a
+``slot_done`` of its own, and a slot expires at most once, because its
+deadline counter stops at its expiry. Expiring each context at most once a
+run therefore covers every expiry the protocol has, and the model lets the
+two contexts expire in either order or in the same cycle, at any point of
+their decodes. A later slot of the same context, which can open only once
+that context is free again, is not in the model.
+
+An earlier run, with a load average of about 45, stopped ``slot_protocol``
+at the 300 s limit after 2,060,000 states and so failed, so the limit holds
+only on a machine that is not heavily shared. With ``EXPIRY_DROPS_JOB`` and
+``SLOT_DONE_AFTER_ABORT`` both false, the dispatch model still finds the P2
+case (Design review, Release review).
 
 Proofs
 ------
@@ -338,6 +394,26 @@ reads, which gives three error points.
      - ``rsl_sc_engine``
      - an abort or clear of a frame whose chained sort is in the sorter's first stage or output flops
      - ``engine_chain``, ``engine_share``, ``engine_reduced``
+   * - ``node_f0_rep_s2`` to ``node_f0_rep_s8``, ``node_f0_rate1_s2`` to ``node_f0_rate1_s4``, ``node_f0_spc_s2`` to ``node_f0_spc_s4``, and the same 13 with ``f1``
+     - ``rsl_sc_engine``
+     - a fast node of each type starts at each stage it is decoded at, in frame 0 and in frame 1
+     - not yet measured
+   * - ``node_chain_meets_frame_sort``
+     - ``rsl_sc_engine``
+     - a chained split of a fast node and the other frame's sort request in the same cycle
+     - not yet measured
+   * - ``abort_hits_node_split``
+     - ``rsl_sc_engine``
+     - an abort of a frame with a split of a fast node in the sorter
+     - not yet measured
+   * - ``node_rows_both_frames``
+     - ``rsl_sc_engine``
+     - both frames show a node row to the node unit in the same cycle
+     - not yet measured
+   * - ``node_end_queue_busy``
+     - ``rsl_sc_node_seq``
+     - a fast node's last split is back while the CRC unit's queue still holds the hand-off of the node before
+     - not yet measured
    * - ``abort_in_rate_recovery``, ``abort_in_constructor``, ``abort_in_engine``
      - ``rsl_rate_recover``, ``rsl_code_construct``, ``rsl_sc_engine``
      - an abort drops a partly filled buffer, a build or queued start, and a running frame
@@ -548,6 +624,89 @@ C++ compilation of the Verilator builds of ``tb_top``, ``tb_core`` and
 ``tb_engine``. The longest tests are ``top_deadline`` and
 ``top_slot48_et`` at one to two minutes. CI runs every build and test in
 parallel on eight cores, and the target has not yet been timed there.
+
+Fast-node cases
+---------------
+
+The fast-node mode has cases of its own, written by the same generators
+from the model's fast mode (``fast=True``). A case's flags field holds
+early termination in bit 0 and the mode in bit 1, and the testbenches put
+bit 1 into ``dec_job_t.fast_nodes``. The engine bench also types every node
+from the frozen mask itself and hands the map over in
+``code_tables_t.node_type``, while the core bench takes it from the
+constructor. Every standard case file is unchanged by this, byte for byte.
+
+The generators keep searching until the fast nodes of a set exercise every
+node type at every stage that a downlink code reaches (rate-0 at stages 2
+to 7, repetition at stages 2 to 8, rate-1 and SPC at stages 2 to 4, and up
+to stage 5 for the reduced build), a node entered while the list is not yet
+full, LLRs pinned at 127, LLRs of 0 from puncturing, tied magnitudes, odd
+and even SPC parity, a repetition cost cut to 1,023 and a metric at 1,023
+after a node. No downlink code visits a rate-0 node above stage 7.
+
+Fast and standard decoding agree on most decodes, so every fast set also
+holds noisy decodes whose fast-mode record (mask, metric or payload)
+differs from the standard one, found by decoding batches of frames near the
+waterfall in both modes. An engine or core that ignored the mode bit would
+fail those. The generators print how many records of each set the mode
+changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Cases
+     - What it adds
+   * - ``engine_fast``
+     - ``engine/fast.txt``
+     - the basic codes clean and noisy, and noise only
+   * - ``engine_fast_codes_standard``
+     - ``engine/fast_codes_standard.txt``
+     - the decodes of ``engine/fast.txt`` in the standard mode, with the
+       standard records
+   * - ``engine_fast_corner``
+     - ``engine/fast_corner.txt``
+     - the level-16 code's 128-LLR repetition node clean, noisy, pinned at
+       127 and with its cost cut to 1,023, LLRs of 0 from puncturing,
+       pinned LLRs and metrics at 1,023
+   * - ``engine_fast_two_frames``
+     - ``engine/fast_two_frames.txt``
+     - pairs of decodes of one code loaded in the same cycle (``+pairs``),
+       so both frames can deliver a node row together, and two pairs that
+       put a standard decode beside a fast one
+   * - ``engine_fast_abort``
+     - ``engine/fast_abort.txt``
+     - short codes whose first node is a rate-1 or SPC node, with the 24
+       abort rounds stepped evenly through delays of 1 to 48 cycles after
+       loading (``+abort_from``), to land in the first split chain or its
+       CRC work
+   * - ``engine_fast_reduced``
+     - ``engine/fast_reduced.txt``
+     - the reduced build (list of four, N up to 128)
+   * - ``core_fast``
+     - ``core/fast.txt``
+     - fast decodes through the whole core, with standard decodes between
+       them so that the two frames hold decodes of different modes
+   * - ``core_fast_clear``
+     - ``core/fast.txt``
+     - the same, with the clear stepped from 150 to 450 cycles after the
+       last LLR beat of two level-16 decodes, every 30 cycles, and the
+       in-flight abort at 260 cycles
+
+The abort and clear delays were chosen from the plan's timing of a
+fast-mode decode, not measured, because the engine does not decode fast
+nodes yet. The fast tests are in ``dv/known_issues.list`` until it does.
+
+In the run of ``engine_fast_codes_standard`` with two decodes in flight, one
+decode (A = 1, E = 25) used to get no outcome. The testbench had written it
+into mother buffer 0 in the cycle after the engine handed that buffer back,
+so the engine never saw the buffer empty. It kept the buffer bound to the
+frame that had just released it, and the new job never started. The engine
+now unbinds a buffer in the cycle it hands it back, and an assertion checks
+that every bound buffer is owned by a frame. ``engine_refill``
+(``engine/refill.txt`` with ``+refill``) loads the second decode of each pair
+into buffer 0 in the cycle after its release. It timed out before the change
+and passes with it, as does ``engine_fast_codes_standard``.
 
 UCI encoder
 -----------

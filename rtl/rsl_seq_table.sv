@@ -25,6 +25,7 @@ module rsl_seq_table
     input logic [rsl_pkg::SLOT_CONTEXTS-1:0] i_abort_fire,
     input logic i_dispatch_hold,
     input logic i_early_term,
+    input logic [rsl_pkg::SLOT_CONTEXTS-1:0] i_slot_fast_nodes,
     // Deduplication and allocation
     input logic i_dedup_start,
     input candidate_t i_dedup_candidate,
@@ -73,15 +74,6 @@ module rsl_seq_table
     DEC_RUNNING = 2'd2,
     DEC_DONE    = 2'd3
   } dec_state_e;
-
-  function automatic logic [INDEX_W-1:0] first_index(input logic [TABLE_ENTRIES-1:0] vector);
-    logic [INDEX_W-1:0] index;
-    index = '0;
-    for (int i = TABLE_ENTRIES - 1; i >= 0; i--) begin
-      if (vector[i]) index = INDEX_W'(i);
-    end
-    return index;
-  endfunction
 
   function automatic logic [UNIT_W-1:0] buffer_unit(input logic [UNIT_W-1:0] base,
                                                     input logic [REGION_UNIT_W-1:0] unit);
@@ -451,7 +443,7 @@ module rsl_seq_table
       job_nxt.rnti_valid = dec_valid_r[load_entry][load_size];
       job_nxt.rnti = dec_rnti_r[load_entry][load_size];
       job_nxt.early_term = i_early_term;
-      job_nxt.fast_nodes = 1'b0;
+      job_nxt.fast_nodes = i_slot_fast_nodes[ctx_r[load_entry]];
       in_flight_nxt[ctx_r[load_entry]] = in_flight_r[ctx_r[load_entry]] + 1'b1;
 
       // first decode start of every candidate answered by this decode
@@ -483,13 +475,15 @@ module rsl_seq_table
       pending_nxt = pending_nxt & ~answered;
     end
 
-    // Deadline expiry: drop pending decodes, clear running marks, cut waiting candidates
+    // Deadline expiry: drop pending decodes, clear running marks, cut waiting candidates.
+    // The idle test reads state_r, which is the same because a load or an outcome
+    // never starts from an idle size, and keeps the outcome's tag check off this path.
     for (int i = 0; i < TABLE_ENTRIES; i++) begin
       if (busy_r[i] && i_expire[ctx_r[i]]) begin
         if (|pending_nxt[i]) cut_nxt[i] = 1'b1;
         pending_nxt[i] = '0;
         for (int s = 0; s < DEC_SIZES; s++) begin
-          if (own_r[i][s] && (state_nxt[i][s] != DEC_IDLE)) state_nxt[i][s] = DEC_DONE;
+          if (own_r[i][s] && (state_r[i][s] != DEC_IDLE)) state_nxt[i][s] = DEC_DONE;
         end
       end
     end
@@ -575,7 +569,7 @@ module rsl_seq_table
     end else begin
       busy_r         <= busy_nxt;
       waiting_r      <= waiting_nxt;
-      free_index_r   <= first_index(free_vector);
+      free_index_r   <= INDEX_W'(first_index(entry_vector_t'(free_vector)));
       used_r         <= used_nxt;
       gen_r          <= gen_nxt;
       own_r          <= own_nxt;
@@ -627,6 +621,11 @@ module rsl_seq_table
 
   // Assertions
 `ifndef SYNTHESIS
+  // first_index takes entry vectors of the full table
+  initial
+    assert (TABLE_ENTRIES <= $bits(entry_vector_t))
+    else $error("rsl_seq_table: more entries than first_index takes");
+
   logic [TABLE_ENTRIES-1:0] record_due_r;
 
   always_ff @(posedge i_clk) begin
@@ -653,6 +652,11 @@ module rsl_seq_table
       (outcome_accept && outcome_live) |->
       state_r[i_outcome.tag.entry[INDEX_W-1:0]][i_outcome.tag.size_index] == DEC_RUNNING)
   else $error("rsl_seq_table: outcome merged into a decode without its running mark");
+
+  a_load_not_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      job_load |-> (state_r[select_entry_r][select_size_r] != DEC_IDLE))
+  else $error("rsl_seq_table: decode loaded from an idle size");
 
   a_dispatch_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

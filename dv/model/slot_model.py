@@ -90,6 +90,8 @@ F_METRIC = (72, 10)
 F_CYCLES = (88, 24)
 F_PAYLOAD = (112, 144)
 F_COUNTS = (64, 32)
+F_MODE = (82, 1)
+F_DONE_MODE = (48, 1)
 ALL_BITS = (1 << 256) - 1
 
 
@@ -201,6 +203,7 @@ class Candidate:
     kind: int
     sizes: list
     rntis: list
+    rnti0: int = 0
     decodes: list = field(default_factory=list)
     error: bool = False
     record: object = None
@@ -218,6 +221,7 @@ class Slot:
     expired: bool = False
     done: bool = False
     race: bool = False
+    fast_nodes: bool = False
 
 
 class SlotModel:
@@ -229,11 +233,12 @@ class SlotModel:
     allows.
     """
 
-    def __init__(self, early_term=False, deadline_never=DEADLINE_NEVER):
+    def __init__(self, early_term=False, deadline_never=DEADLINE_NEVER, fast_nodes=True):
         self.deadline_never = deadline_never
         self.ring_size = 1 << 16
         self.regions = [(0, 0)] * REGIONS
         self.early_term = early_term
+        self.fast_nodes = fast_nodes
         self.units = {}
         self.ring = {}
         self.memory = {}
@@ -262,6 +267,10 @@ class SlotModel:
             for place in [place for place, held in self.units.items() if held[2] == region]:
                 del self.units[place]
         self.regions[region] = (base, count)
+
+    def set_fast_nodes(self, on):
+        """CTRL.FAST_NODES, which a slot takes at its slot_open admission."""
+        self.fast_nodes = bool(on)
 
     def buffer_unit(self, region, unit):
         return self.regions[region][0] + unit
@@ -396,6 +405,7 @@ class SlotModel:
         slot = Slot(number=get(value, 16, 16), tag=get(value, 16, 8), mask=get(value, 64, 8),
                     deadline=get(value, 32, 32), open_index=index)
         slot.race = DEADLINE_AT_ONCE < slot.deadline < self.deadline_never
+        slot.fast_nodes = self.fast_nodes
         for region in range(REGIONS):
             if slot.mask >> region & 1:
                 base, count = self.regions[region]
@@ -413,14 +423,16 @@ class SlotModel:
     def descriptor_fields(self, value, kind):
         if kind == DESC_PBCH:
             return {"region": get(value, 16, 3), "unit": get(value, 24, 8), "al": PBCH_UNITS,
-                    "rnti_count": 1, "E": PBCH_E, "sizes": [PBCH_A], "link": None, "rntis": [0]}
+                    "rnti_count": 1, "E": PBCH_E, "sizes": [PBCH_A], "link": None, "rntis": [0],
+                    "rnti0": 0}
         count = get(value, 40, 3)
         link = (get(value, 81, 3), get(value, 88, 8)) if get(value, 80, 1) else None
         A0, A1 = get(value, 64, 8), get(value, 72, 8)
         sizes = [A0] + ([A1] if A1 and A1 != A0 else [])
         return {"region": get(value, 16, 3), "unit": get(value, 24, 8), "al": get(value, 32, 5),
                 "rnti_count": count, "E": get(value, 48, 11), "sizes": sizes, "link": link,
-                "rntis": [get(value, 128 + 16 * slot, 16) for slot in range(min(count, 4))]}
+                "rntis": [get(value, 128 + 16 * slot, 16) for slot in range(min(count, 4))],
+                "rnti0": get(value, 128, 16)}
 
     def bad_candidate(self, fields, kind, slot):
         al = fields["al"]
@@ -446,12 +458,13 @@ class SlotModel:
 
     def admit_candidate(self, index, value, kind, tag):
         slot = self.current
-        if slot is None:
-            self.error_record(index, tag, None)
-            return
         fields = self.descriptor_fields(value, kind)
+        if slot is None:
+            self.error_record(index, tag, None, fields)
+            return
         candidate = Candidate(ring_index=index, tag=tag, slot=slot, kind=kind,
-                              sizes=fields["sizes"], rntis=fields["rntis"])
+                              sizes=fields["sizes"], rntis=fields["rntis"],
+                              rnti0=fields["rnti0"])
         slot.candidates.append(candidate)
         self.candidates.append(candidate)
         self.entries += 1
@@ -549,7 +562,7 @@ class SlotModel:
             item.dispatched = True
             item.llrs = self.received(item)
             item.outcome = decode(item.llrs, item.A, item.E, item.kind, item.rntis,
-                                  et=self.early_term)
+                                  et=self.early_term, fast=item.slot.fast_nodes)
             if not item.outcome.error:
                 self.counters["decodes"] += 1
                 item.started = True
@@ -590,23 +603,22 @@ class SlotModel:
         value = put(value, 8, 8, candidate.tag)
         value = put(value, 16, 16, candidate.slot.number if candidate.slot else 0)
         value = put(value, 32, 16, candidate.ring_index % self.ring_size)
+        if candidate.slot and candidate.slot.fast_nodes:
+            value = put(value, *F_MODE, 1)
         if status == OK:
             value = put(value, 48, 16, rnti)
             value = put(value, 64, 8, item.A)
             value = put(value, 72, 10, item.outcome.metric)
             for k, bit in enumerate(item.outcome.payload):
                 value |= int(bit) << (112 + k)
-        elif status == NODCI:
-            value = put(value, 48, 16, candidate.rntis[0] if candidate.kind == DESC_DCI else 0)
+        else:
+            # RNTI slot 0 and A0 as the descriptor gives them, also when they are malformed
+            value = put(value, 48, 16, candidate.rnti0)
             value = put(value, 64, 8, candidate.sizes[0])
         return value
 
     def result_mask(self, status):
-        mask = ALL_BITS & ~field_mask(F_CYCLES)
-        if status in (LATE, ERROR):
-            # The specification names no RNTI or size for these
-            mask &= ~field_mask(F_RNTI, F_A)
-        return mask
+        return ALL_BITS & ~field_mask(F_CYCLES)
 
     def complete(self, candidate):
         finished = [item for item in candidate.decodes if item.outcome is not None]
@@ -644,10 +656,16 @@ class SlotModel:
         self.completion.append(candidate.ring_index)
         self.add_expect(expect)
 
-    def error_record(self, index, tag, slot):
+    def error_record(self, index, tag, slot, fields=None):
         value = put(put(put(put(0, 0, 4, REC_RESULT), 4, 4, ERROR), 8, 8, tag), 32, 16, index % self.ring_size)
+        mask = ALL_BITS
+        if fields is None:
+            # A descriptor of unknown kind has no RNTI or size to report
+            mask &= ~field_mask(F_RNTI, F_A)
+        else:
+            value = put(put(value, 48, 16, fields["rnti0"]), 64, 8, fields["sizes"][0])
         expect = Expect(ring_index=index, kind=REC_RESULT)
-        expect.add(value, self.result_mask(ERROR) | field_mask(F_CYCLES))
+        expect.add(value, mask)
         self.completion.append(index)
         self.add_expect(expect)
 
@@ -663,11 +681,13 @@ class SlotModel:
             for candidate in slot.candidates:
                 counts[candidate.record[0]] += 1
             value = put(0, 0, 4, REC_SLOT_DONE)
+            value = put(value, 8, 8, get(self.ring[slot.close_index], 8, 8))
             value = put(value, 16, 16, slot.number)
             value = put(value, 32, 16, slot.close_index % self.ring_size)
+            value = put(value, *F_DONE_MODE, int(slot.fast_nodes))
             for status, count in enumerate(counts):
                 value = put(value, 64 + 8 * status, 8, count)
-            mask = field_mask(F_KIND, F_SLOT, F_RING_INDEX)
+            mask = field_mask(F_KIND, F_STATUS, F_TAG, F_SLOT, F_RING_INDEX, F_DONE_MODE)
             if not slot.race:
                 mask |= field_mask(F_COUNTS)
             expect = Expect(ring_index=slot.close_index, kind=REC_SLOT_DONE,
@@ -703,7 +723,8 @@ class SlotModel:
         return candidate.record[0] if candidate.record else None
 
     def soft_reset(self):
-        """Clears the job state and keeps regions and early termination."""
+        """Clears the job state and keeps regions and the CTRL modes."""
         kept = self.regions, self.ring_size, self.memory, self.payload_errors
-        self.__init__(early_term=self.early_term, deadline_never=self.deadline_never)
+        self.__init__(early_term=self.early_term, deadline_never=self.deadline_never,
+                      fast_nodes=self.fast_nodes)
         self.regions, self.ring_size, self.memory, self.payload_errors = kept

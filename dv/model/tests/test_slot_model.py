@@ -23,7 +23,7 @@ def load(model, region, first_unit, tag, units):
 
 
 def fresh(regions=((0, 64), (64, 64))):
-    model = sm.SlotModel()
+    model = sm.SlotModel(fast_nodes=False)
     for region, (base, count) in enumerate(regions):
         model.set_region(region, base, count)
     return model
@@ -158,6 +158,42 @@ def test_candidate_outside_slot_is_uncounted_error():
         value, _ = record(model, index)
         assert field(value, sm.F_STATUS) == sm.ERROR and field(value, sm.F_SLOT) == 0
     assert 1 not in model.expects
+
+
+def test_late_and_error_records_carry_rnti_and_a0(rng):
+    model = fresh()
+    run(model, [sm.dci_desc(1, 0, 0, 1, [45], [0x1234]),
+                sm.slot_open_desc(6, 4, 1, tag=0x61),
+                sm.dci_desc(2, 0, 0, 1, [39, 57], [RNTI + 1, RNTI]),
+                sm.pbch_desc(3, 0, 8),
+                sm.slot_close_desc(6, tag=0x62),
+                sm.slot_open_desc(7, sm.DEADLINE_NEVER, 2),
+                sm.dci_desc(4, 1, 0, 3, [20], [0x2222]),
+                sm.dci_desc(5, 1, 0, 1, [30], [0x3333], rnti_count=0),
+                sm.slot_close_desc(7),
+                0xF])
+    expected = {0: (sm.ERROR, 0x1234, 45), 2: (sm.LATE, RNTI + 1, 39), 3: (sm.LATE, 0, 32),
+                6: (sm.ERROR, 0x2222, 20), 7: (sm.ERROR, 0x3333, 30)}
+    for index, (status, rnti, size) in expected.items():
+        value, mask = record(model, index)
+        assert (field(value, sm.F_STATUS), field(value, sm.F_RNTI), field(value, sm.F_A)) == \
+            (status, rnti, size)
+        assert mask & sm.field_mask(sm.F_RNTI, sm.F_A, sm.F_METRIC, sm.F_PAYLOAD) == \
+            sm.field_mask(sm.F_RNTI, sm.F_A, sm.F_METRIC, sm.F_PAYLOAD)
+    # A descriptor of unknown kind has no RNTI or size to check
+    assert record(model, 9)[1] & sm.field_mask(sm.F_RNTI, sm.F_A) == 0
+    done, mask = record(model, 4)
+    assert (field(done, sm.F_TAG), field(done, sm.F_STATUS)) == (0x62, 0)
+    assert mask & sm.field_mask(sm.F_TAG, sm.F_STATUS) == sm.field_mask(sm.F_TAG, sm.F_STATUS)
+
+
+def test_slot_done_of_a_slot_closed_by_open_has_the_open_tag():
+    model = fresh()
+    run(model, [sm.slot_open_desc(6, sm.DEADLINE_NEVER, 1, tag=0x11),
+                sm.slot_open_desc(7, sm.DEADLINE_NEVER, 2, tag=0x12),
+                sm.slot_close_desc(7, tag=0x13)])
+    assert field(record(model, 1)[0], sm.F_TAG) == 0x12
+    assert field(record(model, 2)[0], sm.F_TAG) == 0x13
 
 
 def test_region_reuse_waits_and_drops_stale_packets(rng):
@@ -316,12 +352,40 @@ def test_uci_is_not_counted_by_slot_done(rng):
     assert model.expects[3].members == []
 
 
+def test_mode_is_latched_at_slot_open():
+    """Error and late records only, so no decode runs in either mode."""
+    model = fresh()
+    assert sm.SlotModel().fast_nodes
+    model.set_fast_nodes(True)
+    first = [sm.slot_open_desc(5, sm.DEADLINE_NEVER, 1), sm.dci_desc(1, 0, 0, 3, [39], [RNTI])]
+    second = [sm.dci_desc(2, 0, 0, 3, [39], [RNTI]), sm.slot_close_desc(5),
+              sm.dci_desc(3, 0, 0, 2, [39], [RNTI]),
+              sm.slot_open_desc(6, 0, 2), sm.dci_desc(4, 1, 0, 2, [39], [RNTI]),
+              sm.slot_close_desc(6)]
+    for index, value in enumerate(first + second):
+        model.write_descriptor(index, value)
+    model.publish(len(first))
+    model.set_fast_nodes(False)
+    model.publish(len(first) + len(second))
+    assert [slot.fast_nodes for slot in model.slots] == [True, False]
+    for index, mode in ((1, 1), (2, 1), (4, 0), (6, 0)):
+        value, mask = record(model, index)
+        assert field(value, sm.F_KIND) == sm.REC_RESULT
+        assert field(value, sm.F_MODE) == mode and field(mask, sm.F_MODE) == 1
+    for index, mode in ((3, 1), (7, 0)):
+        value, mask = record(model, index)
+        assert field(value, sm.F_KIND) == sm.REC_SLOT_DONE
+        assert field(value, sm.F_DONE_MODE) == mode and field(mask, sm.F_DONE_MODE) == 1
+    assert field(record(model, 4)[0], sm.F_SLOT) == 0
+    assert field(record(model, 6)[0], sm.F_STATUS) == sm.LATE
+
+
 def test_soft_reset_keeps_regions():
     model = fresh()
     model.early_term = True
     run(model, [sm.slot_open_desc(1, sm.DEADLINE_NEVER, 1)])
     model.soft_reset()
-    assert model.regions[1] == (64, 64) and model.early_term
+    assert model.regions[1] == (64, 64) and model.early_term and not model.fast_nodes
     assert model.job_cons == 0 and not model.slots
 
 

@@ -147,6 +147,7 @@ module tb_writer;
         c.op = STAGE_RECORD;
         c.status = ($urandom_range(0, 1) == 0) ? STATUS_ERROR : STATUS_LATE;
         c.counted = 1'($urandom);
+        c.fast_nodes = 1'($urandom);
         c.tag = 8'($urandom);
         c.slot = 16'($urandom);
         c.ring_index = 16'($urandom);
@@ -154,6 +155,7 @@ module tb_writer;
         c.a = 8'($urandom);
       end else if (pick < 92) begin
         c.op = STAGE_SLOT_DONE;
+        c.fast_nodes = 1'($urandom);
         c.tag = 8'($urandom);
         c.slot = 16'($urandom);
         c.ring_index = 16'($urandom);
@@ -175,6 +177,7 @@ module tb_writer;
     end else begin
       c.op = STAGE_COMPLETE;
       c.rule = ($urandom_range(0, 1) == 0) ? RULE_BEST : RULE_LATE_UNLESS_OK;
+      c.fast_nodes = 1'($urandom);
       c.started = ($urandom_range(0, 3) != 0);
       c.start_time = time_now -
           TIME_W'(($urandom_range(0, 3) == 0) ? $urandom : $urandom_range(0, 5000));
@@ -238,6 +241,7 @@ module tb_writer;
         r.a = s.ok ? s.a : s.a0;
         r.metric = s.ok ? s.metric : '0;
         r.payload = s.ok ? PAYLOAD_FIELD_W'(s.payload & low_bits(int'(s.a))) : '0;
+        r.fast_nodes = c.fast_nodes;
         counts[s.ctx][r.status]++;
         e.bits = DESC_W'(r);
         e.timed = 1;
@@ -259,6 +263,7 @@ module tb_writer;
         r.ring_index = c.ring_index;
         r.rnti = c.rnti;
         r.a = c.a;
+        r.fast_nodes = c.fast_nodes;
         if (c.counted) counts[c.slot_ctx][c.status]++;
         expected_q.push_back(plain(DESC_W'(r)));
       end
@@ -268,6 +273,7 @@ module tb_writer;
         sd.tag = c.tag;
         sd.slot = c.slot;
         sd.ring_index = c.ring_index;
+        sd.fast_nodes = c.fast_nodes;
         sd.ok_count = count_field(counts[c.slot_ctx][0]);
         sd.nodci_count = count_field(counts[c.slot_ctx][1]);
         sd.late_count = count_field(counts[c.slot_ctx][2]);
@@ -291,11 +297,11 @@ module tb_writer;
   // Records and hand-offs seen after the clock edge
   task automatic observe();
     if (handoff_due) begin
-      if (!handoff_valid) begin
+      if (handoff_valid !== 1'b1) begin
         fail("no hand-off the cycle after a record was taken");
       end else if (handoff_expected.frees &&
-                   (!handoff.frees_entry || handoff.ends_slot ||
-                    int'(handoff.entry) != handoff_expected.entry)) begin
+                   (handoff.frees_entry !== 1'b1 || handoff.ends_slot !== 1'b0 ||
+                    $isunknown(handoff.entry) || int'(handoff.entry) != handoff_expected.entry)) begin
         fail($sformatf(
              "hand-off of entry %0d expected, got frees %0b entry %0d ends %0b",
              handoff_expected.entry,
@@ -304,12 +310,12 @@ module tb_writer;
              handoff.ends_slot
              ));
       end else if (handoff_expected.ends &&
-                   (!handoff.ends_slot || handoff.frees_entry ||
-                    handoff.slot_ctx != handoff_expected.ctx)) begin
+                   (handoff.ends_slot !== 1'b1 || handoff.frees_entry !== 1'b0 ||
+                    handoff.slot_ctx !== handoff_expected.ctx)) begin
         fail($sformatf("slot_done hand-off of context %0d expected", handoff_expected.ctx));
       end
       if (handoff_valid && handoff.frees_entry) staged[int'(handoff.entry)].held = 0;
-    end else if (handoff_valid) begin
+    end else if (handoff_valid !== 1'b0) begin
       fail("hand-off with no record taken before it");
     end
     handoff_due = 0;
@@ -329,7 +335,7 @@ module tb_writer;
           low = expected.started ? saturated(longint'(TIME_W'(expected.taken - expected.start))) :
               '0;
           high = expected.started ? saturated(longint'(TIME_W'(time_now - expected.start))) : '0;
-          if (got.cycles < low || got.cycles > high) begin
+          if ($isunknown(got.cycles) || got.cycles < low || got.cycles > high) begin
             fail($sformatf(
                  "record %0d cycles %0d outside [%0d, %0d]", records, got.cycles, low, high));
           end
@@ -486,6 +492,7 @@ module tb_writer;
         c.entry = ENTRY_W'(entry);
         c.slot_ctx = 1'b1;
         c.rule = (k % 3 == 2) ? RULE_BEST : RULE_LATE_UNLESS_OK;
+        c.fast_nodes = 1'b1;
         c.started = 1'b1;
         c.start_time = time_now - 32'd100;
         plan.push_back(c);
@@ -495,6 +502,7 @@ module tb_writer;
       c.status = STATUS_ERROR;
       c.counted = 1'b1;
       c.slot_ctx = 1'b1;
+      c.fast_nodes = 1'b1;
       c.tag = 8'd12;
       c.slot = 16'd77;
       c.ring_index = 16'd112;
@@ -502,6 +510,7 @@ module tb_writer;
       c = '0;
       c.op = STAGE_SLOT_DONE;
       c.slot_ctx = 1'b1;
+      c.fast_nodes = 1'b1;
       c.tag = 8'd13;
       c.slot = 16'd77;
       c.ring_index = 16'd113;
