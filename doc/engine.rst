@@ -522,14 +522,16 @@ before it missed by 13.7 ps, from a group's row-sum frame flag through the
 frame compare and the fan-out of the sums into the rate-0 total's adder
 (the positive sums had doubled that fan-out), and then by 7.1 ps on the
 frozen-bit update. The row-sum selects are now registered from the issue, and
-the frozen update's result passes the last select in front of the metrics. The reduced size has
-not been synthesized with the fast nodes. The layout below was made
-before those changes and has not been repeated. Laid out by ``make pnr``
-at that size, the engine takes 200,871 cells with
-its hold buffers, routes every net with no DRC violation, and has +577.9 ps
-of setup and +56.2 ps of hold slack at the slow corner and +774.9 ps and
-+17.1 ps at the fast one. ``make equiv`` proves the routed netlist equal to
-the RTL at that size.
+the frozen update's result passes the last select in front of the
+metrics.
+
+Laid out by ``make pnr`` at the reduced size with the fast nodes, the
+engine takes 284,793 cells with its hold buffers (200,871 in release 1.0),
+routes every net with no DRC violation, and has +561.5 ps of setup and
++53.6 ps of hold slack at the slow corner and +763.9 ps and +16.5 ps at the
+fast one. ``make equiv`` proves the routed netlist equal to the RTL at that
+size. The layout was made before one signal of the frame's metric module
+was renamed, which changes no logic.
 
 Sorter and node unit ports
 --------------------------
