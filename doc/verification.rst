@@ -397,23 +397,23 @@ reads, which gives three error points.
    * - ``node_f0_rep_s2`` to ``node_f0_rep_s8``, ``node_f0_rate1_s2`` to ``node_f0_rate1_s4``, ``node_f0_spc_s2`` to ``node_f0_spc_s4``, and the same 13 with ``f1``
      - ``rsl_sc_engine``
      - a fast node of each type starts at each stage it is decoded at, in frame 0 and in frame 1
-     - not yet measured
+     - ``engine_fast``, ``core_fast``, ``engine_fast_corner``
    * - ``node_chain_meets_frame_sort``
      - ``rsl_sc_engine``
      - a chained split of a fast node and the other frame's sort request in the same cycle
-     - not yet measured
+     - ``engine_fast``, ``core_fast``
    * - ``abort_hits_node_split``
      - ``rsl_sc_engine``
      - an abort of a frame with a split of a fast node in the sorter
-     - not yet measured
+     - ``engine_fast_abort``, ``engine_fast_reduced``
    * - ``node_rows_both_frames``
      - ``rsl_sc_engine``
      - both frames show a node row to the node unit in the same cycle
-     - not yet measured
+     - ``engine_fast``, ``core_fast``, ``top_fast_pbch``
    * - ``node_end_queue_busy``
      - ``rsl_sc_node_seq``
      - a fast node's last split is back while the CRC unit's queue still holds the hand-off of the node before
-     - not yet measured
+     - ``node_seq_unit`` only (not hit in the engine)
    * - ``abort_in_rate_recovery``, ``abort_in_constructor``, ``abort_in_engine``
      - ``rsl_rate_recover``, ``rsl_code_construct``, ``rsl_sc_engine``
      - an abort drops a partly filled buffer, a build or queued start, and a running frame
