@@ -110,7 +110,7 @@ second sort's survivors are written into the pointers and partial sums.
 
 A chained sort takes nothing from its frame in the cycle it issues. With the
 first sort's request the frame also hands the sorter the second bit's cost
-and charged bit of every candidate (candidate 2p + b gets |G| of path p for a
+and charged bit of every candidate (candidate 2p + b gets the magnitude of path p's G for a
 first bit b, charged against its sign). The sorter picks these by rank beside
 the metrics and registers the survivors' values (``o_next_cost``), so the
 second sort's metrics and costs are the sorter's own output flops. Whether a result starts a chained sort is a flop
