@@ -2,12 +2,11 @@
 module tb_crc_node;
   timeunit 1ns; timeprecision 1ps;
   import rsl_pkg::*;
+  import tb_crc_ref_pkg::*;
 
   localparam int DECODES = 400;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int NODE_COUNT_W = $clog2(NODE_LLRS + 1);
-  // gCRC24C of TS 38.212 section 5.1, with its x^24 term
-  localparam logic [24:0] GENERATOR = 25'h1B2B117;
   // A frame's handoffs are at least this far apart, as each comes from a sort
   localparam int MIN_GAP = 2;
 
@@ -208,33 +207,6 @@ module tb_crc_node;
       .o_final_winner_valid(out_winner_valid),
       .o_final_winner      (out_winner)
   );
-
-  // CRC arithmetic with bit d the coefficient of x^d
-  function automatic logic [CRC_W-1:0] crc_row(input int r);
-    logic [CRC_W:0] value;
-    value = 1;
-    for (int i = 0; i < r; i++) begin
-      value = value << 1;
-      if (value[CRC_W]) value = value ^ GENERATOR;
-    end
-    return value[CRC_W-1:0];
-  endfunction
-
-  function automatic logic [CRC_W-1:0] crc_shift(input logic [CRC_W-1:0] register, input bit b);
-    logic feedback;
-    feedback = register[CRC_W-1] ^ b;
-    register = register << 1;
-    if (feedback) register = register ^ GENERATOR[CRC_W-1:0];
-    return register;
-  endfunction
-
-  function automatic logic [CRC_W-1:0] dci_init(input int a);
-    logic [CRC_W-1:0] register;
-    register = '0;
-    for (int i = 0; i < CRC_W; i++) register = crc_shift(register, 1'b1);
-    for (int i = 0; i < a; i++) register = crc_shift(register, 1'b0);
-    return register;
-  endfunction
 
   function automatic action_t new_action(input action_e kind, input int gap);
     action_t act;
