@@ -1,6 +1,7 @@
 """Frame error rate of the fixed-point decoder, in both modes, against the floating-point list-8 peer."""
 
 import argparse
+import multiprocessing
 import sys
 import time
 
@@ -14,6 +15,7 @@ TARGET_FER = 1e-2
 GAP_LIMIT_DB = 0.2
 RNTI = 0x4601
 BATCH = 1000
+NOISE_STREAM = 99
 
 # Es/N0 grids (dB) that straddle FER 1e-2 for each aggregation level and payload
 CONFIGS = {
@@ -52,51 +54,51 @@ def same_outcome(first, second):
     return (first["ok_mask"] == second["ok_mask"]) & (first["payload"] == second["payload"]).all(axis=1)
 
 
-def run_point(A, E, esn0, frames, rng, exact, agreement):
-    """Errors of each decoder on the same frames, and how often the float fast rules agree with float list-8.
+def chunk_counts(task):
+    """Errors of each decoder on one batch of frames, and how often the float fast rules agree with float list-8.
 
     counts holds the errors of the fixed decoder, the float peer, the fixed
     decoder in fast mode, the exact-LLR float decoder and the float fast
     rules, then the frames on which the float fast rules and the float peer
     report the same outcome and payload.
     """
+    A, E, esn0, size, seed, exact, agreement = task
+    rng = np.random.default_rng(seed)
     counts = np.zeros(6, dtype=np.int64)
-    done = 0
-    while done < frames:
-        size = min(BATCH, frames - done)
-        payloads = rng.integers(0, 2, (size, A))
-        bits = np.stack([encode_dci(p, RNTI, E) for p in payloads])
-        soft = qpsk_soft(bits, esn0, rng)
-        _, fixed = decode_batch(quantise(soft), A, E, DCI, [RNTI])
-        _, floating = decode_batch(soft, A, E, DCI, [RNTI], fixed=False)
-        _, quick = decode_batch(quantise(soft), A, E, DCI, [RNTI], fast=True)
-        counts[0] += frame_errors(fixed, payloads).sum()
-        counts[1] += frame_errors(floating, payloads).sum()
-        counts[2] += frame_errors(quick, payloads).sum()
-        if exact:
-            _, best = decode_batch(soft, A, E, DCI, [RNTI], fixed=False, exact=True)
-            counts[3] += frame_errors(best, payloads).sum()
-        if agreement:
-            _, quick_float = decode_batch(soft, A, E, DCI, [RNTI], fixed=False, fast=True)
-            counts[4] += frame_errors(quick_float, payloads).sum()
-            counts[5] += same_outcome(quick_float, floating).sum()
-        done += size
+    payloads = rng.integers(0, 2, (size, A))
+    bits = np.stack([encode_dci(p, RNTI, E) for p in payloads])
+    soft = qpsk_soft(bits, esn0, rng)
+    _, fixed = decode_batch(quantise(soft), A, E, DCI, [RNTI])
+    _, floating = decode_batch(soft, A, E, DCI, [RNTI], fixed=False)
+    _, quick = decode_batch(quantise(soft), A, E, DCI, [RNTI], fast=True)
+    counts[0] += frame_errors(fixed, payloads).sum()
+    counts[1] += frame_errors(floating, payloads).sum()
+    counts[2] += frame_errors(quick, payloads).sum()
+    if exact:
+        _, best = decode_batch(soft, A, E, DCI, [RNTI], fixed=False, exact=True)
+        counts[3] += frame_errors(best, payloads).sum()
+    if agreement:
+        _, quick_float = decode_batch(soft, A, E, DCI, [RNTI], fixed=False, fast=True)
+        counts[4] += frame_errors(quick_float, payloads).sum()
+        counts[5] += same_outcome(quick_float, floating).sum()
     return counts
 
 
-def false_alarms(A, E, frames, rng):
-    """Noise-only candidates reported ok by the fixed decoder, the float peer and the fixed fast mode."""
-    alarms = np.zeros(3, dtype=np.int64)
-    done = 0
-    while done < frames:
-        size = min(BATCH, frames - done)
-        soft = qpsk_soft(np.zeros((size, E)), 0.0, rng, signal=False)
-        _, fixed = decode_batch(quantise(soft), A, E, DCI, [RNTI])
-        _, floating = decode_batch(soft, A, E, DCI, [RNTI], fixed=False)
-        _, quick = decode_batch(quantise(soft), A, E, DCI, [RNTI], fast=True)
-        alarms += [(fixed["ok_mask"] != 0).sum(), (floating["ok_mask"] != 0).sum(), (quick["ok_mask"] != 0).sum()]
-        done += size
-    return alarms
+def chunk_alarms(task):
+    """Noise-only candidates of one batch reported ok by the fixed decoder, the float peer and the fixed fast mode."""
+    A, E, size, seed = task
+    rng = np.random.default_rng(seed)
+    soft = qpsk_soft(np.zeros((size, E)), 0.0, rng, signal=False)
+    _, fixed = decode_batch(quantise(soft), A, E, DCI, [RNTI])
+    _, floating = decode_batch(soft, A, E, DCI, [RNTI], fixed=False)
+    _, quick = decode_batch(quantise(soft), A, E, DCI, [RNTI], fast=True)
+    return np.array([(fixed["ok_mask"] != 0).sum(), (floating["ok_mask"] != 0).sum(), (quick["ok_mask"] != 0).sum()],
+                    dtype=np.int64)
+
+
+def batches(frames):
+    """Sizes of the batches that make up a run of frames."""
+    return [min(BATCH, frames - start) for start in range(0, frames, BATCH)]
 
 
 def main(argv=None):
@@ -107,9 +109,9 @@ def main(argv=None):
     parser.add_argument("--agreement", action="store_true",
                         help="also run the fast rules in float and count their agreement with float list-8")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=1, help="worker processes")
     parser.add_argument("--configs", default="4:39,8:57", help="level:A pairs")
     args = parser.parse_args(argv)
-    rng = np.random.default_rng(args.seed)
     chosen = [tuple(int(v) for v in item.split(":")) for item in args.configs.split(",")]
     start = time.time()
     print(f"QPSK over AWGN, LLR = 2*sqrt(2)*y/N0 quantised as round({LLR_SCALE:g} * LLR) clipped to +-31, "
@@ -118,6 +120,29 @@ def main(argv=None):
     complete = True
     gaps = []
     names = {0: "fixed", 2: "fixed fast"}
+    # Every batch draws from its own seed, so the figures do not depend on --jobs
+    tasks = []
+    for level, A in chosen:
+        for point, esn0 in enumerate(CONFIGS[(level, A)]):
+            for index, size in enumerate(batches(args.frames)):
+                seed = (args.seed, level, A, point, index)
+                tasks.append(((level, A, point), (A, 108 * level, esn0, size, seed, args.exact, args.agreement)))
+    levels = sorted({level for level, _ in chosen})
+    noise_tasks = []
+    for level in levels:
+        A = min(a for lv, a in chosen if lv == level)
+        for index, size in enumerate(batches(args.noise_frames)):
+            noise_tasks.append((level, (A, 108 * level, size, (args.seed, level, A, NOISE_STREAM, index))))
+    with multiprocessing.get_context("fork").Pool(max(1, args.jobs)) as pool:
+        point_results = pool.imap(chunk_counts, [task for _, task in tasks])
+        noise_results = pool.imap(chunk_alarms, [task for _, task in noise_tasks])
+        counts_of = {}
+        for (key, _), counts in zip(tasks, point_results):
+            counts_of[key] = counts_of.get(key, 0) + counts
+        alarms_of = {}
+        for (level, _), alarms in zip(noise_tasks, noise_results):
+            alarms_of[level] = alarms_of.get(level, 0) + alarms
+
     for level, A in chosen:
         E = 108 * level
         grid = CONFIGS[(level, A)]
@@ -129,8 +154,8 @@ def main(argv=None):
         header += "  exact errors" if args.exact else ""
         header += "  float fast errors  same as float" if args.agreement else ""
         print(header)
-        for esn0 in grid:
-            counts = run_point(A, E, esn0, args.frames, rng, args.exact, args.agreement)
+        for point, esn0 in enumerate(grid):
+            counts = counts_of[(level, A, point)]
             line = f"  {esn0:5.2f}   {counts[0]:6d}        {counts[1]:6d}       {counts[2]:6d}"
             if args.exact:
                 line += f"        {counts[3]:6d}"
@@ -167,9 +192,9 @@ def main(argv=None):
                   f"float list-8 in {agree} of {total} frames ({agree / total:.4f})")
 
     print()
-    for level in sorted({level for level, _ in chosen}):
+    for level in levels:
         A = min(a for lv, a in chosen if lv == level)
-        alarms = false_alarms(A, 108 * level, args.noise_frames, rng)
+        alarms = alarms_of.get(level, np.zeros(3, dtype=np.int64))
         for name, count in zip(("fixed", "float", "fixed fast"), alarms):
             high = wilson(count, args.noise_frames)[1]
             print(f"false alarms, level {level}, A = {A}, one RNTI, {name}: {count} of {args.noise_frames} "
