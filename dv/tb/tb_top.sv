@@ -931,6 +931,16 @@ module tb_top;
           if (records_completed != count)
             fail($sformatf("%0d records written, expected %0d", records_completed, count));
         end
+        "samestatus": begin
+          int first, second;
+          first = read_int();
+          second = read_int();
+          if (!seen_record.exists(first) || !seen_record.exists(second))
+            fail($sformatf("samestatus: record %0d or %0d not written", first, second));
+          else if (seen_record[first][7:4] !== seen_record[second][7:4])
+            fail($sformatf("records %0d and %0d have status %0d and %0d, expected the same", first,
+                           second, seen_record[first][7:4], seen_record[second][7:4]));
+        end
         "cntlate": begin
           int late;
           late = 0;
