@@ -1953,6 +1953,113 @@ def review_expiry_outcome(fast_nodes=True):
     return case
 
 
+def keep_status(case, indices, status):
+    """Narrows the model's expected records of indices to one status.
+
+    The model allows both ok and late for every candidate of a slot whose
+    deadline races its decodes. Where a measured sweep put the expiry far
+    from every outcome of the slot, the case expects the status that the
+    timing gives, so a wrong deadline decision fails it.
+    """
+    for index in indices:
+        expect = case.model.expects[index]
+        kept = [pair for pair in expect.alternatives if sm.get(pair[0], 4, 4) == status]
+        if not kept:
+            raise RuntimeError(f"{case.name}: the model gives no {sm.STATUS_NAMES[status]} record for {index}")
+        expect.alternatives = kept
+
+
+def review_expiry_job_fast():
+    # review_expiry_job with deadlines for the fast decoder, which takes
+    # about 910 cycles for each of these decodes. The first slot expires
+    # before any outcome and before the fourth decode starts, the second
+    # early in the third and fourth decodes and the third late in them. Every
+    # expiry is at least 100 cycles from an outcome or a decode start.
+    case = Case("review_expiry_job_fast", 85)
+    case.setup([(0, 96), (96, 96)])
+    case.knob("step_limit", 100000)
+    number = 0x0250
+    for deadline, finished in ((800, 0), (1250, 2), (1600, 2)):
+        tag = number & 0xFF
+        descriptors = [sm.slot_open_desc(number, deadline, 1)]
+        for unit in range(0, 64, 16):
+            rnti = case.rnti()
+            case.units(0, unit, tag, case.dci_units(140, rnti, 16)[1])
+            descriptors.append(sm.dci_desc(unit, 0, unit, 16, [140], [rnti]))
+        descriptors.append(sm.slot_close_desc(number))
+        indices = case.ring(*descriptors)
+        case.publish(wait_admission=False)
+        case.wait_record(indices[-1])
+        keep_status(case, indices[1:1 + finished], sm.OK)
+        keep_status(case, indices[1 + finished:-1], sm.LATE)
+        number += 1
+
+    # A slot without a deadline after the last expiry
+    tag = number & 0xFF
+    rnti = case.rnti()
+    case.units(0, 0, tag, case.dci_units(140, rnti, 16)[1])
+    indices = case.ring(sm.slot_open_desc(number, NEVER, 1), sm.dci_desc(1, 0, 0, 16, [140], [rnti]),
+                        sm.slot_close_desc(number))
+    case.publish(wait_admission=False)
+    case.wait_record(indices[-1])
+    # Only the fourth decode of the first slot never starts
+    case.step("latestarted", 7)
+    case.step("cntlate")
+    case.finish()
+    return case
+
+
+def review_expiry_outcome_fast():
+    # X and Y share a decode of A = 60, Z has one of A = 21, and in fast
+    # mode the outcome of Z is accepted about five cycles after that of X
+    # and Y. Deadlines are offsets from the calibrated record of Z. Far from
+    # both outcomes each record has one expected status, and across them
+    # the sweep goes cycle by cycle with ok and late both allowed.
+    case = Case("review_expiry_outcome_fast", 86)
+    case.setup([(0, 16), (16, 16)])
+    case.knob("step_limit", 100000)
+
+    def slot(number, region, offset=None, status=None):
+        tag = number & 0xFF
+        shared, own = case.rnti(), case.rnti()
+        case.units(region, 0, tag, case.dci_units(60, shared, 1)[1])
+        case.units(region, 1, tag, case.dci_units(21, own, 1)[1])
+        deadline = NEVER if offset is None else 5000
+        descriptors = [sm.slot_open_desc(number, deadline, 1 << region),
+                       sm.dci_desc(1, region, 0, 1, [60], [shared]),
+                       sm.dci_desc(2, region, 0, 1, [60], [shared]),
+                       sm.dci_desc(3, region, 1, 1, [21], [own]),
+                       sm.slot_close_desc(number)]
+        indices = case.ring(*descriptors)
+        if offset is not None:
+            case.steps = [line for line in case.steps if not line.startswith(f"desc {indices[0]} ")]
+            case.step("descd", case.entry(indices[0]), offset, hex_of(descriptors[0], 256))
+        case.publish(wait_admission=False)
+        case.wait_record(indices[-1])
+        case.step("samestatus", indices[1], indices[2])
+        if status is not None:
+            keep_status(case, indices[1:-1], status)
+        case.wait(16)
+        return indices
+
+    calibration = slot(0x0340, 0)
+    case.step("calib", calibration[3])
+
+    # Both decodes start about 430 cycles before the calibrated record, and
+    # the outcomes count from offsets of about -39 and -34
+    sweep = [(offset, sm.LATE) for offset in (-400, -300, -200, -150, -100, -75)]
+    sweep += [(offset, None) for offset in range(-55, -19)]
+    sweep += [(offset, sm.OK) for offset in (-5, 10, 50, 200)]
+    number = 0x0341
+    for offset, status in sweep:
+        slot(number, number % 2, offset, status)
+        number += 1
+    # Every late record of the first six slots comes from a started decode
+    case.step("latestarted", 18)
+    case.step("cntlate")
+    case.finish()
+    return case
+
 def review_table_entries():
     case = Case("review_table_entries", 64)
 
@@ -2574,6 +2681,8 @@ CASES = {
     "soak_1_standard": lambda: soak(1, fast_nodes=False),
     "review_expiry_job_standard": lambda: review_expiry_job(fast_nodes=False),
     "review_expiry_outcome_standard": lambda: review_expiry_outcome(fast_nodes=False),
+    "review_expiry_job_fast": review_expiry_job_fast,
+    "review_expiry_outcome_fast": review_expiry_outcome_fast,
     "soak_13_hard_reset": soak_hard_reset,
     "soak_13_hard_reset_standard": lambda: soak_hard_reset(fast_nodes=False),
     "fast_deadline": fast_deadline,
