@@ -1973,8 +1973,8 @@ def review_expiry_job_fast():
     # review_expiry_job with deadlines for the fast decoder, which takes
     # about 910 cycles for each of these decodes. The first slot expires
     # before any outcome and before the fourth decode starts, the second
-    # early in the third and fourth decodes and the third late in them. Every
-    # expiry is at least 100 cycles from an outcome or a decode start.
+    # early in the third and fourth decodes and the third late in them. Each
+    # deadline is at least 100 cycles from one where the sweep saw a change.
     case = Case("review_expiry_job_fast", 85)
     case.setup([(0, 96), (96, 96)])
     case.knob("step_limit", 100000)
@@ -2059,6 +2059,7 @@ def review_expiry_outcome_fast():
     case.step("cntlate")
     case.finish()
     return case
+
 
 def review_table_entries():
     case = Case("review_table_entries", 64)
