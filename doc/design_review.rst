@@ -447,7 +447,10 @@ valid), and no field of the interface that is cut short.
        it by the expiry cycle, and the interface now says that the next
        outcome waits while the previous one is merged. We kept the RTL,
        because counting a waiting outcome would mean keeping that decode
-       running past expiry and holding its candidates' records for it.
+       running past expiry and holding its candidates' records for it. In
+       ``top_review_expiry_outcome_fast`` the outcome of Z counts five
+       cycles after that of X and Y, and the deadline crosses both cycle by
+       cycle.
    * - P4
      - A job-ring burst that the reader has handed to the host's AR register
        (``rsl_host.sv`` lines 392 to 412) is still issued after a read error
@@ -726,10 +729,11 @@ documents in scope.
        fast nodes follow the same rule (``tb_crc_node``, ``tb_node``,
        ``tb_node_seq``, ``tb_sort_chain`` and the engine bench's waits).
      - mutant m202 (the writer's slot counts without reset,
-       ``top_review_expiry_job``), which the previous benches let pass, and
-       m201 (``CNT_SHARED`` without reset, ``top_dedup_rnti``) and m203 (an
-       uplink byte read from an unwritten queue word, ``top_uci_mix``), which
-       an RTL assertion and the uplink sink caught before
+       ``top_review_expiry_job``, and ``top_review_expiry_job_fast`` in a
+       run of the mutant against it), which the previous benches let pass,
+       and m201 (``CNT_SHARED`` without reset, ``top_dedup_rnti``) and m203
+       (an uplink byte read from an unwritten queue word, ``top_uci_mix``),
+       which an RTL assertion and the uplink sink caught before
    * - G2
      - ``tb_gls_reset`` formatted four messages with ``$sformatf`` in every
        cycle, also with the valid low.

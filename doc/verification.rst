@@ -62,7 +62,8 @@ keep captured outputs in four-state variables. The bus models and benches
 also fail on an unknown valid or ready. Three deliberate test bugs of
 ``dv/mutants/mutants.tsv`` leave a value unknown after reset: m201 a
 register read field (``top_dedup_rnti``), m202 the counts of a ``slot_done``
-record (``top_review_expiry_job``) and m203 an uplink byte
+record (``top_review_expiry_job``, and ``top_review_expiry_job_fast`` in a
+run of the mutant against it) and m203 an uplink byte
 (``top_uci_mix``). The benches before this rule let m202 pass. They caught
 m201 only through the RTL's own read-data assertion (``a_known_read`` in
 ``rsl_host_regs``), which the gate-level test does not have, and m203
@@ -720,6 +721,11 @@ test with ``_standard`` appended: the three cycle targets,
 ``top_dci_levels``, the soak's first seed and the two expiry cases of the
 release review. Their case files are the release 1.0 cases under a new
 name, and ``level16_standard.txt`` has one ``measure`` step more.
+The two expiry cases were tuned for the standard decoder, and in fast mode
+``top_review_expiry_outcome`` gives no ``late`` record and
+``top_review_expiry_job`` gives 3 instead of 8. Each therefore has a fast
+version with its own deadlines, ``top_review_expiry_job_fast`` and
+``top_review_expiry_outcome_fast`` (below).
 
 Each fast target test runs its slot a second time after clearing the bit
 between the slots, with the same LLRs and descriptors under another slot
@@ -792,6 +798,24 @@ measure the same standard figures in their second run.
        termination on and once off. All records are ``nodci``, and the
        mean of their cycles fields must be lower with early termination
        (417 against 586 cycles in our run).
+   * - ``top_review_expiry_job_fast``
+     - three slots, each with four level-16 decodes (A = 140), two more
+       than the engine's frames hold, with deadlines of 800, 1,250 and
+       1,600 cycles, then a slot without a deadline. The
+       first slot expires before any outcome and before its fourth decode
+       starts, the others early and late in their third and fourth decodes.
+       Every record has one expected status, which gives 8 ``late``
+       records as ``top_review_expiry_job_standard`` has in the standard
+       mode, and ``latestarted`` asks for 7 from started decodes.
+   * - ``top_review_expiry_outcome_fast``
+     - candidates X and Y share a decode (AL 1, A = 60), Z has its own
+       (AL 1, A = 21), and the deadlines are offsets from a calibration
+       slot's record of Z (482 cycles after the ring write in our run).
+       Offsets of -400 to -75 expect ``late`` for all three, -55 to -20,
+       cycle by cycle, allow ``ok`` and ``late``, and -5 to 200 expect
+       ``ok``. X and Y must get the same status in every slot
+       (``samestatus``), and ``latestarted`` asks for the 18 ``late``
+       records of the first six slots from started decodes.
 
 In ``top_fast_crc_fail`` the first CRC bit in decoding order lies inside a
 node that fast mode decodes whole. The generator keeps a candidate only
@@ -817,6 +841,43 @@ node's last leaf.
    * - 2, 100
      - 125
      - rate-1, leaves 112 to 127
+
+The slot model has no timing, so we chose the deadlines of the two fast
+expiry cases from sweeps in the simulator. For the job case we swept the
+deadline from 700 to 2,000 cycles in steps of 50. A slot's records came
+972, 1,093, 1,760 and 1,889 cycles after the ring write, the fourth decode
+started after 963 cycles, and a deadline of D gave its first ``late``
+record D + 29 cycles after the write. The outcomes changed between the
+deadlines of 900 and 950, 1,050 and 1,100, 1,700 and 1,750, and 1,850 and
+1,900, so each deadline of the case is at least 100 cycles from a change.
+
+For the outcome case we swept offsets from -200 to 4 in steps of 6 with
+the release 1.0 sizes (A = 20 for all three), where the two outcomes lay
+about 90 cycles apart. We then tried other sizes for X, Y and Z until the
+outcome of Z followed that of X and Y closely, and swept the chosen sizes
+cycle by cycle from -60 to -15. The decode of X and Y counts from an
+offset of -39 and that of Z from -34, so at offsets -39 to -35 X and Y get
+``ok`` and Z ``late``, and at -39 and -38 Z's ``late`` record is written
+before X's ``ok``. The two decodes start about 430 cycles before the
+calibrated record, so the offsets from -400 to -75 expire in the middle of
+both.
+
+The model allows ``ok`` and ``late`` for every candidate of a slot whose
+deadline races its decodes. Where the expiry is far from every outcome,
+the generator keeps only the status that the sweep gives
+(``keep_status``), at least 29 cycles from the nearest change in the
+outcome case and 100 cycles in the job case. A wrong deadline decision in
+those slots fails the case, and so will a change of the decoder's timing
+by more than that margin, after which the deadlines must be chosen again.
+We changed the status of one expected record in scratch copies, ``late``
+to ``ok`` and ``ok`` to ``late`` in each case, and each of the four copies
+failed on that record. A copy whose ``samestatus`` step paired X with Z at
+offset -37 failed too.
+
+Both cases pass in the simulator and in Verilator with the same counts:
+8 ``late`` records in the job case, 7 of them from started decodes, and 71
+``late`` and 70 ``ok`` records in the outcome case, every ``late`` one from
+a started decode. ``make coverage`` was not run on them.
 
 Every top-level test passes in fast mode, ``top_fast_toggle`` and
 ``top_soak_seed13`` included. The seed-13 soak ends its third epoch with a
