@@ -359,9 +359,11 @@ the rest of ``rsl_code_construct`` and ``rsl_code_frozen``, or
 ``rsl_uci_walk``, ``rsl_uci_place``, ``rsl_uci_crc`` and
 ``rsl_uci_transform``.
 
-Only P1 was shown, in a scratch case of ``tb_top`` on the simulator, next to
-a control case that differs only in the region writes and passes. The other
-rows are read from the RTL and not yet shown. Synthesis of ``rsl_top``
+During the review only P1 was shown, in a scratch case of ``tb_top`` on the
+simulator, next to a control case that differs only in the region writes and
+passes. The other rows were read from the RTL, and the State column names
+the tests that show them now (the ``top_review_*`` cases and the unit tests
+named there). Synthesis of ``rsl_top``
 (``make synth TOP=rsl_top``) warns of a read past the end of an array only in
 ``rsl_crc_et`` and of an unknown value only in ``rsl_code_frozen``, both in
 P6. We found no unknown value that reaches a data output (the record, AXI,
