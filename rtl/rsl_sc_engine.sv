@@ -691,6 +691,23 @@ module rsl_sc_engine
                      (grant[f] && fetch_mother[f] && req_unit[f] < UNIT_LEAF) |-> owns_mother[f]);
   end
 
+  // A frame's queue drains its node and the leaf bits behind it before the
+  // frame's next node can end, and the two frames' hand-offs never start in
+  // one cycle, as each starts two cycles after its frame's last split result.
+  // The sequencer's wait for a busy queue is therefore reached only in its
+  // unit test.
+  for (genvar f = 0; f < FRAMES; f++) begin : g_node_handoff
+    a_node_queue_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     node_crc_valid[f] |-> crc_node_ready[f])
+    else $error("rsl_sc_engine: node hand-off of frame %0d finds its CRC queue busy", f);
+
+    a_node_taken :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     node_crc_valid[f] |-> node_crc_ready[f])
+    else $error("rsl_sc_engine: node hand-off of frame %0d not taken when offered", f);
+  end
+
 `endif
 
 endmodule
