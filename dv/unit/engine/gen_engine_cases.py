@@ -560,11 +560,79 @@ def fast_reduced_set(rng):
     return cases
 
 
+# A node of 16 LLRs keeps its frame's CRC queue for 8 cycles. These codes
+# reach another fast node soon after one, with no leaf pair between.
+
+QUEUE_CODES = ((22, 46), (34, 64), (21, 46), (27, 64), (23, 53), (41, 74), (52, 116), (70, 214),
+               (114, 319), (57, 108), (80, 216), (95, 216))
+QUEUE_CODES_REDUCED = ((22, 46), (34, 64), (21, 46), (27, 64), (20, 49), (19, 49), (14, 49), (10, 34))
+QUEUE_OPS_MAX = 4
+
+
+def lowest_common_stage(first, other):
+    stage = 0
+    while (first >> stage) != (other >> stage):
+        stage += 1
+    return stage
+
+
+def queue_followers(code):
+    """The fast node that comes next after each rate-1 or SPC node of stage 4, where no leaf pair
+    comes first, as its type name, its stage and the tree operations issued before its first row."""
+    walk = nodes.fast_walk(code.frozen, code.n)
+    followers = []
+    for index, (stage, first, kind) in enumerate(walk):
+        if stage != 4 or kind not in (nodes.NODE_RATE1, nodes.NODE_SPC):
+            continue
+        rest = [step for step in walk[index + 1:] if step[2] != nodes.NODE_RATE0]
+        if not rest or rest[0][0] == 1:
+            continue
+        next_stage, next_first, next_kind = rest[0]
+        ops = lowest_common_stage(first, next_first) - 1 - next_stage
+        followers.append((nodes.NODE_NAMES[next_kind], next_stage, ops))
+    return followers
+
+
+def queue_pairs(rng, codes, list_size):
+    """Two noisy decodes of each code, for the testbench's pairs, each code checked to have a
+    fast node within QUEUE_OPS_MAX operations of a 16-LLR node."""
+    cases, stats = [], []
+    for A, E in codes:
+        followers = queue_followers(downlink_code(A, E))
+        if not any(ops <= QUEUE_OPS_MAX for _, _, ops in followers):
+            raise RuntimeError(f"queue set: no fast node soon after a 16-LLR node for A={A} E={E}")
+        for offset in (3.0, 1.0):
+            case, counts = fast_noisy(rng, A, E, threshold(A, E) + offset, list_size=list_size)
+            cases.append(case)
+            stats.append(counts)
+        print(f"A={A} E={E}: after a 16-LLR node " +
+              ", ".join(f"{kind} {stage} at {ops} operations" for kind, stage, ops in followers))
+    return cases, stats
+
+
+def fast_queue_set(rng):
+    """Codes that end a fast node soon after one of 16 LLRs, with a list of eight."""
+    cases, stats = queue_pairs(rng, QUEUE_CODES, LIST_SIZE)
+    check_fast("fast_queue", stats, {("rate1", 4), ("spc", 4), ("rate1", 2), ("rep", 2), ("rep", 4),
+                                     "not_full"})
+    return cases
+
+
+def fast_queue_reduced_set(rng):
+    """The same with a list of four, whose rate-1 node of 16 LLRs makes only three splits."""
+    cases, stats = queue_pairs(rng, QUEUE_CODES_REDUCED, REDUCED_LIST_SIZE)
+    if max(case["n"] for case in cases) > REDUCED_LOG_N_MAX:
+        raise RuntimeError("fast_queue_reduced set: a code is larger than the reduced engine takes")
+    check_fast("fast_queue_reduced", stats, {("rate1", 4), ("spc", 4), "not_full"})
+    return cases
+
+
 SETS = {"basic": basic_set, "chain": chain_set, "saturate": saturate_set, "share": share_set,
         "reduced": reduced_set, "fast": fast_set, "fast_codes_standard": fast_codes_standard_set,
         "fast_corner": fast_corner_set,
         "fast_two_frames": fast_two_frames_set,
-        "fast_abort": fast_abort_set, "fast_reduced": fast_reduced_set}
+        "fast_abort": fast_abort_set, "fast_reduced": fast_reduced_set, "fast_queue": fast_queue_set,
+        "fast_queue_reduced": fast_queue_reduced_set}
 
 
 def main():
