@@ -291,9 +291,34 @@ bits and nodes come at least two cycles apart. A node keeps the queue for at
 most 8 cycles, in which at most four leaf bits can arrive, and the FIFO then
 drains one bit a cycle, faster than bits come in. Assertions fire if a leaf
 bit finds the FIFO full, if a node is handed over while ``o_node_ready`` is
-low, or if a node and a leaf bit of one frame arrive together. A frame waits
-only when its next node ends before the previous node and the leaf bits
-behind it are through.
+low, or if a node and a leaf bit of one frame arrive together.
+
+In the engine a frame's node never waits for its queue. Say a node completes
+in cycle c. Its hand-off is offered and taken in cycle c + 1, and even a node
+of 16 bits has left the queue by cycle c + 10. The frame's next operation
+issues in cycle c + 1 at the earliest, and the quickest fast node needs 13
+cycles from its first row to its hand-off. A one-row repetition node has its
+sums 3 cycles after its first row, its penalty at 5, settled metrics at 9 and
+its sort result at 11, ends at 12 and offers its hand-off at 13, and a rate-1
+or SPC node takes longer. The queue is therefore free for at least 4 cycles
+before the next hand-off. A leaf bit in between adds one cycle of work to the
+queue but holds back the next node by at least two, because it needs a sort
+of its own. The two frames' hand-offs never start in the same cycle either,
+because each starts two cycles after its frame's last split result and the
+sorter returns one result a cycle. The engine asserts both
+(``a_node_queue_free`` and ``a_node_taken``), so the sequencer's wait in
+``NS_END`` and the older-frame choice at the node port are used only in the
+sequencer's own test.
+
+For example, at a list of four a rate-1 node of 16 LLRs followed by its
+sibling, another rate-1 node of 16 LLRs with three splits, leaves the queue
+free for 5 cycles before the second hand-off, the fewest seen in
+``engine_fast_queue_reduced`` and ``engine_fast_reduced``. At a list of eight
+the fewest seen are 11 cycles, in ``engine_fast_queue``, where a rate-1 node
+of stage 2 follows one of 16 LLRs. Both tests print the figure for each frame.
+With the queue made to hold off a node for 20 cycles after each hand-off, in
+a copy of the RTL, the assertions fire in ``engine_fast_queue_reduced`` and
+the decodes still end with the model's outcomes.
 
 For early termination the frame looks at ``o_alive_any`` in the cycles in
 which its ``o_applied`` is high, and stops if no path is alive. A node's

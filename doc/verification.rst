@@ -413,7 +413,7 @@ reads, which gives three error points.
    * - ``node_end_queue_busy``
      - ``rsl_sc_node_seq``
      - a fast node's last split is back while the CRC unit's queue still holds the hand-off of the node before
-     - ``node_seq_unit`` only (not hit in the engine)
+     - ``node_seq_unit`` only. It cannot occur in the engine (SC tree engine page, CRC unit), which asserts that every hand-off is taken when offered, and ``engine_fast_queue`` and ``engine_fast_queue_reduced`` come closest.
    * - ``abort_in_rate_recovery``, ``abort_in_constructor``, ``abort_in_engine``
      - ``rsl_rate_recover``, ``rsl_code_construct``, ``rsl_sc_engine``
      - an abort drops a partly filled buffer, a build or queued start, and a running frame
@@ -683,6 +683,16 @@ changes.
    * - ``engine_fast_reduced``
      - ``engine/fast_reduced.txt``
      - the reduced build (list of four, N up to 128)
+   * - ``engine_fast_queue``
+     - ``engine/fast_queue.txt``
+     - codes whose walk reaches another fast node within four tree
+       operations of a rate-1 or SPC node of 16 LLRs, with no leaf pair
+       between, two noisy decodes of each in pairs, and aborts 1 to 150
+       cycles after loading
+   * - ``engine_fast_queue_reduced``
+     - ``engine/fast_queue_reduced.txt``
+     - the same in the reduced build, where a rate-1 node of 16 LLRs makes
+       three splits, with aborts 1 to 100 cycles after loading
    * - ``core_fast``
      - ``core/fast.txt``
      - fast decodes through the whole core, with standard decodes between
@@ -696,6 +706,19 @@ changes.
 The abort and clear delays were chosen from the plan's timing of a
 fast-mode decode before the engine decoded fast nodes, and were not tuned
 afterwards. Every fast test passes.
+
+The two queue tests were meant to hit ``node_end_queue_busy`` above the
+unit, with a node that ends while its frame's CRC queue still holds the node
+before. The point cannot be reached there, because the queue is through with
+a node and the leaf bits behind it before the frame's next node can end
+(SC tree engine page, CRC unit), so the tests instead run the codes that
+come closest and rely on the engine's assertions that every hand-off finds
+its queue free and is taken in the cycle it is offered. Each test prints,
+per frame, its node hand-offs and the fewest cycles its queue was free
+before one: 11 in ``engine_fast_queue`` and 5 in
+``engine_fast_queue_reduced``, with no cycle held. Their abort windows were
+set from the short decodes of these codes so that at least 12 of the 24
+aborts hit a decode (22 and 23 do).
 
 In the run of ``engine_fast_codes_standard`` with two decodes in flight, one
 decode (A = 1, E = 25) used to get no outcome. The testbench had written it
