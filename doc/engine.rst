@@ -296,8 +296,8 @@ low, or if a node and a leaf bit of one frame arrive together.
 In the engine a frame's node never waits for its queue. Say a node completes
 in cycle c. Its hand-off is offered and taken in cycle c + 1, and even a node
 of 16 bits has left the queue by cycle c + 10. The frame's next operation
-issues in cycle c + 1 at the earliest, and the quickest fast node needs 13
-cycles from its first row to its hand-off. A one-row repetition node has its
+issues in cycle c + 1 at the earliest, and with a list of four or eight the
+quickest fast node needs 13 cycles from its first row to its hand-off. A one-row repetition node has its
 sums 3 cycles after its first row, its penalty at 5, settled metrics at 9 and
 its sort result at 11, ends at 12 and offers its hand-off at 13, and a rate-1
 or SPC node takes longer. The queue is therefore free for at least 4 cycles
