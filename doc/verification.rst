@@ -716,9 +716,14 @@ come closest and rely on the engine's assertions that every hand-off finds
 its queue free and is taken in the cycle it is offered. Each test prints,
 per frame, its node hand-offs and the fewest cycles its queue was free
 before one: 11 in ``engine_fast_queue`` and 5 in
-``engine_fast_queue_reduced``, with no cycle held. Their abort windows were
-set from the short decodes of these codes so that at least 12 of the 24
-aborts hit a decode (22 and 23 do).
+``engine_fast_queue_reduced``, with no cycle held, in the simulator and in
+Verilator. Their abort windows were set from the short decodes of these
+codes so that at least 12 of the 24 aborts hit a decode (22 and 23 do in the
+simulator, 23 and 24 in Verilator). ``make coverage TEST_ONLY='engine_fast_queue
+engine_fast_queue_reduced node_seq_unit'`` reports the point hit by
+``node_seq_unit`` alone, and every other fast-node point of the engine hit by
+both queue tests, except repetition nodes of stages 4 and 5, which only
+``engine_fast_queue`` reaches.
 
 In the run of ``engine_fast_codes_standard`` with two decodes in flight, one
 decode (A = 1, E = 25) used to get no outcome. The testbench had written it
