@@ -721,9 +721,9 @@ Verilator. Their abort windows were set from the short decodes of these
 codes so that at least 12 of the 24 aborts hit a decode (22 and 23 do in the
 simulator, 23 and 24 in Verilator). ``make coverage TEST_ONLY='engine_fast_queue
 engine_fast_queue_reduced node_seq_unit'`` reports the point hit by
-``node_seq_unit`` alone, and every other fast-node point of the engine hit by
-both queue tests, except repetition nodes of stages 4 and 5, which only
-``engine_fast_queue`` reaches.
+``node_seq_unit`` alone. Of the engine's other fast-node points, both queue
+tests hit all but the repetition nodes of stages 4 to 8. Only
+``engine_fast_queue`` reaches stages 4 and 5, and neither reaches 6 to 8.
 
 In the run of ``engine_fast_codes_standard`` with two decodes in flight, one
 decode (A = 1, E = 25) used to get no outcome. The testbench had written it
