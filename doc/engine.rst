@@ -313,7 +313,7 @@ sequencer's own test.
 For example, at a list of four a rate-1 node of 16 LLRs followed by its
 sibling, another rate-1 node of 16 LLRs with three splits, leaves the queue
 free for 5 cycles before the second hand-off, the fewest seen in
-``engine_fast_queue_reduced`` and ``engine_fast_reduced``. At a list of eight
+``engine_fast_queue_reduced``. At a list of eight
 the fewest seen are 11 cycles, in ``engine_fast_queue``, where a rate-1 node
 of stage 2 follows one of 16 LLRs. Both tests print the figure for each frame.
 With the queue made to hold off a node for 20 cycles after each hand-off, in
