@@ -174,15 +174,21 @@ class ListDecoder:
         self.metric[:, :self.active] = m
 
     def permute(self, parents):
-        index = parents[:, :, None]
+        # Gather whole rows of (frame, path) pairs, which is far quicker than take_along_axis.
+        batch, width = parents.shape
+        rows = (parents + width * np.arange(batch)[:, None]).ravel()
+
+        def gather(state):
+            return state.reshape((batch * width,) + state.shape[2:]).take(rows, axis=0).reshape(state.shape)
+
         for s in range(1, self.code.n + 1):
             if self.pending_g[s]:
-                self.alpha[s] = np.take_along_axis(self.alpha[s], index, axis=1)
+                self.alpha[s] = gather(self.alpha[s])
             elif self.left[s] is not None:
-                self.left[s] = np.take_along_axis(self.left[s], index, axis=1)
-        self.history = np.take_along_axis(self.history, index, axis=1)
-        self.acc = np.take_along_axis(self.acc, parents, axis=1)
-        self.alive = np.take_along_axis(self.alive, index, axis=1)
+                self.left[s] = gather(self.left[s])
+        self.history = gather(self.history)
+        self.acc = gather(self.acc)
+        self.alive = gather(self.alive)
 
     # leaves and nodes
 
