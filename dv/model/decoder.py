@@ -148,17 +148,24 @@ class ListDecoder:
             return (np.sign(a) * np.sign(b) * np.minimum(np.abs(a), np.abs(b))
                     + np.log1p(np.exp(-np.abs(a + b))) - np.log1p(np.exp(-np.abs(a - b))))
         low = np.minimum(np.abs(a), np.abs(b))
+        if self.fixed:
+            # two integers differ in sign exactly when their xor is negative
+            np.negative(low, out=low, where=(a ^ b) < 0)
+            return low
         return np.where((a < 0) ^ (b < 0), -low, low)
 
     def g(self, a, b, u):
-        out = np.where(u.astype(bool), b - a, b + a)
+        out = np.where(u, b - a, b + a)
         if self.fixed:
-            out = np.clip(out, -LLR_MAX, LLR_MAX)
+            np.maximum(out, -LLR_MAX, out=out)
+            np.minimum(out, LLR_MAX, out=out)
         return out
 
     def costs(self, llr):
         if self.exact:
             return np.logaddexp(0.0, -llr), np.logaddexp(0.0, llr)
+        if self.fixed:
+            return np.maximum(-llr, 0), np.maximum(llr, 0)
         zero = np.zeros_like(llr)
         return np.where(llr < 0, -llr, zero), np.where(llr > 0, llr, zero)
 
@@ -207,17 +214,19 @@ class ListDecoder:
         already moved to its survivor.
         """
         batch, width = cost0.shape
-        values = np.stack([self.metric + cost0, self.metric + cost1], axis=2).reshape(batch, 2 * width)
-        values = values.astype(np.float64)
+        pairs = np.empty((batch, width, 2))
+        pairs[:, :, 0] = self.metric + cost0
+        pairs[:, :, 1] = self.metric + cost1
+        values = pairs.reshape(batch, 2 * width)
         values[:, 2 * self.active:] = np.inf
         order = np.argsort(values, axis=1, kind="stable")
         keep = min(2 * self.active, self.list_size)
         chosen = order[:, :keep]
         parents = np.zeros((batch, width), dtype=np.int64)
-        parents[:, :keep] = chosen // 2
+        parents[:, :keep] = chosen >> 1
         bits = np.zeros((batch, width), dtype=np.int8)
-        bits[:, :keep] = chosen % 2
-        chosen_values = np.take_along_axis(values, chosen, axis=1)
+        bits[:, :keep] = chosen & 1
+        chosen_values = values[np.arange(batch)[:, None], chosen]
         metric = np.zeros_like(self.metric)
         relative = chosen_values - chosen_values[:, :1]
         if self.fixed:
@@ -320,13 +329,13 @@ class ListDecoder:
         entry = np.broadcast_to(np.arange(width), (batch, width)).copy()
         splits = []
         for t in range(min(self.list_size - 1, 1 << stage)):
-            position = np.take_along_axis(order[:, :, t], entry, axis=1)
-            penalty = np.take_along_axis(magnitude[:, :, t], entry, axis=1)
+            position = order[rows, entry, t]
+            penalty = magnitude[rows, entry, t]
             parents, bits = self.sort(np.zeros_like(penalty), penalty)
             self.trace_split(splits, parents, bits)
-            beta = np.take_along_axis(beta, parents[:, :, None], axis=1)
-            entry = np.take_along_axis(entry, parents, axis=1)
-            position = np.take_along_axis(position, parents, axis=1)
+            beta = beta[rows, parents]
+            entry = entry[rows, parents]
+            position = position[rows, parents]
             beta[rows, np.arange(width)[None, :], position] ^= bits
         return self.node_bits(stage, first, beta, "rate1", splits)
 
@@ -342,18 +351,18 @@ class ListDecoder:
         entry = np.broadcast_to(np.arange(width), (batch, width)).copy()
         splits = []
         for t in range(1, min(self.list_size, 1 << stage)):
-            position = np.take_along_axis(order[:, :, t], entry, axis=1)
-            least = np.take_along_axis(order[:, :, 0], entry, axis=1)
-            magnitude_t = np.take_along_axis(magnitude[:, :, t], entry, axis=1)
-            magnitude_1 = np.take_along_axis(magnitude[:, :, 0], entry, axis=1)
+            position = order[rows, entry, t]
+            least = order[rows, entry, 0]
+            magnitude_t = magnitude[rows, entry, t]
+            magnitude_1 = magnitude[rows, entry, 0]
             penalty = np.where(flipped == 1, magnitude_t - magnitude_1, magnitude_t + magnitude_1)
             parents, bits = self.sort(np.zeros_like(penalty), penalty)
             self.trace_split(splits, parents, bits)
-            beta = np.take_along_axis(beta, parents[:, :, None], axis=1)
-            entry = np.take_along_axis(entry, parents, axis=1)
-            position = np.take_along_axis(position, parents, axis=1)
-            least = np.take_along_axis(least, parents, axis=1)
-            flipped = np.take_along_axis(flipped, parents, axis=1) ^ bits
+            beta = beta[rows, parents]
+            entry = entry[rows, parents]
+            position = position[rows, parents]
+            least = least[rows, parents]
+            flipped = flipped[rows, parents] ^ bits
             beta[rows, lanes, position] ^= bits
             beta[rows, lanes, least] ^= bits
         return self.node_bits(stage, first, beta, "spc", splits)
@@ -379,7 +388,6 @@ class ListDecoder:
 
     def node(self, stage, first):
         width = 1 << stage
-        frozen_count = self.frozen_prefix[first + width] - self.frozen_prefix[first]
         x = self.alpha[stage]
         if stage == 0:
             llr = x[:, :, 0]
@@ -390,7 +398,7 @@ class ListDecoder:
             decided = self.fast_node(stage, first, x)
             if decided is not None:
                 return decided
-        elif self.fixed and stage >= 2 and frozen_count == width:
+        elif self.fixed and stage >= 2 and self.frozen_prefix[first + width] - self.frozen_prefix[first] == width:
             return self.rate0_node(stage, first, x)
         half = width // 2
         self.alpha[stage - 1] = self.f(x[:, :, :half], x[:, :, half:])

@@ -56,8 +56,15 @@ def node_types(frozen):
     types = np.zeros(NODE_COUNT, dtype=np.int64)
     for stage in range(NODE_STAGE_LO, NODE_STAGE_HI + 1):
         width = 1 << stage
-        for j in range(N_MAX >> stage):
-            types[node_offset(stage) + j] = leaf_type(mask[j * width:(j + 1) * width])
+        leaves = mask.reshape(-1, width)
+        count = leaves.sum(axis=1)
+        kinds = types[node_offset(stage):node_offset(stage + 1)]
+
+        # leaf_type for every node of the stage at once
+        kinds[(count == width - 1) & ~leaves[:, -1]] = NODE_REP
+        kinds[(count == 1) & leaves[:, 0]] = NODE_SPC
+        kinds[count == 0] = NODE_RATE1
+        kinds[count == width] = NODE_RATE0
     return types
 
 
