@@ -69,6 +69,20 @@ def link_llrs(own, partner):
     return clamp_input(own) + clamp_input(partner)
 
 
+def gather(state, parents):
+    """Rows of state (frames, paths, ...) taken from each frame's parent paths."""
+    batch, width = parents.shape
+    rows = (parents + width * np.arange(batch)[:, None]).ravel()
+    return state.reshape((batch * width,) + state.shape[2:]).take(rows, axis=0).reshape(state.shape)
+
+
+def negative_part(x):
+    """-x where x is negative, else zero."""
+    if x.dtype.kind == "f":
+        return np.where(x < 0, -x, 0)
+    return np.maximum(-x, 0)
+
+
 def recover_fixed(e, code):
     """Rate recovery into mother-code order d, with 8-bit symmetric saturation."""
     e = np.asarray(e, dtype=np.int64)
@@ -148,18 +162,24 @@ class ListDecoder:
             return (np.sign(a) * np.sign(b) * np.minimum(np.abs(a), np.abs(b))
                     + np.log1p(np.exp(-np.abs(a + b))) - np.log1p(np.exp(-np.abs(a - b))))
         low = np.minimum(np.abs(a), np.abs(b))
+
+        # Negate by sign masks rather than np.where, which is very slow on random masks.
         if self.fixed:
-            # two integers differ in sign exactly when their xor is negative
-            np.negative(low, out=low, where=(a ^ b) < 0)
-            return low
-        return np.where((a < 0) ^ (b < 0), -low, low)
+            differ = (a ^ b) >> (8 * a.dtype.itemsize - 1)
+            return (low ^ differ) - differ
+        differ = ((a < 0) ^ (b < 0)).astype(np.int64) << 63
+        return (low.view(np.int64) ^ differ).view(np.float64)
 
     def g(self, a, b, u):
-        out = np.where(u, b - a, b + a)
         if self.fixed:
+            flip = -u.astype(a.dtype)
+            out = b + ((a ^ flip) - flip)
             np.maximum(out, -LLR_MAX, out=out)
             np.minimum(out, LLR_MAX, out=out)
-        return out
+            return out
+        # b - a is exactly b plus a with its sign bit flipped
+        flip = u.astype(np.int64) << 63
+        return b + (a.view(np.int64) ^ flip).view(np.float64)
 
     def costs(self, llr):
         if self.exact:
@@ -181,21 +201,21 @@ class ListDecoder:
         self.metric[:, :self.active] = m
 
     def permute(self, parents):
-        # Gather whole rows of (frame, path) pairs, which is far quicker than take_along_axis.
-        batch, width = parents.shape
-        rows = (parents + width * np.arange(batch)[:, None]).ravel()
-
-        def gather(state):
-            return state.reshape((batch * width,) + state.shape[2:]).take(rows, axis=0).reshape(state.shape)
-
+        # A stage's waiting LLRs or partial sums are moved only when next read, so
+        # here their routes are just composed with the parents.
+        rows = np.arange(parents.shape[0])[:, None]
         for s in range(1, self.code.n + 1):
-            if self.pending_g[s]:
-                self.alpha[s] = gather(self.alpha[s])
-            elif self.left[s] is not None:
-                self.left[s] = gather(self.left[s])
-        self.history = gather(self.history)
-        self.acc = gather(self.acc)
-        self.alive = gather(self.alive)
+            if self.pending_g[s] or self.left[s] is not None:
+                self.route[s] = parents if self.route[s] is None else self.route[s][rows, parents]
+        self.history = gather(self.history, parents)
+        self.acc = gather(self.acc, parents)
+        self.alive = gather(self.alive, parents)
+
+    def follow(self, state, stage):
+        """A stage's waiting state, moved to the paths it now belongs to."""
+        route = self.route[stage]
+        self.route[stage] = None
+        return state if route is None else gather(state, route)
 
     # leaves and nodes
 
@@ -275,7 +295,7 @@ class ListDecoder:
     # fast nodes
 
     def rate0_node(self, stage, first, x):
-        cost = np.where(x < 0, -x, 0).sum(axis=2)
+        cost = negative_part(x).sum(axis=2)
         self.frozen_update(cost)
         if self.trace is not None:
             self.trace.append({"event": "rate0", "leaf": first, "stage": stage,
@@ -302,8 +322,8 @@ class ListDecoder:
                            "bits": bits[0, :self.active].copy(), "metrics": self.metric[0, :self.active].copy()})
 
     def rep_node(self, stage, first, x):
-        s0 = np.where(x < 0, -x, 0).sum(axis=2)
-        s1 = np.where(x > 0, x, 0).sum(axis=2)
+        s0 = negative_part(x).sum(axis=2)
+        s1 = negative_part(-x).sum(axis=2)
         common = np.minimum(s0, s1)
         self.frozen_update(common)
         cost0, cost1 = s0 - common, s1 - common
@@ -406,10 +426,11 @@ class ListDecoder:
         left = self.node(stage - 1, first)
         self.pending_g[stage] = False
         self.left[stage] = left
-        x = self.alpha[stage]
+        x = self.follow(self.alpha[stage], stage)
+        self.alpha[stage] = x
         self.alpha[stage - 1] = self.g(x[:, :, :half], x[:, :, half:], left)
         right = self.node(stage - 1, first + half)
-        left = self.left[stage]
+        left = self.follow(self.left[stage], stage)
         self.left[stage] = None
         return np.concatenate([left ^ right, right], axis=2)
 
@@ -422,6 +443,7 @@ class ListDecoder:
         self.alpha = [None] * (code.n + 1)
         self.left = [None] * (code.n + 1)
         self.pending_g = [False] * (code.n + 1)
+        self.route = [None] * (code.n + 1)
         self.alpha[code.n] = np.broadcast_to(np.asarray(d, dtype=dtype)[:, None, :], (batch, width, code.N)).copy()
         self.metric = np.zeros((batch, width), dtype=np.int64 if self.fixed else np.float64)
         self.active = 1
