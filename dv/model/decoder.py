@@ -215,7 +215,12 @@ class ListDecoder:
         """A stage's waiting state, moved to the paths it now belongs to."""
         route = self.route[stage]
         self.route[stage] = None
-        return state if route is None else gather(state, route)
+        return state if route is None else gather(self.widen(state), route)
+
+    def widen(self, state):
+        """A state still held once for all paths, copied to every path."""
+        width = self.metric.shape[1]
+        return state if state.shape[1] == width else np.repeat(state, width, axis=1)
 
     # leaves and nodes
 
@@ -233,7 +238,7 @@ class ListDecoder:
         Returns the survivors' parents and choices, with every path state
         already moved to its survivor.
         """
-        batch, width = cost0.shape
+        batch, width = self.metric.shape
         pairs = np.empty((batch, width, 2))
         pairs[:, :, 0] = self.metric + cost0
         pairs[:, :, 1] = self.metric + cost1
@@ -295,7 +300,7 @@ class ListDecoder:
     # fast nodes
 
     def rate0_node(self, stage, first, x):
-        cost = negative_part(x).sum(axis=2)
+        cost = np.broadcast_to(negative_part(x).sum(axis=2), self.metric.shape)
         self.frozen_update(cost)
         if self.trace is not None:
             self.trace.append({"event": "rate0", "leaf": first, "stage": stage,
@@ -394,6 +399,8 @@ class ListDecoder:
         kind = nodes.node_type(self.types, stage, first)
         if not nodes.decoded_fast(kind, stage):
             return None
+        if kind != nodes.NODE_RATE0:
+            x = self.widen(x)
         if self.trace is not None:
             self.trace.append({"event": "entry", "leaf": first, "stage": stage, "type": kind,
                                "active": self.active, "alpha": x[0, :self.active].copy(),
@@ -444,7 +451,9 @@ class ListDecoder:
         self.left = [None] * (code.n + 1)
         self.pending_g = [False] * (code.n + 1)
         self.route = [None] * (code.n + 1)
-        self.alpha[code.n] = np.broadcast_to(np.asarray(d, dtype=dtype)[:, None, :], (batch, width, code.N)).copy()
+        # Until the first split every path holds the same LLRs and bits, so the
+        # stages carry one lane and are widened when a sort first moves them.
+        self.alpha[code.n] = np.array(d, dtype=dtype)[:, None, :]
         self.metric = np.zeros((batch, width), dtype=np.int64 if self.fixed else np.float64)
         self.active = 1
         self.history = np.zeros((batch, width, len(code.info)), dtype=np.int8)
