@@ -1,6 +1,7 @@
 """Code construction and encoding chains of TS 38.212 for the downlink and single-segment UCI."""
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, fields, replace
+from functools import lru_cache
 
 import numpy as np
 
@@ -108,6 +109,15 @@ def build_code(A, E, crc, n_max, interleaved, n_pc=0, n_pc_wm=0):
     index order, code.parity the parity positions among them, and code.order the
     original bit index c(order[k]) carried by the k-th non-parity position.
     """
+    # Each caller gets its own arrays, so that no caller can change the cached construction.
+    code = construct(A, E, crc, n_max, interleaved, n_pc, n_pc_wm)
+    arrays = {item.name: getattr(code, item.name).copy() for item in fields(code)
+              if isinstance(getattr(code, item.name), np.ndarray)}
+    return replace(code, **arrays)
+
+
+@lru_cache(maxsize=None, typed=True)
+def construct(A, E, crc, n_max, interleaved, n_pc, n_pc_wm):
     K = A + CRC_LENGTH[crc]
     N = 1 << mother_exponent(K, E, n_max)
     J = subblock_index(N)
@@ -240,7 +250,12 @@ def bit_select(x, code):
 
 def coded_bit_interleave(e):
     """Section 5.4.1.3, triangular interleaver."""
-    E = len(e)
+    return np.asarray(e)[interleaver_order(len(e))]
+
+
+@lru_cache(maxsize=None)
+def interleaver_order(E):
+    """Input index of each output bit of the triangular interleaver, read-only."""
     T = 0
     while T * (T + 1) // 2 < E:
         T += 1
@@ -251,8 +266,9 @@ def coded_bit_interleave(e):
             if k < E:
                 table[i, j] = k
             k += 1
-    order = [table[i, j] for j in range(T) for i in range(T - j) if table[i, j] >= 0]
-    return np.asarray(e)[np.array(order, dtype=np.int64)]
+    order = np.array([table[i, j] for j in range(T) for i in range(T - j) if table[i, j] >= 0], dtype=np.int64)
+    order.setflags(write=False)
+    return order
 
 
 def encode_block(c, code):
