@@ -71,9 +71,7 @@ def link_llrs(own, partner):
 
 def gather(state, parents):
     """Rows of state (frames, paths, ...) taken from each frame's parent paths."""
-    batch, width = parents.shape
-    rows = (parents + width * np.arange(batch)[:, None]).ravel()
-    return state.reshape((batch * width,) + state.shape[2:]).take(rows, axis=0).reshape(state.shape)
+    return state[np.arange(parents.shape[0])[:, None], parents]
 
 
 def negative_part(x):
@@ -244,7 +242,7 @@ class ListDecoder:
         pairs[:, :, 1] = self.metric + cost1
         values = pairs.reshape(batch, 2 * width)
         values[:, 2 * self.active:] = np.inf
-        order = np.argsort(values, axis=1, kind="stable")
+        order = values.argsort(axis=1, kind="stable")
         keep = min(2 * self.active, self.list_size)
         chosen = order[:, :keep]
         parents = np.zeros((batch, width), dtype=np.int64)
