@@ -413,6 +413,7 @@ class ListDecoder:
 
     def node(self, stage, first):
         width = 1 << stage
+        frozen_count = self.frozen_prefix[first + width] - self.frozen_prefix[first]
         x = self.alpha[stage]
         if stage == 0:
             llr = x[:, :, 0]
@@ -423,7 +424,7 @@ class ListDecoder:
             decided = self.fast_node(stage, first, x)
             if decided is not None:
                 return decided
-        elif self.fixed and stage >= 2 and self.frozen_prefix[first + width] - self.frozen_prefix[first] == width:
+        elif self.fixed and stage >= 2 and frozen_count == width:
             return self.rate0_node(stage, first, x)
         half = width // 2
         self.alpha[stage - 1] = self.f(x[:, :, :half], x[:, :, half:])
