@@ -205,9 +205,9 @@ class ListDecoder:
         for s in range(1, self.code.n + 1):
             if self.pending_g[s] or self.left[s] is not None:
                 self.route[s] = parents if self.route[s] is None else self.route[s][rows, parents]
-        self.history = gather(self.history, parents)
-        self.acc = gather(self.acc, parents)
-        self.alive = gather(self.alive, parents)
+        self.history = self.history[rows, parents]
+        self.acc = self.acc[rows, parents]
+        self.alive = self.alive[rows, parents]
 
     def follow(self, state, stage):
         """A stage's waiting state, moved to the paths it now belongs to."""
