@@ -116,7 +116,7 @@ def build_code(A, E, crc, n_max, interleaved, n_pc=0, n_pc_wm=0):
     return replace(code, **arrays)
 
 
-@lru_cache(maxsize=None, typed=True)
+@lru_cache(maxsize=1024, typed=True)
 def construct(A, E, crc, n_max, interleaved, n_pc, n_pc_wm):
     K = A + CRC_LENGTH[crc]
     N = 1 << mother_exponent(K, E, n_max)
@@ -253,7 +253,7 @@ def coded_bit_interleave(e):
     return np.asarray(e)[interleaver_order(len(e))]
 
 
-@lru_cache(maxsize=None)
+@lru_cache(maxsize=256)
 def interleaver_order(E):
     """Input index of each output bit of the triangular interleaver, read-only."""
     T = 0
