@@ -69,6 +69,18 @@ def link_llrs(own, partner):
     return clamp_input(own) + clamp_input(partner)
 
 
+def gather(state, parents):
+    """Rows of state (frames, paths, ...) taken from each frame's parent paths."""
+    return state[np.arange(parents.shape[0])[:, None], parents]
+
+
+def negative_part(x):
+    """-x where x is negative, else zero."""
+    if x.dtype.kind == "f":
+        return np.where(x < 0, -x, 0)
+    return np.maximum(-x, 0)
+
+
 def recover_fixed(e, code):
     """Rate recovery into mother-code order d, with 8-bit symmetric saturation."""
     e = np.asarray(e, dtype=np.int64)
@@ -148,17 +160,30 @@ class ListDecoder:
             return (np.sign(a) * np.sign(b) * np.minimum(np.abs(a), np.abs(b))
                     + np.log1p(np.exp(-np.abs(a + b))) - np.log1p(np.exp(-np.abs(a - b))))
         low = np.minimum(np.abs(a), np.abs(b))
-        return np.where((a < 0) ^ (b < 0), -low, low)
+
+        # Negate by sign masks rather than np.where, which is very slow on random masks.
+        if self.fixed:
+            differ = (a ^ b) >> (8 * a.dtype.itemsize - 1)
+            return (low ^ differ) - differ
+        differ = ((a < 0) ^ (b < 0)).astype(np.int64) << 63
+        return (low.view(np.int64) ^ differ).view(np.float64)
 
     def g(self, a, b, u):
-        out = np.where(u.astype(bool), b - a, b + a)
         if self.fixed:
-            out = np.clip(out, -LLR_MAX, LLR_MAX)
-        return out
+            flip = -u.astype(a.dtype)
+            out = b + ((a ^ flip) - flip)
+            np.maximum(out, -LLR_MAX, out=out)
+            np.minimum(out, LLR_MAX, out=out)
+            return out
+        # b - a is exactly b plus a with its sign bit flipped
+        flip = u.astype(np.int64) << 63
+        return b + (a.view(np.int64) ^ flip).view(np.float64)
 
     def costs(self, llr):
         if self.exact:
             return np.logaddexp(0.0, -llr), np.logaddexp(0.0, llr)
+        if self.fixed:
+            return np.maximum(-llr, 0), np.maximum(llr, 0)
         zero = np.zeros_like(llr)
         return np.where(llr < 0, -llr, zero), np.where(llr > 0, llr, zero)
 
@@ -174,15 +199,26 @@ class ListDecoder:
         self.metric[:, :self.active] = m
 
     def permute(self, parents):
-        index = parents[:, :, None]
+        # A stage's waiting LLRs or partial sums are moved only when next read, so
+        # here their routes are just composed with the parents.
+        rows = np.arange(parents.shape[0])[:, None]
         for s in range(1, self.code.n + 1):
-            if self.pending_g[s]:
-                self.alpha[s] = np.take_along_axis(self.alpha[s], index, axis=1)
-            elif self.left[s] is not None:
-                self.left[s] = np.take_along_axis(self.left[s], index, axis=1)
-        self.history = np.take_along_axis(self.history, index, axis=1)
-        self.acc = np.take_along_axis(self.acc, parents, axis=1)
-        self.alive = np.take_along_axis(self.alive, index, axis=1)
+            if self.pending_g[s] or self.left[s] is not None:
+                self.route[s] = parents if self.route[s] is None else self.route[s][rows, parents]
+        self.history = self.history[rows, parents]
+        self.acc = self.acc[rows, parents]
+        self.alive = self.alive[rows, parents]
+
+    def follow(self, state, stage):
+        """A stage's waiting state, moved to the paths it now belongs to."""
+        route = self.route[stage]
+        self.route[stage] = None
+        return state if route is None else gather(self.widen(state), route)
+
+    def widen(self, state):
+        """A state still held once for all paths, copied to every path."""
+        width = self.metric.shape[1]
+        return state if state.shape[1] == width else np.repeat(state, width, axis=1)
 
     # leaves and nodes
 
@@ -200,18 +236,20 @@ class ListDecoder:
         Returns the survivors' parents and choices, with every path state
         already moved to its survivor.
         """
-        batch, width = cost0.shape
-        values = np.stack([self.metric + cost0, self.metric + cost1], axis=2).reshape(batch, 2 * width)
-        values = values.astype(np.float64)
+        batch, width = self.metric.shape
+        pairs = np.empty((batch, width, 2))
+        pairs[:, :, 0] = self.metric + cost0
+        pairs[:, :, 1] = self.metric + cost1
+        values = pairs.reshape(batch, 2 * width)
         values[:, 2 * self.active:] = np.inf
-        order = np.argsort(values, axis=1, kind="stable")
+        order = values.argsort(axis=1, kind="stable")
         keep = min(2 * self.active, self.list_size)
         chosen = order[:, :keep]
         parents = np.zeros((batch, width), dtype=np.int64)
-        parents[:, :keep] = chosen // 2
+        parents[:, :keep] = chosen >> 1
         bits = np.zeros((batch, width), dtype=np.int8)
-        bits[:, :keep] = chosen % 2
-        chosen_values = np.take_along_axis(values, chosen, axis=1)
+        bits[:, :keep] = chosen & 1
+        chosen_values = values[np.arange(batch)[:, None], chosen]
         metric = np.zeros_like(self.metric)
         relative = chosen_values - chosen_values[:, :1]
         if self.fixed:
@@ -260,7 +298,7 @@ class ListDecoder:
     # fast nodes
 
     def rate0_node(self, stage, first, x):
-        cost = np.where(x < 0, -x, 0).sum(axis=2)
+        cost = np.broadcast_to(negative_part(x).sum(axis=2), self.metric.shape)
         self.frozen_update(cost)
         if self.trace is not None:
             self.trace.append({"event": "rate0", "leaf": first, "stage": stage,
@@ -287,8 +325,8 @@ class ListDecoder:
                            "bits": bits[0, :self.active].copy(), "metrics": self.metric[0, :self.active].copy()})
 
     def rep_node(self, stage, first, x):
-        s0 = np.where(x < 0, -x, 0).sum(axis=2)
-        s1 = np.where(x > 0, x, 0).sum(axis=2)
+        s0 = negative_part(x).sum(axis=2)
+        s1 = negative_part(-x).sum(axis=2)
         common = np.minimum(s0, s1)
         self.frozen_update(common)
         cost0, cost1 = s0 - common, s1 - common
@@ -314,13 +352,13 @@ class ListDecoder:
         entry = np.broadcast_to(np.arange(width), (batch, width)).copy()
         splits = []
         for t in range(min(self.list_size - 1, 1 << stage)):
-            position = np.take_along_axis(order[:, :, t], entry, axis=1)
-            penalty = np.take_along_axis(magnitude[:, :, t], entry, axis=1)
+            position = order[rows, entry, t]
+            penalty = magnitude[rows, entry, t]
             parents, bits = self.sort(np.zeros_like(penalty), penalty)
             self.trace_split(splits, parents, bits)
-            beta = np.take_along_axis(beta, parents[:, :, None], axis=1)
-            entry = np.take_along_axis(entry, parents, axis=1)
-            position = np.take_along_axis(position, parents, axis=1)
+            beta = beta[rows, parents]
+            entry = entry[rows, parents]
+            position = position[rows, parents]
             beta[rows, np.arange(width)[None, :], position] ^= bits
         return self.node_bits(stage, first, beta, "rate1", splits)
 
@@ -336,18 +374,18 @@ class ListDecoder:
         entry = np.broadcast_to(np.arange(width), (batch, width)).copy()
         splits = []
         for t in range(1, min(self.list_size, 1 << stage)):
-            position = np.take_along_axis(order[:, :, t], entry, axis=1)
-            least = np.take_along_axis(order[:, :, 0], entry, axis=1)
-            magnitude_t = np.take_along_axis(magnitude[:, :, t], entry, axis=1)
-            magnitude_1 = np.take_along_axis(magnitude[:, :, 0], entry, axis=1)
+            position = order[rows, entry, t]
+            least = order[rows, entry, 0]
+            magnitude_t = magnitude[rows, entry, t]
+            magnitude_1 = magnitude[rows, entry, 0]
             penalty = np.where(flipped == 1, magnitude_t - magnitude_1, magnitude_t + magnitude_1)
             parents, bits = self.sort(np.zeros_like(penalty), penalty)
             self.trace_split(splits, parents, bits)
-            beta = np.take_along_axis(beta, parents[:, :, None], axis=1)
-            entry = np.take_along_axis(entry, parents, axis=1)
-            position = np.take_along_axis(position, parents, axis=1)
-            least = np.take_along_axis(least, parents, axis=1)
-            flipped = np.take_along_axis(flipped, parents, axis=1) ^ bits
+            beta = beta[rows, parents]
+            entry = entry[rows, parents]
+            position = position[rows, parents]
+            least = least[rows, parents]
+            flipped = flipped[rows, parents] ^ bits
             beta[rows, lanes, position] ^= bits
             beta[rows, lanes, least] ^= bits
         return self.node_bits(stage, first, beta, "spc", splits)
@@ -359,6 +397,8 @@ class ListDecoder:
         kind = nodes.node_type(self.types, stage, first)
         if not nodes.decoded_fast(kind, stage):
             return None
+        if kind != nodes.NODE_RATE0:
+            x = self.widen(x)
         if self.trace is not None:
             self.trace.append({"event": "entry", "leaf": first, "stage": stage, "type": kind,
                                "active": self.active, "alpha": x[0, :self.active].copy(),
@@ -392,10 +432,11 @@ class ListDecoder:
         left = self.node(stage - 1, first)
         self.pending_g[stage] = False
         self.left[stage] = left
-        x = self.alpha[stage]
+        x = self.follow(self.alpha[stage], stage)
+        self.alpha[stage] = x
         self.alpha[stage - 1] = self.g(x[:, :, :half], x[:, :, half:], left)
         right = self.node(stage - 1, first + half)
-        left = self.left[stage]
+        left = self.follow(self.left[stage], stage)
         self.left[stage] = None
         return np.concatenate([left ^ right, right], axis=2)
 
@@ -408,7 +449,10 @@ class ListDecoder:
         self.alpha = [None] * (code.n + 1)
         self.left = [None] * (code.n + 1)
         self.pending_g = [False] * (code.n + 1)
-        self.alpha[code.n] = np.broadcast_to(np.asarray(d, dtype=dtype)[:, None, :], (batch, width, code.N)).copy()
+        self.route = [None] * (code.n + 1)
+        # Until the first split every path holds the same LLRs and bits, so the
+        # stages carry one lane and are widened when a sort first moves them.
+        self.alpha[code.n] = np.array(d, dtype=dtype)[:, None, :]
         self.metric = np.zeros((batch, width), dtype=np.int64 if self.fixed else np.float64)
         self.active = 1
         self.history = np.zeros((batch, width, len(code.info)), dtype=np.int8)
