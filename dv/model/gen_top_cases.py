@@ -1,13 +1,14 @@
 """Write the top-level test cases (dv/tests/cases/top/<name>.txt) from the slot model."""
 
 import argparse
+import functools
 import pathlib
 
 import numpy as np
 
 from . import slot_model as sm
 from .channel import qpsk_soft, quantise, llr_from_bits
-from .decoder import ListDecoder, clamp_input, decode, recover_fixed
+from .decoder import ListDecoder, clamp_input, decode, decode_batch, recover_fixed
 from .fast import NODE_RATE1, NODE_SPC, fast_walk as fast_nodes_walk
 from .polar import DCI, PBCH, downlink_code, encode_dci, encode_pbch
 
@@ -2534,6 +2535,163 @@ def fast_crc_fail():
     return case
 
 
+# Candidates whose records differ between the modes. Each row is the kind, AL,
+# sizes (the last one is sent), E (0 for the AL's own), whether a second RNTI is
+# listed ahead of the sent one, the Es/N0 in dB at which about half of them
+# decode, and how many to keep.
+DIFFER_SITES = (
+    (DCI, 16, (140,), 0, False, -7.0, 1),
+    (DCI, 16, (57,), 1200, True, -9.5, 1),
+    (DCI, 16, (39,), 0, False, -12.0, 1),
+    (DCI, 8, (57,), 0, True, -7.5, 2),
+    (PBCH, 8, (32,), 0, False, -10.0, 2),
+    (DCI, 4, (140,), 0, False, -0.5, 2),
+    (DCI, 4, (39, 57), 0, False, -5.0, 2),
+    (DCI, 4, (39,), 0, True, -6.0, 2),
+    (DCI, 2, (57,), 0, True, -1.0, 4),
+    (DCI, 2, (100,), 0, False, 2.0, 3),
+    (DCI, 2, (80,), 0, False, 1.0, 4),
+    (DCI, 2, (39,), 150, False, 0.0, 3),
+    (DCI, 1, (12,), 0, False, -1.5, 7),
+    (DCI, 1, (20,), 0, False, 0.0, 5),
+    (DCI, 1, (39,), 0, True, 2.5, 3),
+)
+DIFFER_OFFSETS = (0.0, -1.0, 1.0, -0.5, 0.5)
+DIFFER_BATCH = 64
+# Four times the LLR scale of the error-rate runs, as from a demodulator that
+# overrates its symbols, so many LLRs sit at 31 and the standard decoder's
+# internal LLRs clip where the fast nodes' sums and splits do not
+DIFFER_LLR_SCALE = 16.0
+DIFFER_PATIENCE = 8
+DIFFER_FAST_ONLY, DIFFER_METRIC, DIFFER_STANDARD_ONLY = range(3)
+DIFFER_REGION_UNITS = 112
+DIFFER_SLOTS = 3
+
+
+def candidate_record(results, sizes, rntis, frame):
+    """The fields of a candidate's record that the decodes decide, by the rule of the Records section:
+    the ok with the smallest metric, then the first size, then the lowest RNTI slot."""
+    best = None
+    for size_index, result in enumerate(results):
+        mask = int(result["ok_mask"][frame])
+        for rnti_slot in range(len(rntis)):
+            if mask >> rnti_slot & 1:
+                rank = (int(result["metric"][frame]), size_index, rnti_slot)
+                if best is None or rank < best[0]:
+                    best = (rank, result)
+    if best is None:
+        return sm.NODCI, rntis[0], sizes[0], 0, ()
+    (metric, size_index, rnti_slot), result = best
+    return sm.OK, rntis[rnti_slot], sizes[size_index], metric, tuple(int(bit) for bit in result["payload"][frame])
+
+
+def difference_kind(fast, standard):
+    """How two records of one candidate differ, from the commonest kind to the rarest."""
+    if fast[0] == standard[0] == sm.OK:
+        return DIFFER_METRIC
+    return DIFFER_FAST_ONLY if fast[0] == sm.OK else DIFFER_STANDARD_ONLY
+
+
+@functools.lru_cache(maxsize=None)
+def differing_sites(seed=85):
+    """Noisy candidates of DIFFER_SITES whose fast-mode record differs from the standard one,
+    as (kind, AL, sizes, E, RNTIs, units), searched by decoding batches in both modes."""
+    rng = np.random.default_rng(seed)
+    sites = []
+    for kind, al, sizes, E, two_rntis, esn0, count in DIFFER_SITES:
+        E = E or sm.UNIT_LLRS * al
+        rntis = (0,) if kind == PBCH else tuple(int(rnti) for rnti in rng.integers(1, 0xFFF0, 1 + two_rntis))
+        kept = fast_only = 0
+        for attempt in range(60):
+            payloads = rng.integers(0, 2, (DIFFER_BATCH, sizes[-1]))
+            if kind == PBCH:
+                bits = np.stack([encode_pbch(payload) for payload in payloads])
+            else:
+                bits = np.stack([encode_dci(payload, rntis[-1], E) for payload in payloads])
+            noise = esn0 + DIFFER_OFFSETS[attempt % len(DIFFER_OFFSETS)]
+            e = quantise(qpsk_soft(bits, noise, rng), DIFFER_LLR_SCALE)
+            records = {}
+            for fast in (False, True):
+                results = [decode_batch(e, A, E, kind, list(rntis), fast=fast)[1] for A in sizes]
+                records[fast] = [candidate_record(results, sizes, rntis, frame) for frame in range(len(e))]
+            # Rarer kinds of difference first, and in the first batches at most half of a
+            # row's candidates of the common kind (fast ok, standard nodci)
+            kinds = {frame: difference_kind(records[True][frame], records[False][frame])
+                     for frame in range(len(e)) if records[True][frame] != records[False][frame]}
+            for frame in sorted(kinds, key=lambda frame: -kinds[frame]):
+                if kinds[frame] == DIFFER_FAST_ONLY:
+                    if attempt < DIFFER_PATIENCE and 2 * (fast_only + 1) > count:
+                        continue
+                    fast_only += 1
+                llrs = rng.integers(-31, 32, sm.UNIT_LLRS * al)
+                llrs[:E] = e[frame]
+                sites.append((kind, al, sizes, E, rntis, llrs.reshape(al, sm.UNIT_LLRS)))
+                kept += 1
+                if kept == count:
+                    break
+            if kept == count:
+                break
+        else:
+            raise RuntimeError(f"too few candidates that tell the modes apart at AL {al}, sizes {sizes}, E {E}")
+    return tuple(sites)
+
+
+def differ_case(fast_nodes):
+    """The candidates of differing_sites() in three slots of the given mode, each slot in a region
+    of its own, every candidate with units of its own so that no decode is shared."""
+    case = Case("fast_differ" if fast_nodes else "fast_differ_standard", 85, fast_nodes=fast_nodes)
+    case.setup([(DIFFER_REGION_UNITS * region, DIFFER_REGION_UNITS) for region in range(DIFFER_SLOTS)])
+    ordered = sorted(differing_sites(), key=lambda site: -site[1])
+    for number in range(DIFFER_SLOTS):
+        slot_number = 0x0E80 + number
+        tag = slot_number & 0xFF
+        allocator = Allocator({number: DIFFER_REGION_UNITS})
+        descriptors = [sm.slot_open_desc(slot_number, NEVER, 1 << number)]
+        for position, (kind, al, sizes, E, rntis, units) in enumerate(ordered[number::DIFFER_SLOTS]):
+            region, unit = allocator.take(al)
+            case.units(region, unit, tag, units)
+            if kind == PBCH:
+                descriptors.append(sm.pbch_desc(0x10 + position, region, unit))
+            else:
+                explicit = 0 if E == sm.UNIT_LLRS * al else E
+                descriptors.append(sm.dci_desc(0x10 + position, region, unit, al, list(sizes), list(rntis),
+                                               E=explicit))
+        descriptors.append(sm.slot_close_desc(slot_number, tag=0x7F))
+        indices = case.ring(*descriptors)
+        case.publish(wait_admission=False)
+        case.wait_record(indices[-1])
+        case.wait(16)
+    case.check_counters()
+    case.finish()
+    return case
+
+
+def fast_differ(fast_nodes=True):
+    """Noisy candidates of every AL, PBCH, two sizes and two RNTIs whose records differ between the
+    modes in more than the mode bit. The case of the other mode is built too, and every candidate's
+    record must differ from its record there outside the mode and cycles fields."""
+    case = differ_case(fast_nodes)
+    other = {candidate.ring_index: candidate for candidate in differ_case(not fast_nodes).model.candidates}
+    decided = sm.ALL_BITS & ~sm.field_mask(sm.F_MODE, sm.F_CYCLES)
+    differing = 0
+    for candidate in case.model.candidates:
+        mine, theirs = candidate.record, other[candidate.ring_index].record
+        fast, standard = (mine, theirs) if fast_nodes else (theirs, mine)
+        fields = [name for name, field in (("status", sm.F_STATUS), ("rnti", sm.F_RNTI), ("A", sm.F_A),
+                                           ("metric", sm.F_METRIC), ("payload", sm.F_PAYLOAD))
+                  if sm.get(fast[1], *field) != sm.get(standard[1], *field)]
+        differing += (mine[1] ^ theirs[1]) & decided != 0
+        item = candidate.decodes[-1]
+        case.head.append(f"# slot {candidate.slot.number:04x} ring {candidate.ring_index} AL {item.al} "
+                         f"A {'/'.join(str(A) for A in candidate.sizes)} E {item.E} RNTIs {len(candidate.rntis)}: "
+                         f"fast {sm.STATUS_NAMES[fast[0]]} metric {sm.get(fast[1], *sm.F_METRIC)}, "
+                         f"standard {sm.STATUS_NAMES[standard[0]]} metric {sm.get(standard[1], *sm.F_METRIC)}, "
+                         f"differing {' '.join(fields)}")
+    if differing != len(differing_sites()) or differing < 40:
+        raise RuntimeError(f"{case.name}: {differing} records tell the modes apart")
+    return case
+
+
 CASES = {
     "dci_levels": dci_levels,
     "dci_levels_uci": lambda: dci_levels("dci_levels_uci", 24, uci=(
@@ -2580,6 +2738,8 @@ CASES = {
     "fast_pbch": fast_pbch,
     "fast_rnti_pair": fast_rnti_pair,
     "fast_crc_fail": fast_crc_fail,
+    "fast_differ": fast_differ,
+    "fast_differ_standard": lambda: fast_differ(fast_nodes=False),
 }
 
 
