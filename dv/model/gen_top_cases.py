@@ -2537,8 +2537,8 @@ def fast_crc_fail():
 
 # Candidates whose records differ between the modes. Each row is the kind, AL,
 # sizes (the last one is sent), E (0 for the AL's own), whether a second RNTI is
-# listed ahead of the sent one, the Es/N0 in dB at which about half of them
-# decode, and how many to keep.
+# listed ahead of the sent one, the Es/N0 in dB around which the search runs,
+# and how many to keep.
 DIFFER_SITES = (
     (DCI, 16, (140,), 0, False, -7.0, 1),
     (DCI, 16, (57,), 1200, True, -9.5, 1),
@@ -2569,8 +2569,9 @@ DIFFER_SLOTS = 3
 
 
 def candidate_record(results, sizes, rntis, frame):
-    """The fields of a candidate's record that the decodes decide, by the rule of the Records section:
-    the ok with the smallest metric, then the first size, then the lowest RNTI slot."""
+    """The fields of a candidate's record that its decodes decide (Interface specification,
+    Deduplication and RNTIs): the ok with the smallest metric, then the first size, then the
+    lowest RNTI slot."""
     best = None
     for size_index, result in enumerate(results):
         mask = int(result["ok_mask"][frame])
