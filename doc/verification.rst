@@ -708,6 +708,145 @@ that every bound buffer is owned by a frame. ``engine_refill``
 into buffer 0 in the cycle after its release. It timed out before the change
 and passes with it, as does ``engine_fast_codes_standard``.
 
+At the top level, ``top_fast_differ`` runs 42 noisy candidates in three
+slots in fast mode, and ``top_fast_differ_standard`` runs the same input
+with ``CTRL.FAST_NODES`` cleared. The record of every one of them differs
+between the modes in more than the mode bit, so a fast-node rule that slips
+in a metric or in the order of the list is likely to change some of those
+42 records, where the other top-level tests hold only four such candidates.
+``fast_differ()`` in ``gen_top_cases.py`` finds them by decoding batches of
+64 frames of each row below in both modes with the model, within 1 dB of an
+Es/N0 near the row's waterfall, and keeping the frames whose records
+differ. We quantise these LLRs at four times the scale of the error-rate
+runs, as from a demodulator that overrates its symbols. Many of them then
+sit at 31, and the standard decoder's internal LLRs clip where the fast
+nodes' sums and splits do not. In a check of 256 frames of each row at
+those Es/N0 values, 354 of the 3,840 frames differed at this scale and 7 at
+the error-rate scale. The generator also builds the case of the other mode,
+and it stops unless each of the 42 records differs from its record there
+in the status, RNTI, A, metric or payload field.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind, AL
+     - A
+     - E
+     - N, bit selection
+     - RNTIs listed
+     - Candidates
+   * - DCI, 16
+     - 140
+     - 1,728
+     - 512, repetition
+     - 1
+     - 1
+   * - DCI, 16
+     - 57
+     - 1,200
+     - 512, repetition
+     - 2
+     - 1
+   * - DCI, 16
+     - 39
+     - 1,728
+     - 512, repetition
+     - 1
+     - 1
+   * - DCI, 8
+     - 57
+     - 864
+     - 512, repetition
+     - 2
+     - 2
+   * - PBCH
+     - 32
+     - 864
+     - 512, repetition
+     - 1
+     - 2
+   * - DCI, 4
+     - 140
+     - 432
+     - 512, puncturing
+     - 1
+     - 2
+   * - DCI, 4
+     - 39 and 57, 57 sent
+     - 432
+     - 512, puncturing
+     - 1
+     - 2
+   * - DCI, 4
+     - 39
+     - 432
+     - 512, puncturing
+     - 2
+     - 2
+   * - DCI, 2
+     - 57
+     - 216
+     - 256, puncturing
+     - 2
+     - 4
+   * - DCI, 2
+     - 100
+     - 216
+     - 256, shortening
+     - 1
+     - 3
+   * - DCI, 2
+     - 80
+     - 216
+     - 256, shortening
+     - 1
+     - 4
+   * - DCI, 2
+     - 39
+     - 150
+     - 256, puncturing
+     - 1
+     - 3
+   * - DCI, 1
+     - 12
+     - 108
+     - 128, puncturing
+     - 1
+     - 7
+   * - DCI, 1
+     - 20
+     - 108
+     - 128, puncturing
+     - 1
+     - 5
+   * - DCI, 1
+     - 39
+     - 108
+     - 128, shortening
+     - 2
+     - 3
+
+Where two RNTIs are listed, the second one was sent, so a record that turns
+from ``ok`` to ``nodci`` also changes its RNTI field, and the two-size
+candidates change their A field the same way. Of the 42 candidates, 18 are
+``ok`` only in fast mode, 2 only in the standard mode, and 22 are ``ok`` in
+both with different metrics. No candidate is ``ok`` in both modes with
+different payloads. Each candidate has its own units, so no decode is
+shared, and the first lines of each case file list every candidate with
+both records.
+
+Both tests pass in the simulator, where each takes about 50 s of processor
+time, twice as much as ``top_fast_pbch``. To see that every candidate tells
+the modes apart in the block, we ran scratch copies that are not kept: the
+standard case with the mode bit set in its ``CTRL`` write, so the fast
+input against the standard records, and the fast case with the bit
+cleared. With the mode bits left out of the comparison, each copy failed on
+exactly the 42 candidate records and on the ``slot_done`` records of the
+first and third slots, whose counts differ. The second slot's counts are
+the same in both modes. With the mode bits compared, the fast input failed
+all 45 records, and a copy of the fast case with only the mode bits left
+out passed.
+
 Top level in fast mode
 ----------------------
 
@@ -720,6 +859,8 @@ test with ``_standard`` appended: the three cycle targets,
 ``top_dci_levels``, the soak's first seed and the two expiry cases of the
 release review. Their case files are the release 1.0 cases under a new
 name, and ``level16_standard.txt`` has one ``measure`` step more.
+``top_fast_differ_standard`` runs that way too, with the input of
+``top_fast_differ`` (Fast-node cases).
 
 Each fast target test runs its slot a second time after clearing the bit
 between the slots, with the same LLRs and descriptors under another slot
