@@ -836,7 +836,8 @@ shared, and the first lines of each case file list every candidate with
 both records.
 
 Both tests pass in the simulator, where each takes about 50 s of processor
-time, twice as much as ``top_fast_pbch``. To see that every candidate tells
+time, twice as much as ``top_fast_pbch``, and in Verilator, where each
+takes about 10 s once the testbench is built. To see that every candidate tells
 the modes apart in the block, we ran scratch copies that are not kept: the
 standard case with the mode bit set in its ``CTRL`` write, so the fast
 input against the standard records, and the fast case with the bit
