@@ -269,7 +269,8 @@ module rsl_sc_frame_metric
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_node_penalty_valid |-> !i_penalty_valid && !i_sort_result && !i_frozen_update);
 
-  // The node penalty fits the total, as min(s0, s1) is at most 127 x 64
+  // The node penalty fits the total, as min(s0, s1) is at most 127 x 128 for
+  // a repetition node of stage 8
   logic node_penalty_fits;
 
   always_comb begin

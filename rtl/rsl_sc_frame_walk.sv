@@ -407,8 +407,8 @@ module rsl_sc_frame_walk
       {i_complete_leaf, rate0_complete, i_node_complete}
   ));
 
-  // A fast node is granted only as one operation's last row, and its
-  // completion comes while the walk holds it
+  // A fast node is granted only at stage 2 or more and never as a rate-0
+  // node, and its completion comes while the walk holds it
   a_fast_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (op_grant && view_fast) |-> view_child >= N_LOG_W'(FAST_STAGE_LO) &&

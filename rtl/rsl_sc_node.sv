@@ -119,8 +119,8 @@ module rsl_sc_node
     end
   end
 
-  // A position's rank counts the positions in_node the node that are more
-  // reliable than it, with the lower position first on equal magnitudes
+  // A position's rank counts the positions of the node that come before it,
+  // those of smaller magnitude and those of equal magnitude at a lower index
   always_comb begin
     for (int p = 0; p < LIST_SIZE; p++) begin
       for (int i = 0; i < NODE_LLRS; i++) begin
@@ -212,7 +212,7 @@ module rsl_sc_node
     check_magnitude_r <= rank_magnitude_r;
   end
 
-  // The chosen entries are in_node the node, carry their position's magnitude,
+  // The chosen entries are inside the node, carry their position's magnitude,
   // rise in (magnitude, position) order, and no other position comes before
   // the last of them
   always_comb begin
