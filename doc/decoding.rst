@@ -150,12 +150,12 @@ and payload are 0.
 Early termination
 -----------------
 
-With early termination enabled, a decode stops as soon as no active path is
-alive for any RNTI slot, which can only happen right after the survivors of
-a CRC leaf are chosen, and reports ``nodci`` for every slot. Alive bits are
-only ever cleared and are inherited by survivors, so such a decode would end
-with ``nodci`` anyway. Records are therefore identical with and without early
-termination, except for the cycle count.
+With early termination enabled, the alive bits are checked right after the
+survivors of every CRC leaf are chosen, and a decode stops with ``nodci``
+for every slot if no active path is then alive for any RNTI slot. Alive bits
+are only ever cleared and are inherited by survivors, so such a decode would
+end with ``nodci`` anyway. Records are therefore identical with and without
+early termination, except for the cycle count.
 
 Fast nodes
 ----------
@@ -313,12 +313,13 @@ information leaf is applied exactly once, by a leaf sort or by its node.
 Early termination and the winner
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-With early termination enabled, a fast-mode decode stops once no active
-path is alive for any RNTI slot after the last information bit of a node
-is applied, or after the survivors of a CRC leaf as before. The record is
-the same as without early termination, except for the cycle count. The
-winner is chosen after the last node or leaf, by the rule of the section
-"CRC, RNTI and the winner".
+With early termination enabled, a fast-mode decode checks the alive bits
+after the last information bit of every node and after every information
+leaf, payload leaves included, and stops if no active path is then alive for
+any RNTI slot. It can therefore stop a few leaves before the next CRC bit
+would have stopped it, but the record is the same as without early
+termination, except for the cycle count. The winner is chosen after the last
+node or leaf, by the rule of the section "CRC, RNTI and the winner".
 
 Example: an SPC node with odd parity
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -368,7 +369,7 @@ Split  Candidates (value)                    Survivor metrics
 =====  ====================================  ==============================
 1      0, 1, 2, 4                            0, 1, 2, 4 (four paths)
 2      0, 3, 1, 4, 2, 4, 4, 6                0, 1, 2, 3, 4, 4, 4, 6
-3      keeps 0 to 4, flips from 4 to 11      0, 1, 2, 3, 4, 4, 4, 4
+3      keeps 0 to 6, flips from 4 to 11      0, 1, 2, 3, 4, 4, 4, 4
 4      keeps 0 to 4, flips from 6 to 11      0, 1, 2, 3, 4, 4, 4, 4
 =====  ====================================  ==============================
 

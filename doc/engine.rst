@@ -296,10 +296,11 @@ only when its next node ends before the previous node and the leaf bits
 behind it are through.
 
 For early termination the frame looks at ``o_alive_any`` in the cycles in
-which its ``o_applied`` is high, and stops if no path is alive. A node's
-alive bits are already cleared for its inactive paths, and alive bits are
-only ever cleared and inherited, so the frame need not mask them with its
-current active paths, which may have been sorted again since. In standard
+which its ``o_applied`` is high, and stops if no path is alive. It masks the
+alive bits with its current active paths, which may have been sorted again
+since. The mask removes nothing the CRC unit still counts, because a node's
+alive bits are already cleared for its inactive paths and the active paths
+only grow, always as the lowest path indices. In standard
 decoding the pulse comes two cycles after every bit, the cycle at which the
 frame looks today. The frame asks for the winner in a cycle in which its
 ``o_idle`` is high and it hands over nothing else. The final request and its
@@ -389,7 +390,8 @@ abort cycle, because rate recovery frees it and the constructor clears its
 tables in that same cycle. Once the abort has finished, the engine shows no
 outcome of that slot context until a new decode of the context starts.
 With early termination on, the frame looks at the CRC unit's alive
-bits two cycles after every CRC bit and stops when no active path is alive,
+bits two cycles after every CRC bit (in fast mode whenever the CRC unit
+reports a bit or a node applied) and stops when no active path is alive,
 with a ``nodci`` outcome and ``early_stop`` set.
 
 Outcomes leave the first-started frame first. Once an outcome is shown and
