@@ -88,8 +88,9 @@ Invariants
    * - The node unit picks the least reliable positions of each lane in
        ascending magnitude, the lower position first on ties
      - concurrent assertion in ``rsl_sc_node``, the node unit tests
-       (``node_unit``, ``node_unit_seed2``) against a behavioural sort, and a
-       proof at 3-bit magnitudes, 8 LLRs and list size 4 (``formal/node``)
+       (``node_unit``, ``node_unit_seed2``, and ``node_unit_list4`` at a list
+       of four) against a behavioural sort, and a proof at 3-bit magnitudes,
+       8 LLRs and list size 4 (``formal/node``)
    * - Path buffers are never double-allocated or leaked
      - concurrent assertions in ``rsl_path_mem``, and a proof of the same
        assertions at list size 4 and 4-bit LLRs (``formal/path_mem``)

@@ -1,5 +1,7 @@
 // rsl_sc_node against a behavioural sort of each lane and a model of its two input rows
-module tb_node;
+module tb_node #(
+    parameter int LIST_SIZE = rsl_pkg::LIST_SIZE
+);
   timeunit 1ns; timeprecision 1ps;
   import rsl_pkg::*;
 
@@ -62,7 +64,9 @@ module tb_node;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  rsl_sc_node u_dut (
+  rsl_sc_node #(
+      .LIST_SIZE(LIST_SIZE)
+  ) u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
       .i_load     (in_load),

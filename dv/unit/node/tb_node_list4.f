@@ -1,0 +1,2 @@
+-f dv/unit/node/tb_node.f
+dv/unit/node/tb_node_list4.sv
