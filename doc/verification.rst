@@ -652,6 +652,17 @@ waterfall in both modes. An engine or core that ignored the mode bit would
 fail those. The generators print how many records of each set the mode
 changes.
 
+Records do not show every slip in the walk, though. If the walk descends a
+repetition node of stage 7 down to stage 4 instead of decoding it whole,
+the records and the number of sorts stay the same, and in 3,600 noisy
+decodes of three codes with such nodes (A = 140 and E = 1,728, A = 12 and
+E = 289, A = 39 and E = 864) the model gave the same record both ways.
+The engine bench therefore walks each case's tree by the rules on its own
+and, for every decode that ends without an early stop, compares the
+number of sorter results, the number of nodes decoded whole and the leaves
+they cover with what the frame did. Mutant m921 is that slip, and
+``engine_fast_corner`` kills it.
+
 .. list-table::
    :header-rows: 1
 

@@ -148,25 +148,84 @@ module tb_engine #(
     return flags;
   endfunction
 
-  // Fast-node types from the frozen mask, leaves at or above N frozen
+  // Type of the node of a stage whose first leaf is first, leaves at or above N frozen
+  function automatic node_type_e type_of(input logic [N_MAX-1:0] frozen, input int stage,
+                                         input int first);
+    int count;
+    int width;
+    width = 1 << stage;
+    count = 0;
+    for (int i = 0; i < width; i++) count += int'(frozen[first+i]);
+    if (count == width) return NODE_RATE0;
+    if (count == 0) return NODE_RATE1;
+    if (count == width - 1 && !frozen[first+width-1]) return NODE_REP;
+    if (count == 1 && frozen[first]) return NODE_SPC;
+    return NODE_MIXED;
+  endfunction
+
+  // Fast-node types from the frozen mask
   function automatic node_type_e [FROZEN_NODES-1:0] node_types(input logic [N_MAX-1:0] frozen);
     node_type_e [FROZEN_NODES-1:0] types;
     for (int s = FROZEN_NODE_STAGE_LO; s <= FROZEN_NODE_STAGE_HI; s++) begin
       for (int j = 0; j < (N_MAX >> s); j++) begin
-        int count;
-        int width;
-        width = 1 << s;
-        count = 0;
-        for (int i = 0; i < width; i++) count += int'(frozen[(j<<s)+i]);
-        if (count == width) types[frozen_node_offset(s)+j] = NODE_RATE0;
-        else if (count == 0) types[frozen_node_offset(s)+j] = NODE_RATE1;
-        else if (count == width - 1 && !frozen[(j<<s)+width-1])
-          types[frozen_node_offset(s)+j] = NODE_REP;
-        else if (count == 1 && frozen[j<<s]) types[frozen_node_offset(s)+j] = NODE_SPC;
-        else types[frozen_node_offset(s)+j] = NODE_MIXED;
+        types[frozen_node_offset(s)+j] = type_of(frozen, s, j << s);
       end
     end
     return types;
+  endfunction
+
+  // What the decoding rules make of a case's tree: the number of sorts, and
+  // the number of nodes decoded whole (repetition, rate-1, SPC) with the
+  // leaves they cover. A repetition node of stage 7 descended to stage 4
+  // gives the same records, sorts and node count, so only the leaves covered
+  // tell it apart.
+  typedef struct packed {
+    int sorts;
+    int nodes;
+    int leaves;
+  } walk_t;
+
+  // Leaf by leaf, the highest node above a leaf that the walk takes whole
+  // (rate-0, or a fast node in fast mode) covers it, and a leaf with no
+  // such node is decoded alone
+  function automatic walk_t expected_walk(input int c);
+    walk_t walk;
+    int    leaf;
+    walk = '{0, 0, 0};
+    leaf = 0;
+    while (leaf < (1 << case_n[c])) begin
+      int         whole;
+      node_type_e kind;
+      whole = 0;
+      kind  = NODE_MIXED;
+      for (int s = case_n[c]; s >= FROZEN_NODE_STAGE_LO; s--) begin
+        node_type_e here;
+        if (whole == 0 && s <= FROZEN_NODE_STAGE_HI) begin
+          here = type_of(case_frozen[c], s, (leaf >> s) << s);
+          if (here == NODE_RATE0 || (case_et[c][1] && (here == NODE_REP ||
+              ((here == NODE_RATE1 || here == NODE_SPC) && s <= FAST_STAGE_HI)))) begin
+            whole = s;
+            kind  = here;
+          end
+        end
+      end
+      if (whole == 0) begin
+        walk.sorts += int'(!case_frozen[c][leaf]);
+        leaf++;
+      end else begin
+        int size;
+        size = 1 << whole;
+        if (kind != NODE_RATE0) begin
+          walk.nodes++;
+          walk.leaves += size;
+        end
+        if (kind == NODE_REP) walk.sorts += 1;
+        else if (kind == NODE_RATE1) walk.sorts += (LIST_SIZE - 1 < size) ? LIST_SIZE - 1 : size;
+        else if (kind == NODE_SPC) walk.sorts += ((LIST_SIZE < size) ? LIST_SIZE : size) - 1;
+        leaf += size;
+      end
+    end
+    return walk;
   endfunction
 
   task automatic load(input int b, input int c, input bit slot_ctx = 1'b0);
@@ -235,6 +294,17 @@ module tb_engine #(
     end
   end
 
+  // Sorter results and nodes decoded whole by each frame since its start
+  walk_t                           frame_walk         [FRAMES];
+  int                              walks_checked = 0;
+  logic  [FRAMES-1:0]              node_started;
+  logic  [FRAMES-1:0][N_LOG_W-1:0] node_started_stage;
+
+  for (genvar f = 0; f < FRAMES; f++) begin : g_walk_probe
+    assign node_started[f]       = u_dut.g_frame[f].u_frame.node_start;
+    assign node_started_stage[f] = u_dut.g_frame[f].u_frame.node_stage;
+  end
+
   always @(posedge i_clk) begin
     if (i_rst_n && $isunknown(outcome_valid)) begin
       $display("FAIL outcome valid unknown");
@@ -268,8 +338,35 @@ module tb_engine #(
         $display("case %0d A=%0d E=%0d N=%0d: %0d engine cycles", c, case_a[c], case_e[c],
                  1 << case_n[c], cycle - start_cycle[c]);
       end
+      // An early stop ends the walk anywhere, so only whole decodes are compared
+      if (!case_early[c][0] && !aborted[c]) begin
+        walk_t expected;
+        walk_t seen;
+        expected = expected_walk(c);
+        seen = '{0, 0, 0};
+        for (int f = 0; f < FRAMES; f++) if (u_dut.taken[f]) seen = frame_walk[f];
+        if (seen != expected) begin
+          $display(
+              "FAIL case %0d (A=%0d E=%0d): %0d sorts, %0d whole nodes of %0d leaves, expected %0d, %0d, %0d",
+              c, case_a[c], case_e[c], seen.sorts, seen.nodes, seen.leaves, expected.sorts,
+              expected.nodes, expected.leaves);
+          errors++;
+        end
+        walks_checked++;
+      end
       done_count++;
       finished[c] = 1'b1;
+    end
+    for (int f = 0; f < FRAMES; f++) begin
+      if (u_dut.start[f]) begin
+        frame_walk[f] = '{0, 0, 0};
+      end else begin
+        if (u_dut.sorted_valid && u_dut.sorted_frame == FRAME_W'(f)) frame_walk[f].sorts++;
+        if (node_started[f]) begin
+          frame_walk[f].nodes++;
+          frame_walk[f].leaves += 1 << node_started_stage[f];
+        end
+      end
     end
   end
 
@@ -438,6 +535,11 @@ module tb_engine #(
       errors++;
     end
     run(2);
+    $display("%0d decodes walked the tree as the rules do", walks_checked);
+    if (walks_checked == 0) begin
+      $display("FAIL no decode had its walk checked");
+      errors++;
+    end
     if (errors == 0) $display("PASS tb_engine");
     else $display("FAIL tb_engine with %0d errors", errors);
     $finish;
