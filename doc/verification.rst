@@ -89,8 +89,9 @@ Invariants
    * - The node unit picks the least reliable positions of each lane in
        ascending magnitude, the lower position first on ties
      - concurrent assertion in ``rsl_sc_node``, the node unit tests
-       (``node_unit``, ``node_unit_seed2``) against a behavioural sort, and a
-       proof at 3-bit magnitudes, 8 LLRs and list size 4 (``formal/node``)
+       (``node_unit``, ``node_unit_seed2``, and ``node_unit_list4`` at a list
+       of four) against a behavioural sort, and a proof at 3-bit magnitudes,
+       8 LLRs and list size 4 (``formal/node``)
    * - Path buffers are never double-allocated or leaked
      - concurrent assertions in ``rsl_path_mem``, and a proof of the same
        assertions at list size 4 and 4-bit LLRs (``formal/path_mem``)
@@ -651,6 +652,17 @@ differs from the standard one, found by decoding batches of frames near the
 waterfall in both modes. An engine or core that ignored the mode bit would
 fail those. The generators print how many records of each set the mode
 changes.
+
+Records do not show every slip in the walk, though. If the walk descends a
+repetition node of stage 7 down to stage 4 instead of decoding it whole,
+the records and the number of sorts stay the same, and in 3,600 noisy
+decodes of three codes with such nodes (A = 140 and E = 1,728, A = 12 and
+E = 289, A = 39 and E = 864) the model gave the same record both ways.
+The engine bench therefore walks each case's tree by the rules on its own
+and, for every decode that ends without an early stop, compares the
+number of sorter results, the number of nodes decoded whole and the leaves
+they cover with what the frame did. Mutant m921 is that slip, and
+``engine_fast_corner`` kills it.
 
 .. list-table::
    :header-rows: 1
