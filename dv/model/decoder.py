@@ -277,6 +277,9 @@ class ListDecoder:
             expected = expected[:, :, None] ^ self.slot_bits[j][None, None, :]
             self.alive &= expected == bits[:, :, None]
             self.alive[:, keep:, :] = False
+
+        # Fast mode checks after payload bits too, where a sort can keep only dead paths
+        if self.fast or original >= self.A:
             dead = ~self.alive[:, :keep, :].any(axis=(1, 2)) & (self.et_leaf < 0)
             self.et_leaf[dead] = leaf if stop_leaf is None else stop_leaf
         return original
