@@ -651,12 +651,12 @@ module rsl_sc_engine
   end
 
 `ifndef SYNTHESIS
-  // The code tables are package-sized, so the largest code can only shrink,
-  // and the list splits into pairs of paths
+  // The code tables and records are package-sized, so the largest code and
+  // the list can only shrink, and the list splits into pairs of paths
   initial begin
     a_sizes :
     assert (LOG_N_MAX >= LOG_N_MIN && LOG_N_MAX <= rsl_pkg::LOG_N_MAX && LIST_SIZE >= 2 &&
-            (LIST_SIZE & (LIST_SIZE - 1)) == 0);
+            LIST_SIZE <= rsl_pkg::LIST_SIZE && (LIST_SIZE & (LIST_SIZE - 1)) == 0);
   end
 
   a_sort_select :

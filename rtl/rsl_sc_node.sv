@@ -280,6 +280,12 @@ module rsl_sc_node
   a_one_waited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&waited_r));
 
+  // Ranks and the select index share the position width
+  initial begin
+    a_list_fits :
+    assert (LIST_SIZE <= NODE_LLRS);
+  end
+
   a_package_widths :
   assert property (@(posedge i_clk)
                    NODE_LLRS != rsl_pkg::NODE_LLRS || LLR_W != rsl_pkg::LLR_W ||
