@@ -388,16 +388,24 @@ module tb_top;
     if (value[3:0] == 4'(REC_UCI_DONE)) check_uci_done(index, value);
   endfunction
 
-  always @(posedge clk) begin
-    if (record_valid) begin
-      if (record_error) begin
-        $display("note: record write to entry %0d answered with an error", record_entry);
-      end else begin
-        records_completed++;
-        check_record(record_data);
-      end
+  // The memory reports a write response one edge later, so the pulse of a
+  // response taken just before a one-edge hard reset comes at the edge where
+  // hard_reset closes the epoch. Whichever of the two runs first at that edge
+  // checks the pulse, so it is checked once and against its own epoch.
+  longint record_taken_at = -1;
+
+  function automatic void take_record();
+    if (!record_valid || record_taken_at == cycle) return;
+    record_taken_at = cycle;
+    if (record_error) begin
+      $display("note: record write to entry %0d answered with an error", record_entry);
+    end else begin
+      records_completed++;
+      check_record(record_data);
     end
-  end
+  endfunction
+
+  always @(posedge clk) take_record();
 
   // Idle ports in reset and in the cycle reset ends
   logic rst_n_q = 1'b1;
@@ -504,6 +512,7 @@ module tb_top;
 
   // Epochs end at a reset, which restarts the ring indices
   task automatic close_epoch();
+    take_record();
     foreach (expect_count[index])
       if (!expect_optional[index] && !seen_record.exists(index))
         fail($sformatf("no record for ring index %0d", index));
@@ -912,6 +921,34 @@ module tb_top;
                            count));
         end
         "hardreset": hard_reset(read_int());
+        "hardresetrecord": begin
+          int count, length, responses, records_before;
+          longint stop_at;
+          count = read_int();
+          length = read_int();
+          stop_at = cycle + step_limit;
+          responses = 0;
+
+          // Both valid and ready at a falling edge mean a response at the next
+          // rising edge, which is where hard_reset starts the reset
+          while (responses < count && cycle < stop_at) begin
+            @(negedge clk);
+            if (axi_bvalid === 1'b1 && axi_bready === 1'b1) responses++;
+          end
+          if (responses < count) begin
+            fail($sformatf("%0d record write responses before the hard reset, waited for %0d",
+                           responses, count));
+          end else if (axi_bresp !== 2'b00) begin
+            fail("the record write response at the reset edge is an error");
+          end else begin
+            // The pulse now showing is checked at the coming edge
+            records_before = records + int'(record_valid === 1'b1 && record_error === 1'b0);
+            hard_reset(length);
+            if (records != records_before + 1)
+              fail($sformatf("%0d records checked for the response before the reset, expected 1",
+                             records - records_before));
+          end
+        end
         "done": begin
           longint stop_at;
           stop_at = cycle + step_limit;
