@@ -261,8 +261,12 @@ class Case:
         self.confirmed_cons = 0
         self.drops = [0, 0]
 
-    def hard_reset(self, cycles=4):
-        self.step("hardreset", cycles)
+    def hard_reset(self, cycles=4, at_response=0):
+        """With at_response, the reset starts at the edge of that record write response."""
+        if at_response:
+            self.step("hardresetrecord", at_response, cycles)
+        else:
+            self.step("hardreset", cycles)
         self.close_epoch(optional=True)
         memory, payload_errors = self.model.memory, self.model.payload_errors
         self.model = sm.SlotModel(early_term=self.early_term, deadline_never=self.deadline_never)
@@ -1782,6 +1786,36 @@ def soak(seed, fast_nodes=True):
 
 
 
+def hard_reset_at_record():
+    """One-edge hard resets that start at the edge of a record write response, whose
+    record still belongs to the epoch the reset ends."""
+    case = Case("hard_reset_at_record", 44)
+    for name, value in (("axi_latency", 30), ("axi_gap", 10), ("uplink_ready", 100)):
+        case.knob(name, value)
+    tag = 0xC0
+    for round_number, response in enumerate((1, 2)):
+        if round_number:
+            case.read(0x000, ID_VALUE)
+        case.setup([(0, 64)])
+        jobs = [(12, 105), (19, 180), (12, 105), (19, 400)]
+        addresses = payload_addresses(len(jobs), PAYLOAD_BASE + 0x2000 + 0x400 * round_number)
+        case.ring(*uci_jobs(case, jobs, tag, addresses))
+        tag += len(jobs)
+        case.publish(wait_admission=False)
+        case.hard_reset(1, at_response=response)
+        case.step("norecords", 200)
+
+    # The block works on after the resets
+    case.read(0x000, ID_VALUE)
+    case.setup([(0, 64)])
+    jobs = [(12, 105), (19, 180)]
+    indices = case.ring(*uci_jobs(case, jobs, tag, payload_addresses(len(jobs), PAYLOAD_BASE + 0x3000)))
+    case.publish(wait_admission=False)
+    case.wait_record(indices[-1])
+    case.finish()
+    return case
+
+
 def soak_hard_reset(fast_nodes=True):
     """The third epoch of soak seed 13 alone from reset. It ends in a one-cycle hard reset
     in mid-traffic, and the case waits 20 cycles after it."""
@@ -2575,6 +2609,7 @@ CASES = {
     "review_expiry_job_standard": lambda: review_expiry_job(fast_nodes=False),
     "review_expiry_outcome_standard": lambda: review_expiry_outcome(fast_nodes=False),
     "soak_13_hard_reset": soak_hard_reset,
+    "hard_reset_at_record": hard_reset_at_record,
     "soak_13_hard_reset_standard": lambda: soak_hard_reset(fast_nodes=False),
     "fast_deadline": fast_deadline,
     "fast_pbch": fast_pbch,

@@ -391,7 +391,8 @@ def test_soft_reset_keeps_regions():
 
 @pytest.mark.parametrize("name", ["dedup_rnti", "region_reuse", "bad_descriptors", "axi_errors",
                                   "result_full", "level16", "pbch_mix", "dci_levels_uci",
-                                  "level16_standard", "fast_rnti_pair", "fast_crc_fail", "fast_pbch"])
+                                  "level16_standard", "fast_rnti_pair", "fast_crc_fail", "fast_pbch",
+                                  "hard_reset_at_record"])
 def test_committed_top_cases_are_current(name):
     from dv.model import gen_top_cases
     committed = (gen_top_cases.OUT_DIR / f"{name}.txt").read_text()
