@@ -96,7 +96,7 @@ module rsl_seq_uci_queue #(
 
   a_head_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(
+      (i_rst_n && o_out_valid && !i_out_ready) |=> (o_out_valid && $stable(
       o_out_data
   )))
   else $error("rsl_seq_uci_queue: head changed while waiting");
