@@ -832,6 +832,42 @@ now start only in a cycle sampled out of reset. A planted header withdrawal,
 a dropped back-to-back sort and a beat advanced without ready still fire
 them in ``gather_unit`` and ``sort_unit``.
 
+``top_soak_seed13_hard_reset_standard`` failed in Verilator because of a
+race in the top testbench, not in the block. The memory model reports a
+record one edge after its write response is taken. In that run the
+response for job 25's ``uci_done`` was taken at cycle 2,071, the last edge
+before the one-edge reset, so its report came at the reset edge, where the
+hard-reset task also closed the epoch. Verilator ran the task first, and
+the record was matched against the next epoch, which expects nothing. The
+block had written the record before the reset, as the interface allows,
+and every record of that epoch is optional. Random register values play no
+part, because the run fails the same way with ``+verilator+rand+reset`` set
+to 0, 1 or 2. The Verilator seed changes only the testbench's random
+timing. Of Verilator seeds 1 to 200, 4 failed the standard-mode case and
+10 the fast-mode case, on a ``uci_done`` or ``result`` record, and each time
+the write response came at the edge before the reset. In the simulator,
+seeds 1 to 12 of each case, a third of them with random register values,
+failed once in the same way (seed 8 of the fast-mode case). The testbench
+now checks a pending report before it closes an epoch, so the record is
+checked once, against its own epoch, whichever process runs first.
+
+``top_hard_reset_at_record`` places this race on purpose. It publishes four
+UCI jobs and resets for one edge at the edge of the first record write
+response, then again at the second in a new round, and a final round runs
+two jobs to completion. Before the fix it failed in both simulators. In the
+simulator it also fired ``a_head_stable`` of the sequencer's UCI queue,
+because a job waiting at the queue's head was dropped by the reset, which
+Verilator did not report. This is the same one-edge problem as above, so
+that check now also starts only in a cycle sampled out of reset. A planted
+fault that lowers the queue's valid while its head waits still fires it in
+``top_uci_mix``.
+
+After both changes, the two seed-13 cases, ``top_hard_reset_at_record``,
+``top_hard_reset``, ``top_hard_reset_random``, ``top_uci_hard_reset`` and
+the five soak tests pass in both simulators. Verilator seeds 1 to 200 of
+both seed-13 cases and 1 to 50 of the new case pass as well. No release
+review case holds a hard reset. ``make coverage`` was not run.
+
 Only the records show where a deadline met a decode. Whether an expiry in
 ``top_fast_deadline`` met a split chain is left to the cover point
 ``abort_hits_node_split``, which only ``make coverage`` measures, and that
