@@ -208,6 +208,7 @@ module rsl_sc_frame
   // Stop and outcome
   logic                                     crc_bit;
   logic                                     et_check;
+  logic                                     et_window;
   logic                                     et_stop;
   logic         [    ET_DELAY:0]            et_check_r;
   logic         [           2:0]            wait_r;
@@ -351,9 +352,9 @@ module rsl_sc_frame
   // leaf bit or node has been applied.
   assign crc_bit = leaf_result && (o_info_index >= K_W'(a_r));
   assign et_check = fast_r ? i_crc_applied : et_check_r[ET_DELAY];
-  assign et_stop = early_term_r && et_check && !(|(i_alive_any & active)) &&
-                   (state_r inside {FS_OP, FS_LEAF, FS_LEAF_WAIT, FS_BIT, FS_SORT_WAIT, FS_NODE,
-                                    FS_NODE_SORT, FS_FINAL, FS_FINAL_WAIT});
+  assign et_window = state_r inside {FS_OP, FS_LEAF, FS_LEAF_WAIT, FS_BIT, FS_SORT_WAIT, FS_NODE,
+                                     FS_NODE_SORT, FS_FINAL, FS_FINAL_WAIT};
+  assign et_stop = early_term_r && et_check && !(|(i_alive_any & active)) && et_window;
 
   // Next state
   always_comb begin
@@ -692,6 +693,26 @@ module rsl_sc_frame
 
   a_fast_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) node_start |-> fast_r);
+
+  // Early termination masks the CRC unit's alive bits with our active paths,
+  // although in fast mode the CRC unit can be a node and some leaf bits
+  // behind, with its paths numbered as they were then. The mask is exact
+  // only if every path alive there is active here, and that holds because
+  // our active paths are always a prefix that only grows during a decode.
+  a_active_prefix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((active + 1'b1) & active) == '0)
+  else $error("rsl_sc_frame: active paths are not a prefix");
+
+  a_active_grows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_start |=> ($past(
+      active
+  ) & ~active) == '0)
+  else $error("rsl_sc_frame: an active path was dropped during a decode");
+
+  a_alive_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   et_window |-> (i_alive_any & ~active) == '0)
+  else $error("rsl_sc_frame: the CRC unit holds a path alive that is not active");
 `endif
 
 endmodule
