@@ -593,6 +593,13 @@ module rsl_sc_engine
     end
   end
 
+  // Leaf bits are the sorter's results outside a node
+  logic               crc_bit_valid;
+  logic [FRAME_W-1:0] crc_bit_frame;
+
+  assign crc_bit_valid = sorted_valid && !node_sort[sorted_frame];
+  assign crc_bit_frame = sorted_frame;
+
   rsl_crc_et #(
       .LIST_SIZE(LIST_SIZE)
   ) u_crc (
@@ -610,8 +617,8 @@ module rsl_sc_engine
       .i_rnti              (start_job.rnti),
       .i_rnti_valid        (start_job.rnti_valid),
       .i_info_index        (start_tables.info_index),
-      .i_bit_valid         (sorted_valid && !node_sort[sorted_frame]),
-      .i_bit_frame         (sorted_frame),
+      .i_bit_valid         (crc_bit_valid),
+      .i_bit_frame         (crc_bit_frame),
       .i_parent            (sorted_parent),
       .i_bit               (sorted_bit),
       .i_active            (sorted_active),
@@ -671,6 +678,24 @@ module rsl_sc_engine
   a_node_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    crc_node_valid |-> crc_node_ready[crc_node_frame]);
+
+  // The CRC unit's leaf FIFO has no ready. Its four entries are enough only
+  // while a frame's hand-overs, leaf bits and nodes alike, come at least two
+  // cycles apart.
+  logic [FRAMES-1:0] crc_handover;
+
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      crc_handover[f] = (crc_bit_valid && crc_bit_frame == FRAME_W'(f)) ||
+                        (crc_node_valid && crc_node_frame == FRAME_W'(f));
+    end
+  end
+
+  for (genvar f = 0; f < FRAMES; f++) begin : g_crc_spacing
+    a_crc_spacing :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) crc_handover[f] |=> !crc_handover[f])
+    else $error("rsl_sc_engine: two CRC hand-overs of frame %0d in consecutive cycles", f);
+  end
 
   a_chain_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
