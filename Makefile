@@ -177,12 +177,14 @@ gls:
 model:
 	$(PYTHON) model/run_models.py --out $(BUILD_DIR)/murphi --timeout 300
 
-# SymbiYosys proofs at reduced sizes, every task in parallel
-FORMAL_PROOFS ?= sort seq path_mem node
+# SymbiYosys proofs at reduced sizes, every task in parallel. FORMAL_ONLY
+# runs only those proofs, e.g. make formal FORMAL_ONLY=crc_alive
+FORMAL_PROOFS ?= sort seq path_mem node crc_alive
 FORMAL_TIMEOUT ?= 1200
+FORMAL_ONLY ?=
 formal:
 	$(PYTHON) formal/run_proofs.py --out $(BUILD_DIR)/formal --jobs $(JOBS) \
-	  --timeout $(FORMAL_TIMEOUT) --expect '$(FORMAL_PROOFS)'
+	  --timeout $(FORMAL_TIMEOUT) --expect '$(FORMAL_PROOFS)' $(if $(FORMAL_ONLY),--only '$(FORMAL_ONLY)')
 
 polar-pkg:
 	$(PYTHON) dv/model/gen_polar_pkg.py rtl/rsl_polar_pkg.sv

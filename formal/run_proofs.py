@@ -71,16 +71,22 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600, help="seconds a task may take")
     parser.add_argument("--expect", default="", help="proof names that must exist")
+    parser.add_argument("--only", default="", help="proof names to run, every proof if empty")
     args = parser.parse_args()
 
     root = Path(__file__).resolve().parent
     args.out.mkdir(parents=True, exist_ok=True)
     jobs = sorted(root.glob("*/*.sby"))
     found = {job.stem for job in jobs}
+    expected = args.expect.split()
+    if args.only:
+        wanted = args.only.split()
+        jobs = [job for job in jobs if job.stem in wanted]
+        expected = wanted
 
     passed = 0
     failed = 0
-    for name in args.expect.split():
+    for name in expected:
         if name not in found:
             print(f"FAIL formal {name}: no formal/{name}/{name}.sby")
             failed += 1
