@@ -289,18 +289,32 @@ The FIFO has no ready of its own, and its depth follows from the schedule. A
 frame has at most one sort in flight and a sort takes two cycles, so its leaf
 bits and nodes come at least two cycles apart. A node keeps the queue for at
 most 8 cycles, in which at most four leaf bits can arrive, and the FIFO then
-drains one bit a cycle, faster than bits come in. Assertions fire if a leaf
-bit finds the FIFO full, if a node is handed over while ``o_node_ready`` is
-low, or if a node and a leaf bit of one frame arrive together. A frame waits
+drains one bit a cycle, faster than bits come in. The engine asserts the
+spacing where it forms each frame's hand-overs (``a_crc_spacing``), and the
+queue's assertions fire if a leaf bit finds the FIFO full, if a node is
+handed over while ``o_node_ready`` is low, or if a node and a leaf bit of one
+frame arrive together. The proof ``formal/crc_alive`` shows that with this
+spacing the FIFO never overflows (Verification, Proofs). A frame waits
 only when its next node ends before the previous node and the leaf bits
 behind it are through.
 
 For early termination the frame looks at ``o_alive_any`` in the cycles in
-which its ``o_applied`` is high, and stops if no path is alive. A node's
-alive bits are already cleared for its inactive paths, and alive bits are
-only ever cleared and inherited, so the frame need not mask them with its
-current active paths, which may have been sorted again since. In standard
-decoding the pulse comes two cycles after every bit, the cycle at which the
+which its ``o_applied`` is high, and stops if no path that it holds active
+is alive. In fast mode the CRC unit can then still be a node and a few leaf
+bits behind the frame, so its alive bits number the paths as the frame's
+sorts did back then, not as they do now. The mask with the current active
+paths is still exact, because it never removes an alive bit. A frame's
+active paths are always a prefix (paths 0 to k - 1) that only grows during a
+decode, and every hand-over carries the active paths of an earlier sort or
+of the sort in its own cycle. A step clears the alive bits of every path
+that it does not make active, so every path alive in the CRC unit is active
+in the frame. For example, with a list of eight, a node handed over while
+paths 0 to 3 were active can only leave paths 0 to 3 alive, and by the time
+it is applied the frame's active paths are 0 to 3 or 0 to 7. The frame
+asserts the prefix, the growth and the invariant itself
+(``a_active_prefix``, ``a_active_grows`` and ``a_alive_active``) in every
+cycle of a decode, in both modes, and ``formal/crc_alive`` proves the CRC
+unit's part of it. In standard decoding the pulse comes two cycles after every bit, the cycle at which the
 frame looks today. The frame asks for the winner in a cycle in which its
 ``o_idle`` is high and it hands over nothing else. The final request and its
 result are unchanged, and an assertion checks that no work of the requesting
@@ -689,6 +703,10 @@ Assertions
        expects them, and the information count stays within K_MAX, also
        after a node's bits
    * - ``rsl_sc_frame``
+     - the active paths are a prefix that only grows between starts, and
+       while a decode runs, every path the CRC unit holds alive for the
+       frame is active in it, which makes the early-termination mask exact
+   * - ``rsl_sc_frame``
      - a leaf bit never reaches the CRC unit while a node's hand-off waits, a
        node starts only in fast mode, and the sequencer is busy while the
        frame waits for its node
@@ -702,6 +720,9 @@ Assertions
      - no unit granted to both frames, the sorter's and the leaf unit's
        inputs taken from the frame that holds the grant, and a node handed
        to the CRC unit only while that frame's queue is free
+   * - ``rsl_sc_engine``
+     - a frame's hand-overs to the CRC unit, leaf bits and nodes, are at
+       least two cycles apart, which the leaf FIFO's four entries rely on
    * - ``rsl_sc_engine``
      - the build is no larger than the package, and its list size is a power
        of two from 2 up

@@ -96,6 +96,31 @@ Invariants
    * - Each admitted candidate reports exactly once, within a bound
      - top-level record checker by ring index, sequencer assertions, and a
        bounded proof at a table of four entries (``formal/seq``)
+   * - Every path the CRC unit holds alive for a frame is active in that
+       frame, so early termination may mask the alive bits with the frame's
+       current active paths although the CRC unit lags behind in fast mode
+     - concurrent assertions in ``rsl_sc_frame`` (the invariant, and the
+       active paths being a prefix that only grows), the deliberate test
+       bug m912, and a proof of the CRC unit's part at list size 4
+       (``formal/crc_alive``)
+   * - A frame's hand-overs to the CRC unit come at least two cycles apart,
+       so the four-entry leaf FIFO never overflows
+     - concurrent assertion in ``rsl_sc_engine`` where the hand-overs are
+       formed, the FIFO's overflow assertion in ``rsl_crc_et_queue``, the
+       deliberate test bug m911, and a proof that the spacing is enough
+       (``formal/crc_alive``)
+
+The last two rows each have a deliberate test bug. m911 hands the younger
+frame's leaf bits to the older frame's queue, and ``engine_fast_two_frames``
+fails first on the spacing assertion, before its records go wrong. m912
+gives every path that a CRC step leaves inactive the alive bits of path 0.
+Early termination and the winner both mask the alive bits with the active
+paths, so ``engine_fast`` still gets every record right and fails only on
+``a_alive_active``. Two earlier forms of these bugs survived
+``engine_fast`` and were not kept: inactive paths inheriting from their
+parents, and a node handed over with every path active. Both leave the
+alive bits unchanged, because the sorter gives inactive survivors inactive
+parents, whose alive bits are clear.
 
 Model checking
 --------------
@@ -141,13 +166,15 @@ case (Design review, Release review).
 Proofs
 ------
 
-Four units are proved with SymbiYosys, at reduced sizes except for one task
+Five units are proved with SymbiYosys, at reduced sizes except for one task
 of the sorter. ``make formal`` runs every task of ``formal/*/*.sby`` in
 parallel, prints a ``PASS`` or ``FAIL`` line per task with its mode and
 depth, and ends with ``N passed, N failed``. A task that ends undecided,
 runs out of time (``FORMAL_TIMEOUT``, 1,200 s) or whose proof folder is
 missing counts as failed. Each proved property also stands as a concurrent
 assertion in the RTL, so it is checked in every simulation at full size.
+``make formal FORMAL_ONLY=crc_alive`` runs one proof alone, and a proof may
+set its own time limit with ``timeout`` in its ``.sby`` file.
 
 The times below are from one ``make formal JOBS=2`` on a shared 8-core
 machine with a load of about 40 to 70, after the sorter took costs instead
@@ -194,6 +221,16 @@ the longest task seen here.
    * - ``seq cover``
      - smtbmc, Yices
      - 96 s
+   * - ``crc_alive prove``
+     - smtbmc, Bitwuzla
+     - 19 s
+   * - ``crc_alive cover``
+     - smtbmc, Bitwuzla
+     - 78 s
+
+The ``crc_alive`` times come from a later run of that proof alone
+(``make formal FORMAL_ONLY=crc_alive JOBS=2``) at a load of about 45. Each of
+its tasks stops after 600 s.
 
 .. list-table::
    :header-rows: 1
@@ -233,6 +270,12 @@ the longest task seen here.
      - bounded, depth 30
      - no open over an entry whose record is due or waits for the host, no
        complete or merge of a closed entry, no early or second ``slot_done``
+   * - ``formal/crc_alive``
+     - ``rsl_crc_et`` at list size 4, both frames, the package's other sizes
+     - k-induction, depth 4
+     - no path outside a frame's active paths is alive, queued or in the
+       step register, and the leaf FIFO never holds more than four bits
+       nor takes a bit while full
 
 The select tasks run the sorter with three sources, wired as in the
 engine (the chained sort is source 0 and takes the survivors, their metrics
@@ -298,6 +341,38 @@ and a half minutes for step 19 alone. Boolector took two and a half minutes
 in all, and Z3 took three times as long as Yices to reach step 11. Giving
 each cover point a task of its own saved only about 5 s on the reopened
 entry, so the three points share one task.
+
+The CRC unit's proof (``formal/crc_alive``) checks the unit's part of the
+early-termination invariant (Invariants). Its harness keeps a model of each
+frame's active paths, set to path 0 by the frame's start and grown freely
+by the frame's sorts, and hands over leaf bits and nodes with any data under
+the rules that the frames and the engine keep and assert in simulation. A
+hand-over carries only paths that are active by the end of its cycle, a node
+comes only while ``o_node_ready`` is high and never with a leaf bit of the
+same frame, a node has 1 to 16 bits inside the interleaver table, and a
+frame's hand-overs are at least two cycles apart. Starts, aborts, flushes
+and clears come at any time. The harness asserts that no path outside the
+model's active paths is alive, that every node, leaf bit and step waiting
+in a queue carries only active paths, and that the FIFO stays within its
+four entries. The last two read the queues' registers by name so that the
+induction closes. For the FIFO we also assert that the leaf bits still to
+come behind a queued node fit. With s steps of the node to go, at most
+ceil(s/2) more leaf bits can arrive, or floor(s/2) if a hand-over came in
+the cycle before. Without that bound the induction failed on the FIFO
+assertion. In simulation the alive-paths property is the frame's
+``a_alive_active`` and the FIFO's limit is the queue's overflow assertion,
+while the queued-paths assertion and the bound for a queued node exist only
+in the harness. The frame's part, that its active paths are a prefix that only grows, is
+checked by the assertions in ``rsl_sc_frame`` in every simulation and is
+not proved.
+
+We checked that the proof can fail. With the spacing rule removed, a
+bounded run to depth 12 breaks the FIFO assertion at step 4 (its bound for
+a queued node), and with leaf bits allowed to carry paths that are not
+active, it breaks the queued-paths assertion at step 2. With m912 applied
+to a copy of the CRC unit, the induction fails on the alive-paths
+assertion. The cover task reaches a full FIFO behind a node at step 11 and
+an alive bit on frame 1's last path.
 
 Cover points
 ------------
