@@ -122,6 +122,18 @@ parents, and a node handed over with every path active. Both leave the
 alive bits unchanged, because the sorter gives inactive survivors inactive
 parents, whose alive bits are clear.
 
+Note that the simulations check ``a_alive_active`` in every cycle but have
+not reached the case that it guards, in which a frame's active paths grow
+while a node is still queued in the CRC unit. A copy of the frame that
+counted such cycles (not kept) found none in ``engine_fast``,
+``engine_fast_corner`` and ``engine_fast_reduced``, over 5,139 nodes of the
+two frames. We expect this, because a rate-1 or SPC node makes at least as
+many splits as it takes to fill the list, so after it the active paths no
+longer grow, and a repetition node has one bit, which is applied two cycles
+after its hand-over, before the frame's next sort can come back. The case
+is therefore covered only by the proof, whose frames may grow their active
+paths in any cycle.
+
 Model checking
 --------------
 
