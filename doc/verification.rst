@@ -134,6 +134,12 @@ after its hand-over, before the frame's next sort can come back. The case
 is therefore covered only by the proof, whose frames may grow their active
 paths in any cycle.
 
+The same kind of count shows that the spacing assertion is met with no
+margin. A frame's hand-overs came exactly two cycles apart 169 times in
+``engine_fast`` and 818 times in ``engine_fast_two_frames``. In neither
+test did a leaf bit ever wait in the FIFO, so only ``crc_node_unit`` and
+the proof fill it.
+
 Model checking
 --------------
 
