@@ -703,8 +703,10 @@ module rsl_sc_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ((active + 1'b1) & active) == '0)
   else $error("rsl_sc_frame: active paths are not a prefix");
 
+  // The sampled reset in the antecedent keeps a reset of one edge, which
+  // the disable sees released already, from starting a check
   a_active_grows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_start |=> ($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_start |=> ($past(
       active
   ) & ~active) == '0)
   else $error("rsl_sc_frame: an active path was dropped during a decode");
