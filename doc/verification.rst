@@ -140,6 +140,13 @@ margin. A frame's hand-overs came exactly two cycles apart 169 times in
 test did a leaf bit ever wait in the FIFO, so only ``crc_node_unit`` and
 the proof fill it.
 
+No engine, core or top-level test fires the new assertions. All 74 of them,
+fast and standard, pass in the simulator, and 73 pass in Verilator, where
+``top_soak_seed13_hard_reset_standard`` still fails on the unexpected
+``uci_done`` record of its known issue. The growth check first fired in the
+three seed-13 soak cases at their one-edge hard reset, and like the sorter's
+latency check it now starts only in a cycle sampled out of reset.
+
 Model checking
 --------------
 
