@@ -289,16 +289,21 @@ The FIFO has no ready of its own, and its depth follows from the schedule. A
 frame has at most one sort in flight and a sort takes two cycles, so its leaf
 bits and nodes come at least two cycles apart. A node keeps the queue for at
 most 8 cycles, in which at most four leaf bits can arrive, and the FIFO then
-drains one bit a cycle, faster than bits come in. Assertions fire if a leaf
-bit finds the FIFO full, if a node is handed over while ``o_node_ready`` is
-low, or if a node and a leaf bit of one frame arrive together.
+drains one bit a cycle, faster than bits come in. The engine asserts the
+spacing where it forms each frame's hand-overs (``a_crc_spacing``), and the
+queue's assertions fire if a leaf bit finds the FIFO full, if a node is
+handed over while ``o_node_ready`` is low, or if a node and a leaf bit of one
+frame arrive together. The proof ``formal/crc_alive`` shows that with this
+spacing the FIFO never overflows (Verification, Proofs). The node sequencer
+holds a frame whose next node ends before the previous node and the leaf
+bits behind it are through.
 
 In the engine a frame's node never waits for its queue. Say a node completes
 in cycle c. Its hand-off is offered and taken in cycle c + 1, and even a node
 of 16 bits has left the queue by cycle c + 10. The frame's next operation
 issues in cycle c + 1 at the earliest, and with a list of four or eight the
-quickest fast node needs 13 cycles from its first row to its hand-off. A one-row repetition node has its
-sums 3 cycles after its first row, its penalty at 5, settled metrics at 9 and
+quickest fast node needs 13 cycles from its first row to its hand-off. A
+one-row repetition node has its sums 3 cycles after its first row, its penalty at 5, settled metrics at 9 and
 its sort result at 11, ends at 12 and offers its hand-off at 13, and a rate-1
 or SPC node takes longer. The queue is therefore free for at least 4 cycles
 before the next hand-off. A leaf bit in between adds one cycle of work to the
@@ -313,21 +318,30 @@ sequencer's own test.
 For example, at a list of four a rate-1 node of 16 LLRs followed by its
 sibling, another rate-1 node of 16 LLRs with three splits, leaves the queue
 free for 5 cycles before the second hand-off, the fewest seen in
-``engine_fast_queue_reduced``. At a list of eight
-the fewest seen are 11 cycles, in ``engine_fast_queue``, where a rate-1 node
+``engine_fast_queue_reduced``. At a list of eight the fewest seen are 11 cycles, in ``engine_fast_queue``, where a rate-1 node
 of stage 2 follows one of 16 LLRs. Both tests print the figure for each frame.
 With the queue made to hold off a node for 20 cycles after each hand-off, in
 a copy of the RTL, the assertions fire in ``engine_fast_queue_reduced`` and
 the decodes still end with the model's outcomes.
 
 For early termination the frame looks at ``o_alive_any`` in the cycles in
-which its ``o_applied`` is high, and stops if no path is alive. It masks the
-alive bits with its current active paths, which may have been sorted again
-since. The mask removes nothing the CRC unit still counts, because a node's
-alive bits are already cleared for its inactive paths and the active paths
-only grow, always as the lowest path indices. In standard
-decoding the pulse comes two cycles after every bit, the cycle at which the
-frame looks today. The frame asks for the winner in a cycle in which its
+which its ``o_applied`` is high, and stops if no path that it holds active
+is alive. In fast mode the CRC unit can then still be a node and a few leaf
+bits behind the frame, so its alive bits number the paths as the frame's
+sorts did back then, not as they do now. The mask with the current active
+paths is still exact, because it never removes an alive bit. A frame's
+active paths are always a prefix (paths 0 to k - 1) that only grows during a
+decode, and every hand-over carries the active paths of an earlier sort or
+of the sort in its own cycle. A step clears the alive bits of every path
+that it does not make active, so every path alive in the CRC unit is active
+in the frame. For example, with a list of eight, a node handed over while
+paths 0 to 3 were active can only leave paths 0 to 3 alive, and by the time
+it is applied the frame's active paths are 0 to 3 or 0 to 7. The frame
+asserts the prefix, the growth and the invariant itself
+(``a_active_prefix``, ``a_active_grows`` and ``a_alive_active``) in every
+cycle of a decode, in both modes, and ``formal/crc_alive`` proves the CRC
+unit's part of it. In standard decoding the pulse comes two cycles after
+every bit, the cycle at which the frame looks today. The frame asks for the winner in a cycle in which its
 ``o_idle`` is high and it hands over nothing else. The final request and its
 result are unchanged, and an assertion checks that no work of the requesting
 frame is left when the request is registered. Waiting two cycles after the
@@ -716,6 +730,10 @@ Assertions
        expects them, and the information count stays within K_MAX, also
        after a node's bits
    * - ``rsl_sc_frame``
+     - the active paths are a prefix that only grows between starts, and
+       while a decode runs, every path the CRC unit holds alive for the
+       frame is active in it, which makes the early-termination mask exact
+   * - ``rsl_sc_frame``
      - a leaf bit never reaches the CRC unit while a node's hand-off waits, a
        node starts only in fast mode, and the sequencer is busy while the
        frame waits for its node
@@ -729,6 +747,9 @@ Assertions
      - no unit granted to both frames, the sorter's and the leaf unit's
        inputs taken from the frame that holds the grant, and a node handed
        to the CRC unit only while that frame's queue is free
+   * - ``rsl_sc_engine``
+     - a frame's hand-overs to the CRC unit, leaf bits and nodes, are at
+       least two cycles apart, which the leaf FIFO's four entries rely on
    * - ``rsl_sc_engine``
      - the build is no larger than the package, and its list size is a power
        of two from 2 up
