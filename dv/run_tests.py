@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import heapq
 import os
 import re
 import shlex
@@ -16,6 +17,13 @@ ROOT = Path(__file__).resolve().parent.parent
 PASS_LINE = re.compile(r"^PASS\b", re.MULTILINE)
 FAIL_LINE = re.compile(r"^FAIL\b", re.MULTILINE)
 TAIL_LINES = 15
+
+# Scheduling weight of a test, build or pytest case without a time from an earlier run
+DEFAULT_SECONDS = 60.0
+TIMES_FILE = "times.tsv"
+PYTEST_TIMEOUT = 1200
+PYTEST_DURATION = re.compile(r"^(\d+\.\d+)s +(?:setup|call|teardown) +(\S.*)$", re.MULTILINE)
+PYTEST_COUNT = re.compile(r"(\d+) (passed|failed|errors?|skipped|xfailed|xpassed)\b")
 
 
 class Test:
@@ -68,6 +76,82 @@ def read_known_issues(path):
     return known
 
 
+def read_times(*paths):
+    """Seconds of earlier runs as {(kind, name): seconds}; the first file with a name wins."""
+    times = {}
+    for path in reversed([p for p in paths if p]):
+        if not Path(path).exists():
+            continue
+        for raw in Path(path).read_text().splitlines():
+            fields = raw.split("\t")
+            if raw.startswith("#") or len(fields) != 3:
+                continue
+            try:
+                times[(fields[0], fields[1])] = float(fields[2])
+            except ValueError:
+                continue
+    return times
+
+
+def write_times(path, times):
+    lines = ["# Seconds of the last run, used only to start the longest work first"]
+    lines += [f"{kind}\t{name}\t{seconds:.1f}" for (kind, name), seconds in sorted(times.items())]
+    Path(path).parent.mkdir(parents=True, exist_ok=True)
+    Path(path).write_text("\n".join(lines) + "\n")
+
+
+class Task:
+    """Work for the pool: its weight in seconds, the slots it holds and what it waits for."""
+
+    def __init__(self, name, weight, action, after=None, slots=1):
+        self.name = name
+        self.weight = weight
+        self.action = action
+        self.after = after
+        self.slots = slots
+        self.followers = []
+        self.chain = None
+
+
+def run_longest_first(tasks, jobs):
+    """Runs the tasks on jobs slots and yields (task, result) as each one ends.
+
+    A task becomes ready when the task it waits for has ended. The ready task
+    with the longest chain (its own weight plus that of its longest follower)
+    starts first. When it needs more slots than are free, the pool waits for
+    them rather than let shorter work pass it.
+    """
+    for task in tasks:
+        if task.after:
+            task.after.followers.append(task)
+
+    def chain(task):
+        if task.chain is None:
+            task.chain = task.weight + max((chain(f) for f in task.followers), default=0.0)
+        return task.chain
+
+    order = {id(task): number for number, task in enumerate(tasks)}
+    ready = [(-chain(t), order[id(t)], t) for t in tasks if not t.after]
+    heapq.heapify(ready)
+    running = {}
+    free = jobs
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs)) as pool:
+        while ready or running:
+            while ready and min(ready[0][2].slots, jobs) <= free:
+                task = heapq.heappop(ready)[2]
+                slots = min(task.slots, jobs)
+                free -= slots
+                running[pool.submit(task.action)] = (task, slots)
+            done, _ = concurrent.futures.wait(running,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                task, slots = running.pop(future)
+                free += slots
+                for follower in task.followers:
+                    heapq.heappush(ready, (-chain(follower), order[id(follower)], follower))
+                yield task, future.result()
+
+
 def expand(template, **values):
     return template.format(**{key: str(value) for key, value in values.items()})
 
@@ -97,6 +181,7 @@ class Runner:
         self.args = args
         self.build_locks = {}
         self.build_results = {}
+        self.build_seconds = {}
         self.lock = threading.Lock()
         self.fail_pattern = re.compile(args.fail_pattern, re.MULTILINE) if args.fail_pattern else None
 
@@ -111,8 +196,9 @@ class Runner:
             build_dir = out_dir / "build" / f"{Path(files).stem}.{test.top}"
             build_dir.mkdir(parents=True, exist_ok=True)
             command = expand(self.args.build, files=files, top=test.top, build=build_dir)
-            code, output, _ = run_command(command, build_dir / "build.log", self.args.build_timeout,
-                                          self.args.cwd)
+            code, output, seconds = run_command(command, build_dir / "build.log",
+                                                self.args.build_timeout, self.args.cwd)
+            self.build_seconds[key] = seconds
             if code is None:
                 result = (build_dir, f"build timed out after {self.args.build_timeout} s")
             elif code != 0:
@@ -158,30 +244,112 @@ class Runner:
         return True, "", seconds, log_path
 
 
-def run_pytest(directories, out_dir):
-    """Returns (passed, failed) from pytest's own summary."""
+def pytest_command(*arguments):
+    return shlex.join([sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider",
+                       f"--rootdir={ROOT}", *arguments])
+
+
+def collect_pytest(directories, out_dir):
+    """Node ids that pytest collects in the folders, or (None, reason)."""
     missing = [d for d in directories if not (ROOT / d).is_dir()]
     if missing:
-        print(f"FAIL pytest: {' '.join(missing)} not found")
-        return 0, 1
-    log_path = Path(out_dir) / "pytest.log"
+        return None, f"{' '.join(missing)} not found"
+    log_path = Path(out_dir) / "pytest" / "collect.log"
     log_path.parent.mkdir(parents=True, exist_ok=True)
-    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", *directories]
-    code, output, seconds = run_command(shlex.join(command), log_path, 1200, ROOT)
-    summary = output.strip().splitlines()[-1] if output.strip() else ""
-    counts = {kind: 0 for kind in ("passed", "failed", "error", "errors")}
-    for number, kind in re.findall(r"(\d+) (passed|failed|errors?)\b", summary):
-        counts[kind] += int(number)
-    passed = counts["passed"]
-    failed = counts["failed"] + counts["error"] + counts["errors"]
+    code, output, _ = run_command(pytest_command("--collect-only", *directories), log_path,
+                                  PYTEST_TIMEOUT, ROOT)
+    if code != 0:
+        return None, f"collection ended with exit code {code}, see {log_path}"
+    ids = []
     for line in output.splitlines():
+        if not line.strip():
+            break
+        ids.append(line.strip())
+    counts = re.findall(r"^(\d+) tests? collected", output, re.MULTILINE)
+    if not counts or int(counts[-1]) != len(ids) or len(set(ids)) != len(ids):
+        return None, f"collected {len(ids)} node ids, pytest reports {counts}, see {log_path}"
+    return ids, None
+
+
+def pytest_parts(ids, times, split_seconds):
+    """Node ids in parts, one a test file, or several for a file that took over split_seconds."""
+    files = {}
+    for node in ids:
+        files.setdefault(node.split("::", 1)[0], []).append(node)
+    parts = []
+    for name, nodes in files.items():
+        seconds = [times.get(("pytest", node)) for node in nodes]
+        if None in seconds or sum(seconds) <= split_seconds:
+            parts.append(nodes)
+            continue
+        part, total = [], 0.0
+        for node, weight in zip(nodes, seconds):
+            if part and total + weight > split_seconds:
+                parts.append(part)
+                part, total = [], 0.0
+            part.append(node)
+            total += weight
+        parts.append(part)
+    return parts
+
+
+def run_pytest_part(nodes, log_path):
+    """Returns (passed, failed, problem, {node id: seconds}, seconds) of one pytest run.
+
+    Every node id of the part must be reported. A run that does not report
+    them all, exits with an unexpected code or times out counts its
+    unreported cases as failed, and at least one.
+    """
+    command = pytest_command("--durations=0", "--durations-min=0", *nodes)
+    code, output, seconds = run_command(command, log_path, PYTEST_TIMEOUT, ROOT)
+    summary = output.strip().splitlines()[-1] if output.strip() else ""
+    counts = {}
+    for number, kind in PYTEST_COUNT.findall(summary):
+        kind = "error" if kind == "errors" else kind
+        counts[kind] = counts.get(kind, 0) + int(number)
+    passed = counts.get("passed", 0)
+    failed = counts.get("failed", 0) + counts.get("error", 0)
+    reported = sum(counts.values())
+    problem = None
+    if code is None:
+        problem = f"timed out after {PYTEST_TIMEOUT} s"
+    elif code not in (0, 1) or (code == 1 and failed == 0):
+        problem = f"exit code {code}"
+    elif reported < len(nodes):
+        problem = f"{reported} of {len(nodes)} cases reported"
+    if problem:
+        failed += max(1, len(nodes) - reported)
+    # pytest leaves out phases under 5 ms
+    durations = {} if problem else {node: 0.0 for node in nodes}
+    for duration, node in PYTEST_DURATION.findall(output):
+        durations[node.strip()] = durations.get(node.strip(), 0.0) + float(duration)
+    return passed, failed, problem, durations, seconds
+
+
+def pytest_tasks(directories, out_dir, times, split_seconds):
+    """One task a part of the collected cases, or (None, reason)."""
+    ids, problem = collect_pytest(directories, out_dir)
+    if problem:
+        return None, problem
+    tasks = []
+    for number, nodes in enumerate(pytest_parts(ids, times, split_seconds), 1):
+        weight = sum(times.get(("pytest", node), DEFAULT_SECONDS) for node in nodes)
+        log_path = Path(out_dir) / "pytest" / f"part{number}.log"
+        tasks.append(Task(("pytest", (nodes, log_path)), weight,
+                          lambda nodes=nodes, log_path=log_path: run_pytest_part(nodes, log_path)))
+    return tasks, None
+
+
+def report_pytest_part(nodes, log_path, result):
+    passed, failed, problem, _, seconds = result
+    files = sorted({node.split("::", 1)[0] for node in nodes})
+    label = f"{' '.join(files)} ({len(nodes)} case{'' if len(nodes) == 1 else 's'})"
+    print(f"pytest {label}: {passed} passed, {failed} failed ({seconds:.1f} s)", flush=True)
+    for line in Path(log_path).read_text(errors="replace").splitlines():
         if line.startswith(("FAILED ", "ERROR ")):
-            print(f"FAIL pytest {line.split(' ', 1)[1]}")
-    if code not in (0, 1) or (code == 1 and failed == 0):
-        print(f"FAIL pytest: exit code {code}, see {log_path}")
-        failed += 1
-    print(f"pytest: {passed} passed, {failed} failed ({seconds:.1f} s)")
-    return passed, failed
+            print(f"FAIL pytest {line.split(' ', 1)[1]}", flush=True)
+    if problem:
+        print(f"FAIL pytest {label}: {problem}, log {log_path}", flush=True)
 
 
 def main():
@@ -195,11 +363,17 @@ def main():
     parser.add_argument("--random-init", default="",
                         help="options for a random start state of {module}, for +random_init=")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--build-slots", type=int, default=1,
+                        help="slots of --jobs that one build holds")
     parser.add_argument("--timeout", type=int, default=300, help="seconds per test run")
     parser.add_argument("--build-timeout", type=int, default=600)
     parser.add_argument("--only", default="",
                         help="test names, or regular expressions of them, separated by spaces")
     parser.add_argument("--pytest", nargs="*", default=[], help="folders for pytest")
+    parser.add_argument("--pytest-split", type=float, default=120.0,
+                        help="seconds of a test file above which its cases run in several parts")
+    parser.add_argument("--times-from", default="",
+                        help="times of another run, for what the times of --out lack")
     parser.add_argument("--cwd", default=str(ROOT))
     args = parser.parse_args()
 
@@ -218,31 +392,74 @@ def main():
         print(f"note: known issue {name} names no test in {args.list}")
 
     passed = failed = known_failed = 0
+    times_path = Path(args.out) / TIMES_FILE
+    own_times = read_times(times_path)
+    times = read_times(times_path, args.times_from)
     runner = Runner(args)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        # pytest runs beside the simulations
-        pytest_future = pool.submit(run_pytest, args.pytest, args.out) if args.pytest else None
-        futures = {pool.submit(runner.run, test): test for test in tests}
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            ok, reason, seconds, log_path = future.result()
-            if ok:
-                passed += 1
-                note = " (listed as a known issue)" if test.name in known else ""
-                print(f"PASS {test.name} ({seconds:.1f} s){note}", flush=True)
-                continue
-            if test.name in known:
-                known_failed += 1
-                print(f"KNOWN {test.name}: {reason} ({known[test.name]})", flush=True)
-                continue
-            failed += 1
-            print(f"FAIL {test.name}: {reason}, log {log_path}", flush=True)
-            lines = Path(log_path).read_text(errors="replace").splitlines()
-            for line in lines[-TAIL_LINES:]:
-                print(f"    {line}")
+    tasks = []
 
-    if pytest_future:
-        pytest_passed, pytest_failed = pytest_future.result()
+    # pytest first, so that its parts win ties with tests that have no time either
+    if args.pytest:
+        tasks, problem = pytest_tasks(args.pytest, args.out, times, args.pytest_split)
+        if problem:
+            print(f"FAIL pytest: {problem}")
+            failed += 1
+            tasks = []
+
+    builds = {}
+    if args.build:
+        for test in tests:
+            key = (test.files, test.top)
+            if key in builds or not (Path(args.cwd) / test.files).exists():
+                continue
+            weight = times.get(("build", f"{test.files}:{test.top}"), DEFAULT_SECONDS)
+            builds[key] = Task(("build", key), weight,
+                               lambda test=test: runner.build(test, test.files, Path(args.out)),
+                               slots=args.build_slots)
+    tasks += builds.values()
+    for test in tests:
+        weight = times.get(("test", test.name), DEFAULT_SECONDS)
+        tasks.append(Task(("test", test), weight, lambda test=test: runner.run(test),
+                          after=builds.get((test.files, test.top))))
+
+    pytest_passed = pytest_failed = pytest_parts_run = 0
+    pytest_seconds = 0.0
+    for task, result in run_longest_first(tasks, args.jobs):
+        kind, item = task.name
+        if kind == "build":
+            continue
+        if kind == "pytest":
+            report_pytest_part(*item, result)
+            pytest_passed += result[0]
+            pytest_failed += result[1]
+            pytest_parts_run += 1
+            pytest_seconds += result[4]
+            own_times.update({("pytest", node): seconds for node, seconds in result[3].items()})
+            continue
+        test = item
+        ok, reason, seconds, log_path = result
+        own_times[("test", test.name)] = seconds
+        if ok:
+            passed += 1
+            note = " (listed as a known issue)" if test.name in known else ""
+            print(f"PASS {test.name} ({seconds:.1f} s){note}", flush=True)
+            continue
+        if test.name in known:
+            known_failed += 1
+            print(f"KNOWN {test.name}: {reason} ({known[test.name]})", flush=True)
+            continue
+        failed += 1
+        print(f"FAIL {test.name}: {reason}, log {log_path}", flush=True)
+        lines = Path(log_path).read_text(errors="replace").splitlines()
+        for line in lines[-TAIL_LINES:]:
+            print(f"    {line}")
+
+    for (files, top), seconds in runner.build_seconds.items():
+        own_times[("build", f"{files}:{top}")] = seconds
+    write_times(times_path, own_times)
+    if args.pytest:
+        print(f"pytest: {pytest_passed} passed, {pytest_failed} failed "
+              f"({pytest_parts_run} parts, {pytest_seconds:.1f} s)")
         passed += pytest_passed
         failed += pytest_failed
     if known_failed:
