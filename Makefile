@@ -84,7 +84,8 @@ elab:
 # MUTANT_IDS runs only those rows, e.g. make mutants MUTANT_IDS="m401 m402"
 mutants:
 	$(PYTHON) dv/mutants/mutants.py run --out $(BUILD_DIR)/mutants/$(SIM) $(TEST_ARGS) \
-	  --compile '$(TEST_COMPILE)' $(if $(MUTANT_IDS),--only '$(MUTANT_IDS)')
+	  --compile '$(TEST_COMPILE)' $(if $(MUTANT_IDS),--only '$(MUTANT_IDS)') \
+	  --times-from $(BUILD_DIR)/tests/$(SIM)/times.tsv
 
 # Appends new rows for UNITS, e.g. make mutants-draw UNITS="rsl_fifo" COUNT=2 SEED=1
 mutants-draw:

@@ -2,7 +2,6 @@
 """Draws one-line RTL mutants into mutants.tsv and runs each against its catching test."""
 
 import argparse
-import concurrent.futures
 import csv
 import importlib.util
 import random
@@ -278,6 +277,9 @@ def run(args):
     known = run_tests.read_known_issues(ROOT / "dv" / "known_issues.list")
     equivalent = run_tests.read_known_issues(EQUIVALENT)
     out = (ROOT / args.out).resolve()
+    times_path = out / run_tests.TIMES_FILE
+    own_times = run_tests.read_times(times_path)
+    times = run_tests.read_times(times_path, args.times_from)
     if out.exists():
         shutil.rmtree(out)
     out.mkdir(parents=True)
@@ -292,25 +294,23 @@ def run(args):
         selected = [row for row in selected if row["id"] in wanted]
         skipped = 0
 
-    # Every catching test must pass on the unchanged RTL first
+    # Every catching test must pass on the unchanged RTL. The baselines run
+    # beside the mutants, and a mutant counts only when its baseline passed.
     def check(name):
         if name not in tests:
-            return f"test {name} is not in dv/tests.list"
-        ok, reason, _, log_path = runner.run(tests[name], out_dir=out / "baseline")
-        return None if ok else f"baseline {name} fails: {reason}, log {log_path}"
-
-    names = sorted({row["test"] for row in selected})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        baseline = dict(zip(names, pool.map(check, names)))
+            return f"test {name} is not in dv/tests.list", 0.0
+        ok, reason, seconds, log_path = runner.run(tests[name], out_dir=out / "baseline")
+        return (None if ok else f"baseline {name} fails: {reason}, log {log_path}"), seconds
 
     def one(row):
-        if baseline[row["test"]]:
-            return "error", baseline[row["test"]]
+        """Returns (outcome, detail, seconds) of the mutant's run."""
+        if row["test"] not in tests:
+            return "error", f"test {row['test']} is not in dv/tests.list", 0.0
         work = out / row["id"]
         shutil.copytree(ROOT / "rtl", work / "rtl")
         problem = apply_mutant(row, work)
         if problem:
-            return "error", problem
+            return "error", problem, 0.0
         test = tests[row["test"]]
         files = work / "files.f"
         remap_file_list(test.files, files, work, [])
@@ -319,21 +319,43 @@ def run(args):
             code, _, _ = run_tests.run_command(command, work / "compile.log", args.build_timeout,
                                                args.cwd)
             if code != 0:
-                return "error", f"does not build, log {work / 'compile.log'}"
+                return "error", f"does not build, log {work / 'compile.log'}", 0.0
         mutant_runner = run_tests.Runner(args)
-        ok, reason, _, log_path = mutant_runner.run(test, files=str(files), out_dir=work)
+        ok, reason, seconds, log_path = mutant_runner.run(test, files=str(files), out_dir=work)
         if ok:
-            return "survived", f"log {log_path}"
+            return "survived", f"log {log_path}", seconds
         if reason.startswith("timed out"):
-            return "error", f"{reason}, log {log_path}"
+            return "error", f"{reason}, log {log_path}", seconds
         if reason.startswith("build"):
-            return "error", f"does not build, log {log_path}"
-        return "killed", reason
+            return "error", f"does not build, log {log_path}", seconds
+        return "killed", reason, seconds
+
+    # Longest first, by the times of the last run or of the test stage
+    def weight(kind, name, test):
+        return times.get((kind, name), times.get(("test", test), run_tests.DEFAULT_SECONDS))
+
+    tasks = [run_tests.Task(("baseline", name), weight("test", name, name),
+                            lambda name=name: check(name))
+             for name in sorted({row["test"] for row in selected})]
+    tasks += [run_tests.Task(("mutant", row["id"]), weight("mutant", row["id"], row["test"]),
+                             lambda row=row: one(row))
+              for row in selected]
+    baseline = {}
+    results = {}
+    for task, result in run_tests.run_longest_first(tasks, args.jobs):
+        kind, name = task.name
+        if kind == "baseline":
+            baseline[name], own_times[("test", name)] = result
+        else:
+            results[name] = result[:2]
+            own_times[("mutant", name)] = result[2]
+    run_tests.write_times(times_path, own_times)
 
     killed = failed = waived = proved = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        results = list(pool.map(one, selected))
-    for row, (outcome, detail) in zip(selected, results):
+    for row in selected:
+        outcome, detail = results[row["id"]]
+        if baseline[row["test"]]:
+            outcome, detail = "error", baseline[row["test"]]
         where = f"{row['file']}:{row['line']} ({row['class']}) {row['test']}"
         waiver = known.get(f"mutant_{row['id']}")
         if outcome == "killed":
@@ -378,6 +400,8 @@ def main():
     running.add_argument("--build-timeout", type=int, default=600)
     running.add_argument("--cwd", default=str(ROOT))
     running.add_argument("--only", default="", help="mutant ids to run, all rows if empty")
+    running.add_argument("--times-from", default="",
+                         help="test times of another run, for what the last run's times lack")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
