@@ -95,8 +95,12 @@ mutants-draw:
 # with the cover points of dv/cover bound into every testbench holding their units
 COVERAGE_DIR = $(BUILD_DIR)/coverage
 COVERAGE_TIMEOUT ?= 900
-# Verilator splits the C++ into this many parts, and tb_top's build is the longest step
-COVERAGE_BUILD_JOBS ?= $(JOBS)
+# Compiler jobs of one build, and the slots of JOBS it holds. A build spends
+# much of its time in single-threaded verilation and linking, so it holds fewer
+# slots than it has jobs. At most twice JOBS compilers then run at once, each of
+# up to about 1 GB.
+COVERAGE_BUILD_JOBS ?= $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
+COVERAGE_BUILD_SLOTS ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 4 : 1 )))
 COVERAGE_BUILD = verilator --binary --timing --assert $(VERILATOR_OPTS) --coverage-line --coverage-user \
 	-f {files} $$($(PYTHON) scripts/coverage.py cover-files {files}) --top-module {top} -Mdir {build} -o sim -j $(COVERAGE_BUILD_JOBS) >/dev/null
 COVERAGE_RUN = $(VERILATOR_RUN) +verilator+coverage+file+{work}/coverage.dat
@@ -106,6 +110,7 @@ coverage:
 	mkdir -p $(COVERAGE_DIR)/tests && rm -f $(COVERAGE_DIR)/tests/*/coverage.dat
 	$(PYTHON) dv/run_tests.py --out $(COVERAGE_DIR)/tests --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' \
 	  --fail-pattern '$(VERILATOR_FAIL_PATTERN)' --jobs $(JOBS) --timeout $(COVERAGE_TIMEOUT) --build-timeout 3600 \
+	  --build-slots $(COVERAGE_BUILD_SLOTS) --times-from $(BUILD_DIR)/tests/default/times.tsv \
 	  $(if $(TEST_ONLY),--only '$(TEST_ONLY)') | tee $(COVERAGE_DIR)/tests.log | grep --line-buffered -Ev '$(SUMMARY_LINE)' || true
 	$(PYTHON) scripts/coverage.py report --out $(COVERAGE_DIR)/tests --log $(COVERAGE_DIR)/tests.log \
 	  $(if $(TEST_ONLY),--only '$(TEST_ONLY)')
