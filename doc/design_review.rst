@@ -359,9 +359,11 @@ the rest of ``rsl_code_construct`` and ``rsl_code_frozen``, or
 ``rsl_uci_walk``, ``rsl_uci_place``, ``rsl_uci_crc`` and
 ``rsl_uci_transform``.
 
-Only P1 was shown, in a scratch case of ``tb_top`` on the simulator, next to
-a control case that differs only in the region writes and passes. The other
-rows are read from the RTL and not yet shown. Synthesis of ``rsl_top``
+During the review only P1 was shown, in a scratch case of ``tb_top`` on the
+simulator, next to a control case that differs only in the region writes and
+passes. The other rows were read from the RTL, and the State column names
+the tests that show them now (the ``top_review_*`` cases and the unit tests
+named there). Synthesis of ``rsl_top``
 (``make synth TOP=rsl_top``) warns of a read past the end of an array only in
 ``rsl_crc_et`` and of an unknown value only in ``rsl_code_frozen``, both in
 P6. We found no unknown value that reaches a data output (the record, AXI,
@@ -447,7 +449,10 @@ valid), and no field of the interface that is cut short.
        it by the expiry cycle, and the interface now says that the next
        outcome waits while the previous one is merged. We kept the RTL,
        because counting a waiting outcome would mean keeping that decode
-       running past expiry and holding its candidates' records for it.
+       running past expiry and holding its candidates' records for it. In
+       ``top_review_expiry_outcome_fast`` the outcome of Z counts five
+       cycles after that of X and Y, and the deadline crosses both cycle by
+       cycle.
    * - P4
      - A job-ring burst that the reader has handed to the host's AR register
        (``rsl_host.sv`` lines 392 to 412) is still issued after a read error
@@ -726,10 +731,11 @@ documents in scope.
        fast nodes follow the same rule (``tb_crc_node``, ``tb_node``,
        ``tb_node_seq``, ``tb_sort_chain`` and the engine bench's waits).
      - mutant m202 (the writer's slot counts without reset,
-       ``top_review_expiry_job``), which the previous benches let pass, and
-       m201 (``CNT_SHARED`` without reset, ``top_dedup_rnti``) and m203 (an
-       uplink byte read from an unwritten queue word, ``top_uci_mix``), which
-       an RTL assertion and the uplink sink caught before
+       ``top_review_expiry_job``, and ``top_review_expiry_job_fast`` in a
+       run of the mutant against it), which the previous benches let pass,
+       and m201 (``CNT_SHARED`` without reset, ``top_dedup_rnti``) and m203
+       (an uplink byte read from an unwritten queue word, ``top_uci_mix``),
+       which an RTL assertion and the uplink sink caught before
    * - G2
      - ``tb_gls_reset`` formatted four messages with ``$sformatf`` in every
        cycle, also with the valid low.

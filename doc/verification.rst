@@ -62,7 +62,8 @@ keep captured outputs in four-state variables. The bus models and benches
 also fail on an unknown valid or ready. Three deliberate test bugs of
 ``dv/mutants/mutants.tsv`` leave a value unknown after reset: m201 a
 register read field (``top_dedup_rnti``), m202 the counts of a ``slot_done``
-record (``top_review_expiry_job``) and m203 an uplink byte
+record (``top_review_expiry_job``, and ``top_review_expiry_job_fast`` in a
+run of the mutant against it) and m203 an uplink byte
 (``top_uci_mix``). The benches before this rule let m202 pass. They caught
 m201 only through the RTL's own read-data assertion (``a_known_read`` in
 ``rsl_host_regs``), which the gate-level test does not have, and m203
@@ -413,7 +414,7 @@ reads, which gives three error points.
    * - ``node_end_queue_busy``
      - ``rsl_sc_node_seq``
      - a fast node's last split is back while the CRC unit's queue still holds the hand-off of the node before
-     - ``node_seq_unit`` only (not hit in the engine)
+     - ``node_seq_unit`` only. It cannot occur in the engine (SC tree engine page, CRC unit), which asserts that every hand-off is taken when offered, and ``engine_fast_queue`` and ``engine_fast_queue_reduced`` come closest.
    * - ``abort_in_rate_recovery``, ``abort_in_constructor``, ``abort_in_engine``
      - ``rsl_rate_recover``, ``rsl_code_construct``, ``rsl_sc_engine``
      - an abort drops a partly filled buffer, a build or queued start, and a running frame
@@ -683,6 +684,16 @@ changes.
    * - ``engine_fast_reduced``
      - ``engine/fast_reduced.txt``
      - the reduced build (list of four, N up to 128)
+   * - ``engine_fast_queue``
+     - ``engine/fast_queue.txt``
+     - codes whose walk reaches another fast node within four tree
+       operations of a rate-1 or SPC node of 16 LLRs, with no leaf pair
+       between, two noisy decodes of each in pairs, and aborts 1 to 150
+       cycles after loading
+   * - ``engine_fast_queue_reduced``
+     - ``engine/fast_queue_reduced.txt``
+     - the same in the reduced build, where a rate-1 node of 16 LLRs makes
+       three splits, with aborts 1 to 100 cycles after loading
    * - ``core_fast``
      - ``core/fast.txt``
      - fast decodes through the whole core, with standard decodes between
@@ -696,6 +707,24 @@ changes.
 The abort and clear delays were chosen from the plan's timing of a
 fast-mode decode before the engine decoded fast nodes, and were not tuned
 afterwards. Every fast test passes.
+
+The two queue tests were meant to hit ``node_end_queue_busy`` above the
+unit, with a node that ends while its frame's CRC queue still holds the node
+before. The point cannot be reached there, because the queue is through with
+a node and the leaf bits behind it before the frame's next node can end
+(SC tree engine page, CRC unit), so the tests instead run the codes that
+come closest and rely on the engine's assertions that every hand-off finds
+its queue free and is taken in the cycle it is offered. Each test prints,
+per frame, its node hand-offs and the fewest cycles its queue was free
+before one: 11 in ``engine_fast_queue`` and 5 in
+``engine_fast_queue_reduced``, with no cycle held, in the simulator and in
+Verilator. Their abort windows were set from the short decodes of these
+codes so that at least 12 of the 24 aborts hit a decode (22 and 23 do in the
+simulator, 23 and 24 in Verilator). ``make coverage TEST_ONLY='engine_fast_queue
+engine_fast_queue_reduced node_seq_unit'`` reports the point hit by
+``node_seq_unit`` alone. Of the engine's other fast-node points, both queue
+tests hit all but the repetition nodes of stages 4 to 8. Only
+``engine_fast_queue`` reaches stages 4 and 5, and neither reaches 6 to 8.
 
 In the run of ``engine_fast_codes_standard`` with two decodes in flight, one
 decode (A = 1, E = 25) used to get no outcome. The testbench had written it
@@ -720,6 +749,11 @@ test with ``_standard`` appended: the three cycle targets,
 ``top_dci_levels``, the soak's first seed and the two expiry cases of the
 release review. Their case files are the release 1.0 cases under a new
 name, and ``level16_standard.txt`` has one ``measure`` step more.
+The two expiry cases were tuned for the standard decoder, and in fast mode
+``top_review_expiry_outcome`` gives no ``late`` record and
+``top_review_expiry_job`` gives 3 instead of 8. Each therefore has a fast
+version with its own deadlines, ``top_review_expiry_job_fast`` and
+``top_review_expiry_outcome_fast`` (below).
 
 Each fast target test runs its slot a second time after clearing the bit
 between the slots, with the same LLRs and descriptors under another slot
@@ -792,6 +826,24 @@ measure the same standard figures in their second run.
        termination on and once off. All records are ``nodci``, and the
        mean of their cycles fields must be lower with early termination
        (417 against 586 cycles in our run).
+   * - ``top_review_expiry_job_fast``
+     - three slots, each with four level-16 decodes (A = 140), two more
+       than the engine's frames hold, with deadlines of 800, 1,250 and
+       1,600 cycles, then a slot without a deadline. The
+       first slot expires before any outcome and before its fourth decode
+       starts, the others early and late in their third and fourth decodes.
+       Every record has one expected status, which gives 8 ``late``
+       records as ``top_review_expiry_job_standard`` has in the standard
+       mode, and ``latestarted`` asks for 7 from started decodes.
+   * - ``top_review_expiry_outcome_fast``
+     - candidates X and Y share a decode (AL 1, A = 60), Z has its own
+       (AL 1, A = 21), and the deadlines are offsets from a calibration
+       slot's record of Z (482 cycles after the ring write in our run).
+       Offsets of -400 to -75 expect ``late`` for all three, -55 to -20,
+       cycle by cycle, allow ``ok`` and ``late``, and -5 to 200 expect
+       ``ok``. X and Y must get the same status in every slot
+       (``samestatus``), and ``latestarted`` asks for the 18 ``late``
+       records of the first six slots from started decodes.
 
 In ``top_fast_crc_fail`` the first CRC bit in decoding order lies inside a
 node that fast mode decodes whole. The generator keeps a candidate only
@@ -817,6 +869,43 @@ node's last leaf.
    * - 2, 100
      - 125
      - rate-1, leaves 112 to 127
+
+The slot model has no timing, so we chose the deadlines of the two fast
+expiry cases from sweeps in the simulator. For the job case we swept the
+deadline from 700 to 2,000 cycles in steps of 50. A slot's records came
+972, 1,093, 1,760 and 1,889 cycles after the ring write, the fourth decode
+started after 963 cycles, and a deadline of D gave its first ``late``
+record D + 29 cycles after the write. The outcomes changed between the
+deadlines of 900 and 950, 1,050 and 1,100, 1,700 and 1,750, and 1,850 and
+1,900, so each deadline of the case is at least 100 cycles from a change.
+
+For the outcome case we swept offsets from -200 to 4 in steps of 6 with
+the release 1.0 sizes (A = 20 for all three), where the two outcomes lay
+about 90 cycles apart. We then tried other sizes for X, Y and Z until the
+outcome of Z followed that of X and Y closely, and swept the chosen sizes
+cycle by cycle from -60 to -15. The decode of X and Y counts from an
+offset of -39 and that of Z from -34, so at offsets -39 to -35 X and Y get
+``ok`` and Z ``late``, and at -39 and -38 Z's ``late`` record is written
+before X's ``ok``. The two decodes start about 430 cycles before the
+calibrated record, so the offsets from -400 to -75 expire in the middle of
+both.
+
+The model allows ``ok`` and ``late`` for every candidate of a slot whose
+deadline races its decodes. Where the expiry is far from every outcome,
+the generator keeps only the status that the sweep gives
+(``keep_status``), at least 29 cycles from the nearest change in the
+outcome case and 100 cycles in the job case. A wrong deadline decision in
+those slots fails the case, and so will a change of the decoder's timing
+by more than that margin, after which the deadlines must be chosen again.
+We changed the status of one expected record in scratch copies, ``late``
+to ``ok`` and ``ok`` to ``late`` in each case, and each of the four copies
+failed on that record. A copy whose ``samestatus`` step paired X with Z at
+offset -37 failed too.
+
+Both cases pass in the simulator and in Verilator with the same counts:
+8 ``late`` records in the job case, 7 of them from started decodes, and 71
+``late`` and 70 ``ok`` records in the outcome case, every ``late`` one from
+a started decode. ``make coverage`` was not run on them.
 
 Every top-level test passes in fast mode, ``top_fast_toggle`` and
 ``top_soak_seed13`` included. The seed-13 soak ends its third epoch with a
