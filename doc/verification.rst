@@ -69,6 +69,47 @@ m201 only through the RTL's own read-data assertion (``a_known_read`` in
 ``rsl_host_regs``), which the gate-level test does not have, and m203
 through the uplink sink, which already tested ``$isunknown``.
 
+Test runs
+---------
+
+``dv/run_tests.py`` runs the list for ``make test`` and ``make coverage``,
+and ``make mutants`` uses its pool too. The pool keeps ``JOBS`` slots busy
+and starts the longest work first. Every run writes the seconds of each
+test, build and pytest case to ``times.tsv`` in its output folder, and the
+next run orders its work by them. Work without a time counts as 60 s, so a
+fresh clone runs the list in its own order, with the pytest parts ahead.
+Coverage and mutants fall back on the times of ``make test``
+(``build/tests/default/times.tsv``), which in CI come from the test stage
+that ran just before. The order decides only when work starts, never what
+runs or how a result is judged.
+
+A Verilator build is a task of its own, and its tests become ready when it
+ends, so no slot waits on another test's build. A build ranks by its own
+time plus that of its longest test, which in CI puts ``tb_top`` first. In
+coverage a build runs ``COVERAGE_BUILD_JOBS`` compiler jobs (half of
+``JOBS``) but holds only ``COVERAGE_BUILD_SLOTS`` slots (a quarter), because
+much of a build is single-threaded verilation and linking. At most twice
+``JOBS`` compilers then run at once, which bounds the memory, as one
+compiler can take over 1 GB.
+
+The model's pytest suite is collected once and runs as one pytest process
+per test file, in the same pool as the simulations. A file whose cases took
+more than 120 s in the last run is split into several processes by those
+times. Each part is given its node ids and must report every one of them,
+so a case is counted exactly once. A part that times out (1,200 s), exits
+with a code other than 0 or 1, or reports fewer cases than it was given
+fails, and its unreported cases count as failed. With two jobs, at a load
+average of about 15 to 25, the suite took 140 s as one process, 103 s in 13
+parts without earlier times and 80 s in 13 parts ordered by the times of
+the run before, and each run counted the same 142 passed cases.
+
+``make mutants`` runs every mutant beside the baselines of the catching
+tests, and a mutant counts only when its baseline passed, as before. Six
+mutants with their five baselines, ordered by the CI run's test times,
+took 278 s instead of 304 s with two jobs, because a mutant no longer waits
+for the slowest baseline. The load average went from 18 to 41 during the
+old run and from 41 to 31 during the new one.
+
 Invariants
 ----------
 
@@ -623,8 +664,22 @@ The full run took 30 minutes of wall time on a shared 8-core machine, with two
 tests at a time and four compile jobs per build. Most of it goes into the
 C++ compilation of the Verilator builds of ``tb_top``, ``tb_core`` and
 ``tb_engine``. The longest tests are ``top_deadline`` and
-``top_slot48_et`` at one to two minutes. CI runs every build and test in
-parallel on eight cores, and the target has not yet been timed there.
+``top_slot48_et`` at one to two minutes.
+
+In the clean-clone CI run of this release (eight jobs, a load average of up
+to 50) the target took 26.3 minutes, and its builds took about 2,500 s
+between them. They ran mostly one at a time, because a worker that picked
+a test whose build was under way waited for that build. With builds as
+tasks of their own (Test runs), ten unit benches and their 23 tests took
+317 s instead of 1,276 s, with two workers and two compiler jobs a build in
+both runs. The old runner built them one after another while the second
+worker waited, and the new one built two at a time. The load average fell
+from about 50 to about 20 during the second run, which accounts for about
+half of the gain, as each build there took about half as long. The whole
+target has not been timed with the new runner. Replaying the CI run's own
+build and test times through the new order, with two slots a build, gives
+about 13 minutes at eight jobs, if each build with four compiler jobs takes
+as long as it took there with eight.
 
 Fast-node cases
 ---------------
