@@ -372,8 +372,8 @@ def main():
     parser.add_argument("--pytest", nargs="*", default=[], help="folders for pytest")
     parser.add_argument("--pytest-split", type=float, default=120.0,
                         help="seconds of a test file above which its cases run in several parts")
-    parser.add_argument("--times-from", default="",
-                        help="times of another run, for what the times of --out lack")
+    parser.add_argument("--times-from", action="append", default=[],
+                        help="times of another run, for what the times of --out lack; the first given wins")
     parser.add_argument("--cwd", default=str(ROOT))
     args = parser.parse_args()
 
@@ -394,7 +394,7 @@ def main():
     passed = failed = known_failed = 0
     times_path = Path(args.out) / TIMES_FILE
     own_times = read_times(times_path)
-    times = read_times(times_path, args.times_from)
+    times = read_times(times_path, *args.times_from)
     runner = Runner(args)
     tasks = []
 
