@@ -443,9 +443,11 @@ module rsl_host
   assert property (@(posedge i_clk) !i_rst_n |=> !o_axi_arvalid && !o_axi_awvalid && !o_axi_wvalid)
   else $error("rsl_host: AXI request in the cycle after reset");
 
+  // A reset of one edge is seen released by the disable, so these checks
+  // start only in a cycle sampled out of reset
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axi_arvalid && !i_axi_arready |=>
+      i_rst_n && o_axi_arvalid && !i_axi_arready |=>
       o_axi_arvalid && $stable(
       {o_axi_arid, o_axi_araddr, o_axi_arlen, o_axi_arsize, o_axi_arburst, o_axi_arcache, o_axi_arprot}
   ))
@@ -483,7 +485,7 @@ module rsl_host
 
   a_pay_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
-      o_pay_valid && !i_pay_ready |=> o_pay_valid && $stable(
+      i_rst_n && o_pay_valid && !i_pay_ready |=> o_pay_valid && $stable(
       {o_pay_data, o_pay_last, o_pay_error}
   ))
   else $error("rsl_host: payload beat changed while waiting");

@@ -454,10 +454,12 @@ module rsl_host_regs
   ))
   else $error("rsl_host_regs: unknown APB control");
 
-  // PREADY is low only in the cycle after reset, so an access waits at most one cycle
+  // PREADY is low only in the cycle after reset, so an access waits at most one
+  // cycle. An access held through the last reset edge is not counted, as there
+  // the disable sees the reset released and PREADY is still low.
   a_access_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_apb_psel && i_apb_penable && !o_apb_pready |=> o_apb_pready)
+      i_rst_n && i_apb_psel && i_apb_penable && !o_apb_pready |=> o_apb_pready)
   else $error("rsl_host_regs: access held for more than one cycle");
 
   a_known_read :

@@ -166,16 +166,18 @@ module rsl_host_res_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> outstanding_r != '0)
   else $error("rsl_host_res_writer: write response with no record outstanding");
 
+  // A reset of one edge is seen released by the disable, so these checks
+  // start only in a cycle sampled out of reset
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      aw_valid_r && !i_aw_ready |=> aw_valid_r && $stable(
+      i_rst_n && aw_valid_r && !i_aw_ready |=> aw_valid_r && $stable(
       aw_addr_r
   ))
   else $error("rsl_host_res_writer: address changed while waiting");
 
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      w_valid_r && !i_w_ready |=> w_valid_r && $stable(
+      i_rst_n && w_valid_r && !i_w_ready |=> w_valid_r && $stable(
       {o_w_data, o_w_last}
   ))
   else $error("rsl_host_res_writer: write data changed while waiting");

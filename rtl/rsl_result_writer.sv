@@ -521,9 +521,11 @@ module rsl_result_writer
 
   // Assertions
 `ifndef SYNTHESIS
+  // A reset of one edge is seen released by the disable, so this check
+  // starts only in a cycle sampled out of reset
   a_rec_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (o_rec_valid && !i_rec_ready) |=> (o_rec_valid && $stable(
+      (i_rst_n && o_rec_valid && !i_rec_ready) |=> (o_rec_valid && $stable(
       o_rec
   )))
   else $error("rsl_result_writer: record changed while waiting");

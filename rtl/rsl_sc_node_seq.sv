@@ -475,9 +475,11 @@ module rsl_sc_node_seq
   a_sort_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) split_done |=> !i_sort_valid);
 
+  // A reset of one edge is seen released by the disable, so this check
+  // starts only in a cycle sampled out of reset
   a_crc_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-                   (o_crc_valid && !i_crc_ready) |=> o_crc_valid && $stable(
+                   (i_rst_n && o_crc_valid && !i_crc_ready) |=> o_crc_valid && $stable(
       {o_crc_index, o_crc_count, o_crc_u, o_crc_map, o_crc_active}
   ));
 

@@ -673,9 +673,12 @@ module rsl_seq_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_commit |-> !o_full)
   else $error("rsl_seq_table: commit into a full table");
 
+  // A reset of one edge is seen released by the disable, so this check
+  // starts only in a cycle sampled out of reset
   a_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (o_job_valid && !i_job_ready && !i_expire[o_job.tag.slot_ctx]) |=> (o_job_valid && $stable(
+      (i_rst_n && o_job_valid && !i_job_ready && !i_expire[o_job.tag.slot_ctx]) |=>
+      (o_job_valid && $stable(
       o_job
   )))
   else $error("rsl_seq_table: job changed while waiting");

@@ -650,9 +650,11 @@ module rsl_slot_seq
       (admit_state_r != ADMIT_IDLE) |-> (i_desc == desc_r))
   else $error("rsl_slot_seq: descriptor changed while it was checked");
 
+  // A reset of one edge is seen released by the disable, so these checks
+  // start only in a cycle sampled out of reset
   a_stage_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (o_stage_valid && !i_stage_ready) |=> (o_stage_valid && $stable(
+      (i_rst_n && o_stage_valid && !i_stage_ready) |=> (o_stage_valid && $stable(
       o_stage
   )))
   else $error("rsl_slot_seq: staging command changed while waiting");
@@ -669,7 +671,7 @@ module rsl_slot_seq
 
   a_current_left_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (current_valid_r && (!current_valid_nxt || (current_nxt != current_r))) |=>
+      (i_rst_n && current_valid_r && (!current_valid_nxt || (current_nxt != current_r))) |=>
       closed_r[$past(
       current_r
   )])

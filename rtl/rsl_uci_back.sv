@@ -276,9 +276,11 @@ module rsl_uci_back
       packet_done |-> (finished_r < streamed_count) && (half_tag_r[packet_half] == next_packet_tag))
   else $error("rsl_uci_back: packet with tag %0h ends out of job order", half_tag_r[packet_half]);
 
+  // A reset of one edge is seen released by the disable, so this check
+  // starts only in a cycle sampled out of reset
   a_done_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || stop)
-      o_done_valid && !i_done_ready |=> o_done_valid && $stable(
+      i_rst_n && o_done_valid && !i_done_ready |=> o_done_valid && $stable(
       o_done
   ))
   else $error("rsl_uci_back: completion changed while waiting");

@@ -93,23 +93,25 @@ module rsl_uci_enc
 
   // Assertions
 `ifndef SYNTHESIS
+  // A reset of one edge is seen released by the disable, so these checks
+  // start only in a cycle sampled out of reset
   a_code_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      code_valid && !code_ready |=> code_valid && $stable(
+      i_rst_n && code_valid && !code_ready |=> code_valid && $stable(
       {code, code_bits}
   ))
   else $error("rsl_uci_enc: code changed while waiting");
 
   a_pay_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_pay_req_valid && !i_pay_req_ready |=> o_pay_req_valid && $stable(
+      i_rst_n && o_pay_req_valid && !i_pay_req_ready |=> o_pay_req_valid && $stable(
       {o_pay_req_addr, o_pay_req_beats}
   ))
   else $error("rsl_uci_enc: payload request changed while waiting");
 
   a_done_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_done_valid && !i_done_ready |=> o_done_valid && $stable(
+      i_rst_n && o_done_valid && !i_done_ready |=> o_done_valid && $stable(
       o_done
   ))
   else $error("rsl_uci_enc: completion changed while waiting");

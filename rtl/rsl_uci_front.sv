@@ -358,16 +358,18 @@ module rsl_uci_front
 
   // Assertions
 `ifndef SYNTHESIS
+  // A reset of one edge is seen released by the disable, so these checks
+  // start only in a cycle sampled out of reset
   a_pay_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_pay_req_valid && !i_pay_req_ready |=> o_pay_req_valid && $stable(
+      i_rst_n && o_pay_req_valid && !i_pay_req_ready |=> o_pay_req_valid && $stable(
       {o_pay_req_addr, o_pay_req_beats}
   ))
   else $error("rsl_uci_front: payload request changed while waiting");
 
   a_code_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_code_valid && !i_code_ready |=> o_code_valid && $stable(
+      i_rst_n && o_code_valid && !i_code_ready |=> o_code_valid && $stable(
       {o_code, o_code_bits}
   ))
   else $error("rsl_uci_front: code changed while waiting");

@@ -211,14 +211,16 @@ module rsl_uci_stream
     end
   end
 
+  // A reset of one edge is seen released by the disable, so these checks
+  // start only in a cycle sampled out of reset
   a_tvalid_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_uplink_tvalid && !i_uplink_tready |=> o_uplink_tvalid)
+      i_rst_n && o_uplink_tvalid && !i_uplink_tready |=> o_uplink_tvalid)
   else $error("rsl_uci_stream: TVALID dropped before TREADY");
 
   a_beat_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_uplink_tvalid && !i_uplink_tready |=> $stable(
+      i_rst_n && o_uplink_tvalid && !i_uplink_tready |=> $stable(
       {o_uplink_tdata, o_uplink_tuser, o_uplink_tlast}
   ))
   else $error("rsl_uci_stream: beat changed while stalled");
