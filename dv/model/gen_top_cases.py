@@ -1817,6 +1817,57 @@ def hard_reset_at_record():
     return case
 
 
+def stall_hard_reset():
+    """One-edge hard resets that meet stalled transfers: an uplink beat held by TREADY,
+    then a record write and a descriptor read held by the memory's ready signals."""
+    case = Case("stall_hard_reset", 45)
+    case.setup([(0, 64)])
+    case.knob("uplink_ready", 50)
+    jobs = [(100, 8192), (19, 2000)]
+    indices = case.ring(*uci_jobs(case, jobs, 0xE0, payload_addresses(len(jobs))))
+    case.publish(wait_admission=False)
+    case.step("waitbeats", indices[0], 400)
+    case.knob("uplink_ready", 0)
+    case.wait(30)
+    case.hard_reset(1)
+    # The sink counts the cut packet at the edge after the reset
+    case.wait(10)
+    case.step("cutcheck", 1)
+
+    # The record of a short job waits on the write channels
+    case.knob("uplink_ready", 100)
+    case.read(0x000, ID_VALUE)
+    case.setup([(0, 64)])
+    first = case.ring(*uci_jobs(case, [(12, 21)], 0xE8, payload_addresses(1, PAYLOAD_BASE + 0x3000)))
+    case.publish(wait_admission=False)
+    case.step("waituplink", first[0], 5000)
+    case.knob("axi_ready", 0)
+    case.wait(200)
+    case.hard_reset(1)
+    case.knob("axi_ready", 100)
+
+    # The descriptor read waits on the read address channel
+    case.read(0x000, ID_VALUE)
+    case.setup([(0, 64)])
+    case.knob("axi_ready", 0)
+    case.ring(*uci_jobs(case, [(19, 180)], 0xF0, payload_addresses(1, PAYLOAD_BASE + 0x3200)))
+    case.publish(wait_admission=False)
+    case.wait(30)
+    case.hard_reset(1)
+    case.knob("axi_ready", 100)
+
+    # The block works on after the resets
+    case.read(0x000, ID_VALUE)
+    case.setup([(0, 64)])
+    jobs = [(100, 500), (19, 180)]
+    indices = case.ring(*uci_jobs(case, jobs, 0xF8, payload_addresses(len(jobs), PAYLOAD_BASE + 0x3400)))
+    case.publish(wait_admission=False)
+    case.wait_record(indices[-1])
+    case.step("cutcheck", 1)
+    case.finish()
+    return case
+
+
 def soak_hard_reset(fast_nodes=True):
     """The third epoch of soak seed 13 alone from reset. It ends in a one-cycle hard reset
     in mid-traffic, and the case waits 20 cycles after it."""
@@ -2879,6 +2930,7 @@ CASES = {
     "review_expiry_outcome_fast": review_expiry_outcome_fast,
     "soak_13_hard_reset": soak_hard_reset,
     "hard_reset_at_record": hard_reset_at_record,
+    "stall_hard_reset": stall_hard_reset,
     "soak_13_hard_reset_standard": lambda: soak_hard_reset(fast_nodes=False),
     "fast_deadline": fast_deadline,
     "fast_pbch": fast_pbch,

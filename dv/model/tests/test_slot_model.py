@@ -393,7 +393,8 @@ def test_soft_reset_keeps_regions():
                                   "result_full", "level16", "pbch_mix", "dci_levels_uci",
                                   "level16_standard", "fast_rnti_pair", "fast_crc_fail", "fast_pbch",
                                   "review_expiry_job_fast", "review_expiry_outcome_fast",
-                                  "fast_differ", "fast_differ_standard", "hard_reset_at_record"])
+                                  "fast_differ", "fast_differ_standard", "hard_reset_at_record",
+                                  "stall_hard_reset"])
 def test_committed_top_cases_are_current(name):
     from dv.model import gen_top_cases
     committed = (gen_top_cases.OUT_DIR / f"{name}.txt").read_text()
