@@ -151,8 +151,8 @@ module rsl_fifo #(
   assert property (disable iff (!i_rst_n) pop |-> count_r != '0)
   else $error("rsl_fifo: pop while empty");
 
-  // A reset of one edge is seen released by the disable, so these checks
-  // start only in a cycle sampled out of reset
+  // A reset of one edge is seen released by the disable, so this check
+  // starts only in a cycle sampled out of reset
   a_out_valid_held :
   assert property (disable iff (!i_rst_n) i_rst_n && out_stalled |=> o_out_valid || i_clear)
   else $error("rsl_fifo: output valid dropped while stalled");
