@@ -1111,6 +1111,115 @@ the five soak tests pass in both simulators. Verilator seeds 1 to 200 of
 both seed-13 cases and 1 to 50 of the new case pass as well. No release
 review case holds a hard reset. ``make coverage`` was not run.
 
+The same false start threatens every check that begins on a waiting
+handshake and looks at the next cycle, because the reset clears the valid
+that the check expects to stay high. We went through every concurrent
+assertion of ``rtl/`` whose check reaches past the edge it starts on. The
+checks below can start on a state that a one-edge reset then clears, and
+they now also start only in a cycle sampled out of reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Checks
+   * - ``rsl_host``
+     - ``a_ar_stable``, ``a_pay_stable``
+   * - ``rsl_host_job_reader``
+     - ``a_ar_stable``, ``a_desc_stable``
+   * - ``rsl_host_regs``
+     - ``a_access_wait``
+   * - ``rsl_host_res_writer``
+     - ``a_aw_stable``, ``a_w_stable``
+   * - ``rsl_result_writer``
+     - ``a_rec_stable``
+   * - ``rsl_fifo``
+     - ``a_out_valid_held``
+   * - ``rsl_seq_table``
+     - ``a_job_stable``
+   * - ``rsl_slot_seq``
+     - ``a_stage_stable``, ``a_current_left_closed``
+   * - ``rsl_sc_node_seq``
+     - ``a_crc_hold``
+   * - ``rsl_uci_front``
+     - ``a_pay_req_stable``, ``a_code_stable``
+   * - ``rsl_uci_enc``
+     - ``a_code_stable``, ``a_pay_req_stable``, ``a_done_stable``
+   * - ``rsl_uci_back``
+     - ``a_done_stable``
+   * - ``rsl_uci_stream``
+     - ``a_tvalid_held``, ``a_beat_stable``
+
+``a_access_wait`` is a little different. PREADY is low in the cycle after
+every reset, so the check can start at the last edge of a reset of any
+length if an APB access is held through it. ``a_current_left_closed`` starts
+when the current slot changes at the reset edge, and the reset clears the
+slot's close.
+
+The other checks that reach past their first edge are left alone, because
+the state a reset leaves cannot fail them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Why the reset cannot fail it
+   * - ``a_build_bounded`` (constructor)
+     - the reset returns the build to idle, which is what the check waits for
+   * - ``a_out_data_held`` (FIFO)
+     - it needs the output valid one cycle on, and the reset clears it
+   * - ``a_lock_only_stored`` (gather stream), ``a_served_next`` (node
+       unit), ``a_flush_drops`` (node sequencer)
+     - the cleared lock, request and state are what they expect
+   * - ``a_sort_spacing`` (node sequencer)
+     - the frame's node-sort flag is reset, and it gates the sort valid
+   * - ``a_decode_counted``, ``a_decode_rnti_count`` (descriptor check)
+     - the action resets to a record, which meets both
+   * - ``a_decode_two_sizes`` (descriptor check)
+     - the candidate register has no reset and is loaded as without one
+   * - ``a_frame`` (sorter)
+     - the frame tags have no reset and follow ``i_frame`` through it
+   * - ``a_final_latency`` (CRC unit)
+     - it looks back two cycles, and the reset only lowers the final valid
+
+The three checks of the form ``!i_rst_n |=> ...`` check the reset itself
+and have no disable. Checks built on their own registers, such as
+``a_outcome_stable`` of the engine's start unit, are safe as long as those
+registers are reset, because they see the reset as the design does.
+
+``top_stall_hard_reset`` resets for one edge three times on a stalled
+transfer. The first reset comes while the sink holds TREADY low on a beat of
+an E = 8,192 packet, the second while the memory holds its write channels
+low on a ``uci_done`` record, and the third while it holds ARREADY low on a
+descriptor read. Two jobs then run to completion. On the RTL before this
+change the simulator fired ``a_tvalid_held`` of the uplink stream,
+``a_aw_stable`` and ``a_w_stable`` of the result ring writer and
+``a_ar_stable`` of the host, one at each reset. The same case on that RTL
+was not run in Verilator.
+
+Three mutants show that the guarded checks still catch a real fault. m931
+lowers the uplink stream's TVALID in a stall, m932 moves the result ring
+writer's W channel to the record's second half while the first one waits,
+and m933 drops the UCI front end's code while the back end holds it off.
+In the simulator ``uci_unit`` kills m931 and m933 and ``host_unit`` kills
+m932 (``make mutants MUTANT_IDS='m931 m932 m933'``). The logs show
+``a_tvalid_held`` of the stream firing for m931, ``a_w_stable`` of the
+writer for m932, and ``a_code_stable`` of the front end and of
+``rsl_uci_enc`` for m933. For m931 and m932 the testbenches' own checks of
+the sink and the memory fail as well. The mutants were not run in
+Verilator.
+
+After these changes the simulator passes ``top_stall_hard_reset``,
+``top_hard_reset``, ``top_hard_reset_random``, ``top_hard_reset_at_record``,
+``top_uci_hard_reset``, both seed-13 hard-reset cases, ``top_soft_reset``,
+``top_soft_reset_random``, ``top_uci_soft_reset`` and the unit tests of the
+modules touched (``fifo_unit``, ``host_unit``, ``writer_unit``,
+``node_seq_unit``, ``uci_unit`` and ``uci_resets``, each with its seeds,
+and every ``seq_*`` test), 46 tests in all, and Verilator passes the same
+46. ``make lint`` and ``make elab`` pass, and only assertion code changed.
+The engine, core and other top-level tests were not run again, and neither
+was ``make coverage``.
+
 Only the records show where a deadline met a decode. Whether an expiry in
 ``top_fast_deadline`` met a split chain is left to the cover point
 ``abort_hits_node_split``, which only ``make coverage`` measures, and that
