@@ -1205,8 +1205,8 @@ In the simulator ``uci_unit`` kills m931 and m933 and ``host_unit`` kills
 m932 (``make mutants MUTANT_IDS='m931 m932 m933'``). The logs show
 ``a_tvalid_held`` of the stream firing for m931, ``a_w_stable`` of the
 writer for m932, and ``a_code_stable`` of the front end and of
-``rsl_uci_enc`` for m933. For m931 and m932 the testbenches' own checks of
-the sink and the memory fail as well. The mutants were not run in
+``rsl_uci_enc`` for m933. In all three runs the testbenches' own checks
+of the sink or the memory fail as well. The mutants were not run in
 Verilator.
 
 After these changes the simulator passes ``top_stall_hard_reset``,
