@@ -1481,7 +1481,4 @@ hit them:
 - a soft reset with a packet in flight and a hard reset in mid-packet (three
   rounds each)
 
-The sweep tests pass. The reset tests fail and are listed in
-``dv/known_issues.list``, because ``o_job_ready`` is high while ``i_rst_n``
-is low, so the job offered through a hard reset is taken at the clock edge
-that ends the reset. Every other check of the reset rounds passes.
+The sweep tests and the reset tests pass.
