@@ -20,7 +20,10 @@ SIM ?= default
 PYTEST_DIRS ?= dv/model sw
 # Earlier seconds of each test, so that a clean clone starts the longest work first
 TEST_TIMES ?= dv/tests.times
-TEST_TIMEOUT ?= 600
+# Wall-clock limits of one test and one build. top_slot48_et has taken 572 s
+# and the top testbench's Verilator build 25 minutes on a loaded machine.
+TEST_TIMEOUT ?= 900
+TEST_BUILD_TIMEOUT ?= 3600
 TEST_ONLY ?=
 
 VERILATOR_OPTS := --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style
@@ -44,7 +47,7 @@ endif
 
 TEST_ARGS = --build '$(TEST_BUILD)' --run '$(TEST_RUN)' --fail-pattern '$(TEST_FAIL_PATTERN)' \
 	--random-init '$(TEST_RANDOM_INIT)' \
-	--jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+	--jobs $(JOBS) --timeout $(TEST_TIMEOUT) --build-timeout $(TEST_BUILD_TIMEOUT)
 
 # Synthesis
 TOP ?= rsl_dec_core
