@@ -568,11 +568,13 @@ metrics.
 
 Laid out by ``make pnr`` at the reduced size with the fast nodes, the
 engine takes 284,793 cells with its hold buffers (200,871 in release 1.0),
-routes every net with no DRC violation, and has +561.5 ps of setup and
+routes all 292,727 nets with no DRC violation, and has +561.5 ps of setup and
 +53.6 ps of hold slack at the slow corner and +763.9 ps and +16.5 ps at the
 fast one. ``make equiv`` proves the routed netlist equal to the RTL at that
-size. The layout was made before one signal of the frame's metric module
-was renamed, which changes no logic.
+size. Both were run again on the final RTL of this release. Its changes to
+the engine since the first layout are assertions, comments and two named
+wires, synthesis of the earlier and the final RTL writes the same netlist
+file, and the layout gave the same figures.
 
 Sorter and node unit ports
 --------------------------
