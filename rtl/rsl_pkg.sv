@@ -32,6 +32,11 @@ package rsl_pkg;
   localparam int PBCH_E = 864;
   localparam int PBCH_UNITS = 8;
 
+  // Adaptive list: a first pass at a list of two, a second at the full list.
+  // Outcomes and records give the list size as a number.
+  localparam int FIRST_PASS_LIST = 2;
+  localparam int LIST_FIELD_W = 4;
+
   // All-frozen node flags of stages 2 to 8, one vector per code
   localparam int FROZEN_NODE_STAGE_LO = 2;
   localparam int FROZEN_NODE_STAGE_HI = 8;
@@ -152,7 +157,10 @@ package rsl_pkg;
   } desc_kind_e;
 
   typedef struct packed {
-    logic [183:0]          reserved2;
+    logic [180:0]          reserved2;
+    logic                  adaptive_list;
+    logic                  fast_nodes;
+    logic                  mode_valid;
     logic [REGIONS-1:0]    region_mask;
     logic [DEADLINE_W-1:0] deadline;
     logic [SLOT_W-1:0]     slot;
@@ -239,7 +247,8 @@ package rsl_pkg;
   typedef struct packed {
     logic [PAYLOAD_FIELD_W-1:0] payload;
     logic [CYCLES_W-1:0]        cycles;
-    logic [4:0]                 reserved1;
+    logic [LIST_FIELD_W-1:0]    list_size;
+    logic                       adaptive_list;
     logic                       fast_nodes;
     logic [PM_W-1:0]            metric;
     logic [A_W-1:0]             a;
@@ -257,7 +266,8 @@ package rsl_pkg;
     logic [7:0]              late_count;
     logic [7:0]              nodci_count;
     logic [7:0]              ok_count;
-    logic [14:0]             reserved1;
+    logic [13:0]             reserved1;
+    logic                    adaptive_list;
     logic                    fast_nodes;
     logic [RING_INDEX_W-1:0] ring_index;
     logic [SLOT_W-1:0]       slot;
@@ -299,6 +309,7 @@ package rsl_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_SHARED  = 12'h104;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_LATE    = 12'h108;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_DROPPED = 12'h10C;
+  localparam logic [APB_ADDR_W-1:0] REG_CNT_SECOND  = 12'h110;
 
   localparam logic [31:0] RSL_ID_VALUE = 32'h5253_4C01;
 
@@ -307,6 +318,7 @@ package rsl_pkg;
   localparam int CTRL_EARLY_TERM = 1;
   localparam int CTRL_SOFT_RESET = 2;
   localparam int CTRL_FAST_NODES = 3;
+  localparam int CTRL_ADAPTIVE_LIST = 4;
 
   // Status bits
   localparam int STATUS_BUSY = 0;
@@ -357,6 +369,7 @@ package rsl_pkg;
     logic [RNTI_SLOTS-1:0][RNTI_W-1:0] rnti;
     logic                              early_term;
     logic                              fast_nodes;
+    logic                              adaptive_list;
   } dec_job_t;
 
   typedef enum logic [1:0] {
@@ -372,6 +385,7 @@ package rsl_pkg;
     logic [RNTI_SLOTS-1:0] ok_mask;
     logic [PM_W-1:0]       metric;
     logic                  early_stop;
+    logic [LIST_FIELD_W-1:0] list_size;
     logic [A_MAX-1:0]      payload;
   } dec_outcome_t;
 

@@ -14,6 +14,7 @@ module rsl_sc_frame
   import rsl_pkg::node_type_e, rsl_pkg::NODE_REP, rsl_pkg::NODE_RATE1, rsl_pkg::NODE_SPC;
   import rsl_pkg::code_tables_t, rsl_pkg::dec_job_t, rsl_pkg::dec_outcome_t, rsl_pkg::dec_tag_t;
   import rsl_pkg::OUTCOME_ERROR, rsl_pkg::OUTCOME_NODCI, rsl_pkg::OUTCOME_OK;
+  import rsl_pkg::LIST_FIELD_W;
 #(
     parameter int PENALTY_W = 15,
     parameter int ET_DELAY = 1,
@@ -615,6 +616,7 @@ module rsl_sc_frame
       outcome_r        <= '0;
       outcome_r.tag    <= i_job.tag;
       outcome_r.status <= i_tables.error ? OUTCOME_ERROR : OUTCOME_NODCI;
+      outcome_r.list_size <= LIST_FIELD_W'(LIST_SIZE);
     end else if (et_stop) begin
       outcome_r.status     <= OUTCOME_NODCI;
       outcome_r.ok_mask    <= '0;
