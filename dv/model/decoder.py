@@ -1,6 +1,6 @@
 """CRC-aided list decoder: the bit-exact fixed-point core and its floating-point peer."""
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -9,6 +9,7 @@ from .polar import DCI, DL_CRC, PBCH, PUNCTURING, REPETITION, downlink_code
 from .tables import CRC_POLY
 
 LIST_SIZE = 8
+FIRST_PASS_LIST = 2
 LLR_MAX = 127
 METRIC_MAX = 1023
 FLOAT_SHORTENED = 1.0e6
@@ -28,6 +29,9 @@ class Outcome:
     et_leaf: int = -1
     error: bool = False
     trace: list = field(default=None, repr=False)
+    list_size: int = LIST_SIZE
+    second_pass: bool = False
+    first_pass: "Outcome" = field(default=None, repr=False)
 
     @property
     def status(self):
@@ -488,27 +492,86 @@ class ListDecoder:
         return result
 
 
-def decode_batch(e, A, E, kind, rntis, et=False, fixed=True, exact=False, list_size=LIST_SIZE, fast=False):
-    """Decode a batch of received sequences e (frames, E) of one code."""
+def merge_passes(first, second, failed, list_size):
+    """Outcome arrays of an adaptive decode from its first pass and the second pass of the failed frames."""
+    batch, K = first["bits"].shape[0], first["bits"].shape[2]
+    bits = np.zeros((batch, list_size, K), dtype=np.int8)
+    bits[:, :FIRST_PASS_LIST] = first["bits"]
+    metrics = np.zeros((batch, list_size), dtype=first["metrics"].dtype)
+    metrics[:, :FIRST_PASS_LIST] = first["metrics"]
+    result = {
+        "bits": bits,
+        "metrics": metrics,
+        "winner": first["winner"].copy(),
+        "ok_mask": first["ok_mask"].copy(),
+        "metric": first["metric"].copy(),
+        "payload": first["payload"].copy(),
+        "et_leaf": np.full(batch, -1, dtype=np.int64),
+        "list_size": np.where(failed, list_size, FIRST_PASS_LIST),
+        "second_pass": failed.copy(),
+        "first_et_leaf": first["et_leaf"].copy(),
+    }
+    if second is not None:
+        for key in ("bits", "metrics", "winner", "ok_mask", "metric", "payload", "et_leaf"):
+            result[key][failed] = second[key]
+    return result
+
+
+def decode_batch(e, A, E, kind, rntis, et=False, fixed=True, exact=False, list_size=LIST_SIZE, fast=False,
+                 adaptive=False):
+    """Decode a batch of received sequences e (frames, E) of one code.
+
+    With adaptive=True every frame is decoded first with a list of two, and
+    the frames whose first pass has no alive path at its end are decoded
+    again with list_size. The result then also holds list_size, second_pass
+    and first_et_leaf (where the first pass stopped, -1 if it passed).
+    """
     code = downlink_code(A, E)
     e = np.atleast_2d(np.asarray(e))
     if not code.usable:
         return code, None
     d = recover_fixed(e, code) if fixed else recover_float(e, code)
-    decoder = ListDecoder(code, A, kind, rntis, list_size=list_size, fixed=fixed, exact=exact, fast=fast)
-    result = decoder.run(d)
-    if not et:
-        result["et_leaf"] = np.full(e.shape[0], -1, dtype=np.int64)
-    return code, result
+    batch = e.shape[0]
+    if not adaptive:
+        decoder = ListDecoder(code, A, kind, rntis, list_size=list_size, fixed=fixed, exact=exact, fast=fast)
+        result = decoder.run(d)
+        if not et:
+            result["et_leaf"] = np.full(batch, -1, dtype=np.int64)
+        result["list_size"] = np.full(batch, list_size, dtype=np.int64)
+        result["second_pass"] = np.zeros(batch, dtype=bool)
+        return code, result
+
+    first = ListDecoder(code, A, kind, rntis, list_size=FIRST_PASS_LIST, fixed=fixed, exact=exact,
+                        fast=fast).run(d)
+    failed = first["winner"] < 0
+    second = None
+    if failed.any():
+        decoder = ListDecoder(code, A, kind, rntis, list_size=list_size, fixed=fixed, exact=exact, fast=fast)
+        second = decoder.run(d[failed])
+        if not et:
+            second["et_leaf"] = np.full(int(failed.sum()), -1, dtype=np.int64)
+    return code, merge_passes(first, second, failed, list_size)
 
 
-def decode(llrs, A, E, kind, rntis, et=False, trace=False, fast=False):
+def pass_outcome(code, A, E, result, trace):
+    outcome = Outcome(A=A, E=E, N=code.N)
+    outcome.ok_mask = int(result["ok_mask"][0])
+    outcome.metric = int(result["metric"][0])
+    outcome.winner = int(result["winner"][0])
+    outcome.payload = result["payload"][0].astype(np.int64)
+    outcome.et_leaf = int(result["et_leaf"][0])
+    outcome.trace = trace
+    return outcome
+
+
+def decode(llrs, A, E, kind, rntis, et=False, trace=False, fast=False, adaptive=False, list_size=LIST_SIZE):
     """Bit-exact decode of one candidate.
 
     llrs holds e(0) to e(E-1) as they reach rate recovery (-31 to 31, or -62
     to 62 for a linked decode), kind is DCI or PBCH, rntis lists up to four
-    RNTI slots (ignored for PBCH), and fast selects the fast-node mode
-    (CTRL.FAST_NODES of the decode's slot).
+    RNTI slots (ignored for PBCH), fast selects the fast-node mode
+    (CTRL.FAST_NODES of the decode's slot), adaptive the adaptive list
+    (CTRL.ADAPTIVE_LIST), and list_size the engine's list.
     """
     llrs = np.asarray(llrs, dtype=np.int64)
     if llrs.shape != (E,):
@@ -517,17 +580,29 @@ def decode(llrs, A, E, kind, rntis, et=False, trace=False, fast=False):
         raise ValueError("LLR out of range")
     if kind == DCI and not 1 <= len(rntis) <= MAX_RNTI_SLOTS:
         raise ValueError("one to four RNTI slots")
+    if adaptive and list_size < FIRST_PASS_LIST:
+        raise ValueError("adaptive decoding needs a list of two or more")
     code = downlink_code(A, E)
-    outcome = Outcome(A=A, E=E, N=code.N, payload=np.zeros(A, dtype=np.int64))
+    outcome = Outcome(A=A, E=E, N=code.N, payload=np.zeros(A, dtype=np.int64), list_size=list_size)
     if not code.usable:
         outcome.error = True
         return outcome
-    decoder = ListDecoder(code, A, kind, rntis, fast=fast)
-    result = decoder.run(recover_fixed(llrs[None, :], code), trace=trace)
-    outcome.ok_mask = int(result["ok_mask"][0])
-    outcome.metric = int(result["metric"][0])
-    outcome.winner = int(result["winner"][0])
-    outcome.payload = result["payload"][0].astype(np.int64)
-    outcome.et_leaf = int(result["et_leaf"][0]) if et else -1
-    outcome.trace = decoder.trace
+    d = recover_fixed(llrs[None, :], code)
+
+    # First pass at a list of two, always stopped early
+    first = None
+    if adaptive:
+        decoder = ListDecoder(code, A, kind, rntis, list_size=FIRST_PASS_LIST, fast=fast)
+        first = pass_outcome(code, A, E, decoder.run(d, trace=trace), decoder.trace)
+        first.list_size = FIRST_PASS_LIST
+        if first.winner >= 0:
+            return replace(first, et_leaf=-1, first_pass=first)
+
+    decoder = ListDecoder(code, A, kind, rntis, list_size=list_size, fast=fast)
+    outcome = pass_outcome(code, A, E, decoder.run(d, trace=trace), decoder.trace)
+    if not et:
+        outcome.et_leaf = -1
+    outcome.list_size = list_size
+    outcome.second_pass = adaptive
+    outcome.first_pass = first
     return outcome
