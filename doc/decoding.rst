@@ -377,3 +377,84 @@ In split 3 the candidates of value 4 are 2q + 1 of path 0 and the keeps of
 paths 4, 5 and 6, which rank in that index order. Split 4 keeps every path
 as it is. The winner of the list, if it passes the CRC, is path 0 with
 β = 0 1 0 0, whose u bits 1, 1, 0, 0 are applied to its CRC in that order.
+
+Adaptive list
+-------------
+
+In adaptive mode a decode is first run with a list of two, and it is run
+again with the full list only when that first pass ends with no path alive
+for any RNTI slot. Every rule above holds in both passes, except for the
+list size of the first pass and its early stop. The full list L is the
+engine's list, eight (four in a reduced build), and the first pass has a
+list of two in every build. Adaptive mode combines with either fast-node
+setting, so there are four modes.
+
+Mode
+~~~~
+
+``CTRL.ADAPTIVE_LIST`` selects the mode, or the mode bits of a
+``slot_open`` whose mode-valid bit is set. Like the fast-node bit it is
+latched into the slot at its admission and travels with every decode of the
+slot (``dec_job_t.adaptive_list``), and the slot's result and ``slot_done``
+records carry it. With the mode off, metrics and outcomes are those of the
+sections above, and every outcome gives a list size of L.
+
+First pass
+~~~~~~~~~~
+
+The first pass starts as any decode, with path 0 active at metric 0, and
+follows the rules above with a list limit of two:
+
+- A sort keeps survivors 0 and 1 only, ranked as usual, so it keeps
+  min(2, 2A) candidates of A active paths. Every other survivor is
+  inactive. Only paths 0 and 1 ever become active.
+- Frozen leaves, rate-0 nodes and the SPC parity update act on the active
+  paths as usual.
+- In fast mode the node rules use L = 2. A repetition node makes its one
+  sort, a rate-1 node makes T = min(1, Nv) = 1 split (position i_1), and an
+  SPC node makes T - 1 = 1 split (t = 2, flipping i_2 and i_1).
+
+The first pass checks the alive bits at the points of the section "Early
+termination" (in fast mode, those of "Early termination and the winner")
+and stops as soon as no active path is alive for any RNTI slot, whatever
+``CTRL.EARLY_TERM`` says. Such a pass would reach its end with no alive
+path and lead to the second pass anyway, so the stop changes the cycle
+count only.
+
+If the first pass reaches its end with a winner by the rule of the section
+"CRC, RNTI and the winner", that winner is the decode's outcome, with a
+list size of 2. Note that a winner exists exactly when an active path is
+alive for at least one RNTI slot, and that it then has ``ok`` for at least
+one slot.
+
+Second pass
+~~~~~~~~~~~
+
+A first pass that stops, or ends without an alive path, gives no outcome.
+The frame restarts instead and decodes the same mother-code LLRs with the
+same code tables and a list of L, from the start state of every decode:
+path 0 active at metric 0, the CRC accumulator at 0 and all alive bits set.
+Nothing of the first pass carries over. The second pass is an ordinary
+decode, stopped early only when ``CTRL.EARLY_TERM`` is set, and its
+outcome (``ok`` or ``nodci``) is the decode's, with a list size of L. The
+second pass therefore gives exactly the outcome of a decode of the same
+LLRs outside adaptive mode.
+
+A decode answered with ``error`` runs neither pass, and its list size is L.
+
+Example: a first-pass node
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Take the rate-1 node of the example above in a first pass, path 0 at
+metric 0 with α = (+6, -3, +1, +4) and path 1 at metric 2 with
+α = (-5, +2, +2, -7). Its one split has candidates 0 to 3 of values 0, 1,
+2 and 4, since path 0 flips position 2 at cost 1 and path 1 flips
+position 1 at cost 2. Candidates 0 and 1 survive, both from path 0, so the
+node ends with path 0 (β = 0 1 0 0, metric 0) and path 1 (β = 0 1 1 0,
+metric 1), and the old path 1 is gone.
+
+The SPC node of the earlier example behaves the same way. The parity
+update leaves path 0 with β = 0 1 0 1 at metric 0 and path 1 at metric 2.
+The one split (t = 2) offers 0, 1, 2 and 7, and the survivors are path 0
+(β = 0 1 0 1, metric 0) and path 0 with positions 1 and 3 flipped
+(β = 0 0 0 0, metric 1).
