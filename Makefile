@@ -128,7 +128,7 @@ coverage:
 
 # The long error-rate comparison quoted in the README, outside CI
 fer:
-	$(PYTHON) -m dv.model.fer --frames 20000 --noise-frames 20000 --agreement --configs 4:39,4:57,8:39,8:57 --jobs $(JOBS)
+	$(PYTHON) -m dv.model.fer --frames 20000 --noise-frames 20000 --agreement --adaptive --configs 4:39,4:57,8:39,8:57 --jobs $(JOBS)
 
 synth:
 	mkdir -p $(SYNTH_DIR)

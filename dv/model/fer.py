@@ -1,4 +1,4 @@
-"""Frame error rate of the fixed-point decoder, in both modes, against the floating-point list-8 peer."""
+"""Frame error rate of the fixed-point decoder, in every mode, against the floating-point list-8 peer."""
 
 import argparse
 import multiprocessing
@@ -54,17 +54,32 @@ def same_outcome(first, second):
     return (first["ok_mask"] == second["ok_mask"]) & (first["payload"] == second["payload"]).all(axis=1)
 
 
+# Columns of the counts of one Es/N0 point
+FIXED, FLOAT, FAST, EXACT, FLOAT_FAST, AGREE = range(6)
+ADAPTIVE, ADAPTIVE_FAST, FLOAT_ADAPTIVE = range(6, 9)
+FIRST_PASS = {ADAPTIVE: 9, ADAPTIVE_FAST: 10, FLOAT_ADAPTIVE: 11}
+COLUMNS = 12
+
+
+def adaptive_counts(counts, column, result, payloads):
+    counts[column] += frame_errors(result, payloads).sum()
+    counts[FIRST_PASS[column]] += (~result["second_pass"]).sum()
+
+
 def chunk_counts(task):
     """Errors of each decoder on one batch of frames, and how often the float fast rules agree with float list-8.
 
     counts holds the errors of the fixed decoder, the float peer, the fixed
     decoder in fast mode, the exact-LLR float decoder and the float fast
     rules, then the frames on which the float fast rules and the float peer
-    report the same outcome and payload.
+    report the same outcome and payload. With adaptive set it goes on with
+    the errors of the adaptive fixed decoder in the standard and the fast
+    mode and of the adaptive float decoder, and then the frames each of these
+    three decided in its first pass.
     """
-    A, E, esn0, size, seed, exact, agreement = task
+    A, E, esn0, size, seed, exact, agreement, adaptive = task
     rng = np.random.default_rng(seed)
-    counts = np.zeros(6, dtype=np.int64)
+    counts = np.zeros(COLUMNS, dtype=np.int64)
     payloads = rng.integers(0, 2, (size, A))
     bits = np.stack([encode_dci(p, RNTI, E) for p in payloads])
     soft = qpsk_soft(bits, esn0, rng)
@@ -81,19 +96,41 @@ def chunk_counts(task):
         _, quick_float = decode_batch(soft, A, E, DCI, [RNTI], fixed=False, fast=True)
         counts[4] += frame_errors(quick_float, payloads).sum()
         counts[5] += same_outcome(quick_float, floating).sum()
+    if adaptive:
+        _, result = decode_batch(quantise(soft), A, E, DCI, [RNTI], adaptive=True)
+        adaptive_counts(counts, ADAPTIVE, result, payloads)
+        _, result = decode_batch(quantise(soft), A, E, DCI, [RNTI], fast=True, adaptive=True)
+        adaptive_counts(counts, ADAPTIVE_FAST, result, payloads)
+        _, result = decode_batch(soft, A, E, DCI, [RNTI], fixed=False, adaptive=True)
+        adaptive_counts(counts, FLOAT_ADAPTIVE, result, payloads)
     return counts
 
 
+ALARM_NAMES = ("fixed", "float", "fixed fast", "adaptive", "adaptive fast", "float adaptive")
+
+
 def chunk_alarms(task):
-    """Noise-only candidates of one batch reported ok by the fixed decoder, the float peer and the fixed fast mode."""
-    A, E, size, seed = task
+    """Noise-only candidates of one batch reported ok by each decoder of ALARM_NAMES.
+
+    Then, for the three adaptive decoders, how many of those came from the
+    first pass.
+    """
+    A, E, size, seed, adaptive = task
     rng = np.random.default_rng(seed)
     soft = qpsk_soft(np.zeros((size, E)), 0.0, rng, signal=False)
-    _, fixed = decode_batch(quantise(soft), A, E, DCI, [RNTI])
-    _, floating = decode_batch(soft, A, E, DCI, [RNTI], fixed=False)
-    _, quick = decode_batch(quantise(soft), A, E, DCI, [RNTI], fast=True)
-    return np.array([(fixed["ok_mask"] != 0).sum(), (floating["ok_mask"] != 0).sum(), (quick["ok_mask"] != 0).sum()],
-                    dtype=np.int64)
+    alarms = np.zeros(9, dtype=np.int64)
+    results = [decode_batch(quantise(soft), A, E, DCI, [RNTI])[1],
+               decode_batch(soft, A, E, DCI, [RNTI], fixed=False)[1],
+               decode_batch(quantise(soft), A, E, DCI, [RNTI], fast=True)[1]]
+    if adaptive:
+        results += [decode_batch(quantise(soft), A, E, DCI, [RNTI], adaptive=True)[1],
+                    decode_batch(quantise(soft), A, E, DCI, [RNTI], fast=True, adaptive=True)[1],
+                    decode_batch(soft, A, E, DCI, [RNTI], fixed=False, adaptive=True)[1]]
+    for index, result in enumerate(results):
+        alarms[index] = (result["ok_mask"] != 0).sum()
+        if index >= 3:
+            alarms[index + 3] = ((result["ok_mask"] != 0) & ~result["second_pass"]).sum()
+    return alarms
 
 
 def batches(frames):
@@ -108,6 +145,8 @@ def main(argv=None):
     parser.add_argument("--exact", action="store_true", help="also run the exact-LLR float decoder")
     parser.add_argument("--agreement", action="store_true",
                         help="also run the fast rules in float and count their agreement with float list-8")
+    parser.add_argument("--adaptive", action="store_true",
+                        help="also run adaptive list decoding, fixed in both fast settings and float")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=1, help="worker processes")
     parser.add_argument("--configs", default="4:39,8:57", help="level:A pairs")
@@ -119,20 +158,24 @@ def main(argv=None):
     worst = 0.0
     complete = True
     gaps = []
-    names = {0: "fixed", 2: "fixed fast"}
+    names = {FIXED: "fixed", FAST: "fixed fast"}
+    if args.adaptive:
+        names.update({ADAPTIVE: "adaptive", ADAPTIVE_FAST: "adaptive fast"})
     # Every batch draws from its own seed, so the figures do not depend on --jobs
     tasks = []
     for level, A in chosen:
         for point, esn0 in enumerate(CONFIGS[(level, A)]):
             for index, size in enumerate(batches(args.frames)):
                 seed = (args.seed, level, A, point, index)
-                tasks.append(((level, A, point), (A, 108 * level, esn0, size, seed, args.exact, args.agreement)))
+                tasks.append(((level, A, point),
+                              (A, 108 * level, esn0, size, seed, args.exact, args.agreement, args.adaptive)))
     levels = sorted({level for level, _ in chosen})
     noise_tasks = []
     for level in levels:
         A = min(a for lv, a in chosen if lv == level)
         for index, size in enumerate(batches(args.noise_frames)):
-            noise_tasks.append((level, (A, 108 * level, size, (args.seed, level, A, NOISE_STREAM, index))))
+            noise_tasks.append((level, (A, 108 * level, size, (args.seed, level, A, NOISE_STREAM, index),
+                                        args.adaptive)))
     with multiprocessing.get_context("fork").Pool(max(1, args.jobs)) as pool:
         point_results = pool.imap(chunk_counts, [task for _, task in tasks])
         noise_results = pool.imap(chunk_alarms, [task for _, task in noise_tasks])
@@ -146,36 +189,40 @@ def main(argv=None):
     for level, A in chosen:
         E = 108 * level
         grid = CONFIGS[(level, A)]
-        rates = {which: [] for which in range(5)}
-        bounds = {which: ([], []) for which in (0, 1, 2)}
+        rates = {which: [] for which in range(COLUMNS)}
+        bounds = {which: ([], []) for which in [FLOAT] + list(names)}
         agree = 0
         print(f"\nlevel {level}, A = {A}, E = {E}")
         header = "  Es/N0   fixed errors  float errors  fast errors"
         header += "  exact errors" if args.exact else ""
         header += "  float fast errors  same as float" if args.agreement else ""
+        header += "  adaptive errors (first pass)  adaptive fast  float adaptive" if args.adaptive else ""
         print(header)
         for point, esn0 in enumerate(grid):
             counts = counts_of[(level, A, point)]
-            line = f"  {esn0:5.2f}   {counts[0]:6d}        {counts[1]:6d}       {counts[2]:6d}"
+            line = f"  {esn0:5.2f}   {counts[FIXED]:6d}        {counts[FLOAT]:6d}       {counts[FAST]:6d}"
             if args.exact:
-                line += f"        {counts[3]:6d}"
+                line += f"        {counts[EXACT]:6d}"
             if args.agreement:
-                line += f"             {counts[4]:6d}         {counts[5]:6d}"
-                agree += counts[5]
+                line += f"             {counts[FLOAT_FAST]:6d}         {counts[AGREE]:6d}"
+                agree += counts[AGREE]
+            if args.adaptive:
+                line += "".join(f"  {counts[which]:6d} ({counts[FIRST_PASS[which]]:6d})"
+                                for which in (ADAPTIVE, ADAPTIVE_FAST, FLOAT_ADAPTIVE))
             print(line, flush=True)
-            for which in range(5):
+            for which in range(COLUMNS):
                 rates[which].append(counts[which] / args.frames)
-            for which in (0, 1, 2):
+            for which in bounds:
                 low, high = wilson(counts[which], args.frames)
                 bounds[which][0].append(low)
                 bounds[which][1].append(high)
-        float_db = crossing(grid, rates[1])
-        for which in (0, 2):
+        float_db = crossing(grid, rates[FLOAT])
+        for which in names:
             mode_db = crossing(grid, rates[which])
             gap = mode_db - float_db
             # the lower rate bound crosses first, at the lower Es/N0
-            gap_low = crossing(grid, bounds[which][0]) - crossing(grid, bounds[1][1])
-            gap_high = crossing(grid, bounds[which][1]) - crossing(grid, bounds[1][0])
+            gap_low = crossing(grid, bounds[which][0]) - crossing(grid, bounds[FLOAT][1])
+            gap_high = crossing(grid, bounds[which][1]) - crossing(grid, bounds[FLOAT][0])
             print(f"  FER 1e-2 at Es/N0 {mode_db:.2f} dB {names[which]}, {float_db:.2f} dB float: "
                   f"gap {gap:+.2f} dB (95 % range {gap_low:+.2f} to {gap_high:+.2f})")
             if np.isnan(gap):
@@ -184,21 +231,35 @@ def main(argv=None):
                 worst = max(worst, gap)
             gaps.append((names[which], level, A, gap))
         if args.exact:
-            exact_db = crossing(grid, rates[3])
-            print(f"  exact-LLR float list-8 at {exact_db:.2f} dB: gap {crossing(grid, rates[0]) - exact_db:+.2f} dB")
+            exact_db = crossing(grid, rates[EXACT])
+            print(f"  exact-LLR float list-8 at {exact_db:.2f} dB: gap {crossing(grid, rates[FIXED]) - exact_db:+.2f} dB")
         if args.agreement:
             total = args.frames * len(grid)
-            print(f"  float fast rules at {crossing(grid, rates[4]):.2f} dB; same outcome and payload as "
+            print(f"  float fast rules at {crossing(grid, rates[FLOAT_FAST]):.2f} dB; same outcome and payload as "
                   f"float list-8 in {agree} of {total} frames ({agree / total:.4f})")
+        if args.adaptive:
+            adaptive_db = crossing(grid, rates[FLOAT_ADAPTIVE])
+            print(f"  float adaptive at {adaptive_db:.2f} dB: gap {adaptive_db - float_db:+.2f} dB to float list-8")
+            total = args.frames * len(grid)
+            for which in (ADAPTIVE, ADAPTIVE_FAST, FLOAT_ADAPTIVE):
+                first = sum(counts_of[(level, A, point)][FIRST_PASS[which]] for point in range(len(grid)))
+                share = ", ".join(f"{esn0:.2f} dB {counts_of[(level, A, point)][FIRST_PASS[which]] / args.frames:.3f}"
+                                  for point, esn0 in enumerate(grid))
+                print(f"  decided by the first pass, {ALARM_NAMES[which - ADAPTIVE + 3]}: {first} of {total} "
+                      f"({first / total:.3f}; {share})")
 
     print()
     for level in levels:
         A = min(a for lv, a in chosen if lv == level)
-        alarms = alarms_of.get(level, np.zeros(3, dtype=np.int64))
-        for name, count in zip(("fixed", "float", "fixed fast"), alarms):
+        alarms = alarms_of.get(level, np.zeros(9, dtype=np.int64))
+        for index, name in enumerate(ALARM_NAMES[:6 if args.adaptive else 3]):
+            count = alarms[index]
             high = wilson(count, args.noise_frames)[1]
-            print(f"false alarms, level {level}, A = {A}, one RNTI, {name}: {count} of {args.noise_frames} "
-                  f"(rate {count / args.noise_frames:.2e}, 95 % upper bound {high:.1e})")
+            line = (f"false alarms, level {level}, A = {A}, one RNTI, {name}: {count} of {args.noise_frames} "
+                    f"(rate {count / args.noise_frames:.2e}, 95 % upper bound {high:.1e})")
+            if index >= 3:
+                line += f", {alarms[index + 3]} of them from the first pass"
+            print(line)
     print(f"\nlargest gap {worst:+.2f} dB against a limit of {GAP_LIMIT_DB} dB, {time.time() - start:.0f} s")
     if not complete:
         print("FER 1e-2 not bracketed by the Es/N0 grid")

@@ -1,6 +1,6 @@
 import numpy as np
 
-from dv.model.fer import crossing, wilson
+from dv.model.fer import ADAPTIVE, ADAPTIVE_FAST, FIRST_PASS, FIXED, FLOAT_ADAPTIVE, chunk_counts, crossing, wilson
 
 
 def test_crossing_interpolates_in_log_domain():
@@ -16,3 +16,14 @@ def test_wilson_interval():
     assert low < 0.01 < high
     assert abs(low - 0.0065) < 5e-4 and abs(high - 0.0154) < 5e-4
     assert wilson(0, 20000)[0] == 0.0 and wilson(0, 20000)[1] < 2e-4
+
+
+def test_adaptive_columns_leave_the_others_alone():
+    task = (39, 432, -4.5, 200, (7, 4, 39, 0, 0), False, False)
+    plain = chunk_counts(task + (False,))
+    both = chunk_counts(task + (True,))
+    assert np.array_equal(plain[:ADAPTIVE], both[:ADAPTIVE]) and not plain[ADAPTIVE:].any()
+    # nearly every frame at this point passes in its first pass, and first passes decide no more than all
+    for which in (ADAPTIVE, ADAPTIVE_FAST, FLOAT_ADAPTIVE):
+        assert 150 <= both[FIRST_PASS[which]] <= 200
+    assert abs(int(both[ADAPTIVE]) - int(both[FIXED])) <= 3
