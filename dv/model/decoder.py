@@ -39,6 +39,18 @@ class Outcome:
             return "error"
         return "ok" if self.ok_mask else "nodci"
 
+    @property
+    def stop_event(self):
+        """Trace entry of the information leaf or fast node after which the decode stopped, or None."""
+        if self.et_leaf < 0 or not self.trace:
+            return None
+        for event in self.trace:
+            if event["event"] in ("info", "rep", "rate1", "spc"):
+                width = 1 << event.get("stage", 0)
+                if event["leaf"] <= self.et_leaf < event["leaf"] + width:
+                    return event
+        return None
+
 
 def crc_rows(count):
     """R(r) = x^r mod g(x) for r below count, bit i holding the coefficient of x^i."""

@@ -169,6 +169,21 @@ def test_first_pass_stops_whenever_it_fails(fast):
     assert stopped_before_end >= 6
 
 
+def test_stop_event_names_the_stopping_leaf_or_node():
+    rng = np.random.default_rng(335)
+    kinds = set()
+    for fast in (False, True):
+        for _ in range(6):
+            llrs = quantise(qpsk_soft(np.zeros(216), 0.0, rng, signal=False))
+            first = decode(llrs, 39, 216, DCI, [0x4601], trace=True, fast=fast, adaptive=True).first_pass
+            event = first.stop_event
+            kinds.add(event["event"])
+            assert not event["alive"].any()
+            later = first.trace[first.trace.index(event) + 1:]
+            assert all(not t["alive"].any() for t in later if "alive" in t)
+    assert "info" in kinds and kinds & {"rep", "rate1", "spc"}
+
+
 def test_reduced_list_of_four():
     rng = np.random.default_rng(340)
     lists = set()
