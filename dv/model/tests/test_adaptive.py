@@ -73,6 +73,15 @@ def test_repetition_node_at_list_two():
     assert beta[0].tolist() == [[1, 1, 1, 1], [1, 1, 1, 1]]
 
 
+def test_leaf_sort_at_list_two():
+    decoder, _ = list2_node([0, 3], [[0] * 4, [0] * 4])
+    decoder.route = [None] * 10
+    # candidates 0 to 3 are worth 0, 5, 5 and 3, and the tie of 5 never matters
+    parents, bits = decoder.sort(*decoder.costs(np.array([[5, -2]])))
+    assert parents[0].tolist() == [0, 1] and bits[0].tolist() == [0, 1]
+    assert decoder.metric[0].tolist() == [0, 3] and decoder.active == 2
+
+
 def test_first_leaf_sorts_keep_two_paths():
     rng = np.random.default_rng(300)
     A, E, rntis, llrs = random_case(rng)
