@@ -27,6 +27,7 @@ module rsl_metric_sort #(
     input  logic [    SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] i_cost,
     input  logic [    SOURCES-1:0][LIST_SIZE-1:0]             i_cost_bit,
     input  logic [    SOURCES-1:0][LIST_SIZE-1:0]             i_active,
+    input  logic [    SOURCES-1:0]                            i_list_two = '0,
     input  logic [2*LIST_SIZE-1:0][   COST_W-1:0]             i_next_cost,
     input  logic [2*LIST_SIZE-1:0]                            i_next_cost_bit,
     output logic                                              o_valid,
@@ -35,6 +36,7 @@ module rsl_metric_sort #(
     output logic [  LIST_SIZE-1:0]                            o_bit,
     output logic [  LIST_SIZE-1:0][     PM_W-1:0]             o_metric,
     output logic [  LIST_SIZE-1:0]                            o_active,
+    output logic                                              o_list_two,
     output logic [  LIST_SIZE-1:0][   COST_W-1:0]             o_next_cost,
     output logic [  LIST_SIZE-1:0]                            o_next_cost_bit
 );
@@ -88,11 +90,13 @@ module rsl_metric_sort #(
   logic [CANDIDATES-1:0][   VALUE_W-1:0] value;
   logic [CANDIDATES-1:0]                 candidate_valid;
   logic [CANDIDATES-1:0][CANDIDATES-1:0] precede;
+  logic                                  list_two;
 
   always_comb begin
     value = '0;
     candidate_valid = '0;
     precede = '0;
+    list_two = |(i_select & i_list_two);
     for (int s = 0; s < SOURCES; s++) begin
       value = value | (i_select[s] ? source_value[s] : '0);
       candidate_valid = candidate_valid | (i_select[s] ? source_valid[s] : '0);
@@ -107,6 +111,7 @@ module rsl_metric_sort #(
   logic [CANDIDATES-1:0][CANDIDATES-1:0] stage1_precede_r;
   logic [CANDIDATES-1:0][    COST_W-1:0] stage1_next_cost_r;
   logic [CANDIDATES-1:0]                 stage1_next_cost_bit_r;
+  logic                                  stage1_list_two_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -123,6 +128,7 @@ module rsl_metric_sort #(
     stage1_precede_r         <= precede;
     stage1_next_cost_r       <= i_next_cost;
     stage1_next_cost_bit_r   <= i_next_cost_bit;
+    stage1_list_two_r        <= list_two;
   end
 
   // Stage 2 ranks and best value
@@ -209,6 +215,11 @@ module rsl_metric_sort #(
         end
       end
     end
+
+    // List limit of two
+    for (int j = rsl_pkg::FIRST_PASS_LIST; j < LIST_SIZE; j++) begin
+      if (stage1_list_two_r) active_nxt[j] = 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -225,6 +236,7 @@ module rsl_metric_sort #(
     o_bit           <= bit_nxt;
     o_metric        <= metric_nxt;
     o_active        <= active_nxt;
+    o_list_two      <= stage1_list_two_r;
     o_next_cost     <= next_cost_nxt;
     o_next_cost_bit <= next_cost_bit_nxt;
   end

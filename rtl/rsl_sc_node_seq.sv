@@ -8,6 +8,7 @@
 // node's information bits with the survivor map composed over the node.
 module rsl_sc_node_seq
   import rsl_pkg::K_W, rsl_pkg::N_LOG_W, rsl_pkg::COST_W, rsl_pkg::COST_MAX;
+  import rsl_pkg::FIRST_PASS_LIST;
   import rsl_pkg::NODE_LLRS, rsl_pkg::NODE_POS_W, rsl_pkg::NODE_MAG_W, rsl_pkg::NODE_SUM_W;
   import rsl_pkg::FAST_STAGE_LO, rsl_pkg::FAST_STAGE_HI, rsl_pkg::FROZEN_NODE_STAGE_HI;
   import rsl_pkg::node_type_e, rsl_pkg::NODE_REP, rsl_pkg::NODE_RATE1, rsl_pkg::NODE_SPC;
@@ -26,6 +27,7 @@ module rsl_sc_node_seq
     input  node_type_e                 i_type,
     input  logic       [  N_LOG_W-1:0] i_stage,
     input  logic       [LIST_SIZE-1:0] i_active,
+    input  logic                       i_list_two = 1'b0,
     input  logic       [      K_W-1:0] i_info_index,
     output logic                       o_busy,
 
@@ -188,16 +190,15 @@ module rsl_sc_node_seq
 
   always_comb begin
     logic [SPLIT_W:0] node_size;
+    logic [SPLIT_W:0] limit;
     node_size = (i_stage >= N_LOG_W'(NODE_STAGE_W)) ? (SPLIT_W + 1)'(NODE_LLRS) :
         (SPLIT_W + 1)'(1) << i_stage;
     start_mask = NODE_LLRS'(((NODE_LLRS + 1)'(1) << node_size) - 1'b1);
+    limit = i_list_two ? (SPLIT_W + 1)'(FIRST_PASS_LIST) : (SPLIT_W + 1)'(LIST_SIZE);
     case (i_type)
       NODE_RATE1:
-      start_last = (node_size < (SPLIT_W + 1)'(LIST_SIZE - 1)) ? SPLIT_W'(node_size) :
-          SPLIT_W'(LIST_SIZE - 1);
-      NODE_SPC:
-      start_last = (node_size < (SPLIT_W + 1)'(LIST_SIZE)) ? SPLIT_W'(node_size) :
-          SPLIT_W'(LIST_SIZE);
+      start_last = (node_size < limit - 1'b1) ? SPLIT_W'(node_size) : SPLIT_W'(limit - 1'b1);
+      NODE_SPC: start_last = (node_size < limit) ? SPLIT_W'(node_size) : SPLIT_W'(limit);
       default: start_last = SPLIT_W'(1);
     endcase
     case (i_type)

@@ -28,6 +28,7 @@ module sort_formal #(
   logic [LIST_SIZE-1:0]                            out_bit;
   logic [LIST_SIZE-1:0][     PM_W-1:0]             out_metric;
   logic [LIST_SIZE-1:0]                            out_active;
+  logic                                            out_list_two;
   logic [LIST_SIZE-1:0][   COST_W-1:0]             out_next_cost;
   logic [LIST_SIZE-1:0]                            out_next_cost_bit;
 
@@ -68,6 +69,7 @@ module sort_formal #(
       .i_cost         (source_cost),
       .i_cost_bit     (source_cost_bit),
       .i_active       (source_active),
+      .i_list_two     ('0),
       .i_next_cost    (in_next_cost),
       .i_next_cost_bit(in_next_cost_bit),
       .o_valid        (out_valid),
@@ -76,6 +78,7 @@ module sort_formal #(
       .o_bit          (out_bit),
       .o_metric       (out_metric),
       .o_active       (out_active),
+      .o_list_two     (out_list_two),
       .o_next_cost    (out_next_cost),
       .o_next_cost_bit(out_next_cost_bit)
   );

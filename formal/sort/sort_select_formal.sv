@@ -27,6 +27,7 @@ module sort_select_formal #(
   logic [LIST_SIZE-1:0]                            select_bit;
   logic [LIST_SIZE-1:0][     PM_W-1:0]             select_metric;
   logic [LIST_SIZE-1:0]                            select_active;
+  logic                                            select_list_two;
   logic [LIST_SIZE-1:0][   COST_W-1:0]             select_next_cost;
   logic [LIST_SIZE-1:0]                            select_next_cost_bit;
   logic [  SOURCES-1:0][LIST_SIZE-1:0][  PM_W-1:0] source_metric;
@@ -61,6 +62,7 @@ module sort_select_formal #(
       .i_cost         (source_cost),
       .i_cost_bit     (source_cost_bit),
       .i_active       (source_active),
+      .i_list_two     ('0),
       .i_next_cost    (in_next_cost),
       .i_next_cost_bit(in_next_cost_bit),
       .o_valid        (select_valid),
@@ -69,6 +71,7 @@ module sort_select_formal #(
       .o_bit          (select_bit),
       .o_metric       (select_metric),
       .o_active       (select_active),
+      .o_list_two     (select_list_two),
       .o_next_cost    (select_next_cost),
       .o_next_cost_bit(select_next_cost_bit)
   );
@@ -121,6 +124,7 @@ module sort_select_formal #(
   logic [LIST_SIZE-1:0]             single_bit;
   logic [LIST_SIZE-1:0][  PM_W-1:0] single_metric;
   logic [LIST_SIZE-1:0]             single_active;
+  logic                             single_list_two;
   logic [LIST_SIZE-1:0][COST_W-1:0] single_next_cost;
   logic [LIST_SIZE-1:0]             single_next_cost_bit;
 
@@ -140,6 +144,7 @@ module sort_select_formal #(
       .i_cost         (request_cost),
       .i_cost_bit     (request_cost_bit),
       .i_active       (request_active),
+      .i_list_two     ('0),
       .i_next_cost    (in_next_cost),
       .i_next_cost_bit(in_next_cost_bit),
       .o_valid        (single_valid),
@@ -148,6 +153,7 @@ module sort_select_formal #(
       .o_bit          (single_bit),
       .o_metric       (single_metric),
       .o_active       (single_active),
+      .o_list_two     (single_list_two),
       .o_next_cost    (single_next_cost),
       .o_next_cost_bit(single_next_cost_bit)
   );

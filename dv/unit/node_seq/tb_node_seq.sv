@@ -68,6 +68,7 @@ module node_seq_bench
   node_type_e                                                node_type;
   logic       [ N_LOG_W-1:0]                                 stage;
   logic       [       L-1:0]                                 start_active;
+  logic                                                      list_two;
   logic       [     K_W-1:0]                                 info_index;
   logic                                                      busy;
   logic                                                      unit_valid;
@@ -113,6 +114,7 @@ module node_seq_bench
       .i_type         (node_type),
       .i_stage        (stage),
       .i_active       (start_active),
+      .i_list_two     (list_two),
       .i_info_index   (info_index),
       .o_busy         (busy),
       .i_unit_valid   (unit_valid),
@@ -482,6 +484,7 @@ module node_seq_bench
     node_type    = node_type_e'('x);
     stage        = 'x;
     start_active = 'x;
+    list_two     = 'x;
     info_index   = 'x;
   endtask
 
@@ -697,6 +700,7 @@ module node_seq_bench
     node_type  = kind;
     stage      = N_LOG_W'($clog2(node_size));
     info_index = K_W'(index);
+    list_two   = 1'b0;
     for (int p = 0; p < L; p++) start_active[p] = ref_active[p];
     step();
     repeat ($urandom_range(3)) step();
