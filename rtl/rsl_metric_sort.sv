@@ -242,27 +242,33 @@ module rsl_metric_sort #(
   end
 
 `ifndef SYNTHESIS
-  // Assertion copy of the candidates that produced the current outputs
+  // Assertion copy of the candidates that produced the current outputs. These
+  // follow the stage-1 flops without a reset, like the outputs they check.
   logic [CANDIDATES-1:0][VALUE_W-1:0] check_value_r;
   logic [CANDIDATES-1:0]              check_valid_r;
   logic [CANDIDATES-1:0][ COST_W-1:0] check_next_cost_r;
   logic [CANDIDATES-1:0]              check_next_cost_bit_r;
+  logic                               check_list_two_r;
   logic [CANDIDATES-1:0]              taken;
   logic [ LIST_SIZE-1:0][ RANK_W-1:0] survivor;
   int                                 valid_count;
   int                                 active_count;
+  int                                 limit;
+  int                                 expected_count;
 
   always_ff @(posedge i_clk) begin
     check_value_r         <= stage1_value_r;
     check_valid_r         <= stage1_candidate_valid_r;
     check_next_cost_r     <= stage1_next_cost_r;
     check_next_cost_bit_r <= stage1_next_cost_bit_r;
+    check_list_two_r      <= stage1_list_two_r;
   end
 
   always_comb begin
     taken = '0;
     active_count = 0;
     valid_count = 0;
+    limit = check_list_two_r ? rsl_pkg::FIRST_PASS_LIST : LIST_SIZE;
     for (int j = 0; j < LIST_SIZE; j++) begin
       survivor[j] = {o_parent[j], o_bit[j]};
       if (o_active[j]) begin
@@ -273,13 +279,17 @@ module rsl_metric_sort #(
     for (int c = 0; c < CANDIDATES; c++) begin
       if (check_valid_r[c]) valid_count++;
     end
+    expected_count = (valid_count < limit) ? valid_count : limit;
   end
 
+  // Every check starts only in a cycle sampled out of reset, because the
+  // disable sees a reset of one edge released already while the antecedent
+  // still samples the flops from before it
   a_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot(i_select));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_valid |-> $onehot(
+      i_select
+  ));
 
-  // The sampled reset in the antecedent keeps a reset of one edge, which
-  // the disable sees released already, from starting a check
   property p_latency;
     @(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> ##2 (o_valid == $past(
         i_valid, 2
@@ -289,32 +299,39 @@ module rsl_metric_sort #(
   assert property (p_latency);
 
   a_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##2 (o_frame == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && i_valid |-> ##2 (o_frame == $past(
       i_frame, 2
+  )));
+
+  a_list_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && i_valid |-> ##2 (o_list_two == $past(
+      list_two, 2
   )));
 
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_valid |-> active_count == ((valid_count < LIST_SIZE) ? valid_count : LIST_SIZE));
+                   i_rst_n && o_valid |-> active_count == expected_count);
 
   for (genvar j = 0; j < LIST_SIZE; j++) begin : g_survivor_check
     a_prefix :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     o_valid && o_active[j] |-> (j == 0) || o_active[j-1]);
+                     i_rst_n && o_valid && o_active[j] |-> (j == 0) || o_active[j-1]);
 
     a_real :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     o_valid && o_active[j] |-> check_valid_r[survivor[j]]);
+                     i_rst_n && o_valid && o_active[j] |-> check_valid_r[survivor[j]]);
 
     a_next_cost :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     o_valid && o_active[j] |->
+                     i_rst_n && o_valid && o_active[j] |->
                      o_next_cost[j] == check_next_cost_r[survivor[j]] &&
                      o_next_cost_bit[j] == check_next_cost_bit_r[survivor[j]]);
 
     a_normalised :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     o_valid && o_active[j] |->
+                     i_rst_n && o_valid && o_active[j] |->
                      o_metric[j] == ((check_value_r[survivor[j]] - check_value_r[survivor[0]] >
                                       METRIC_LIMIT) ? METRIC_LIMIT[PM_W-1:0] :
                                      PM_W'(check_value_r[survivor[j]] - check_value_r[survivor[0]])));
@@ -322,14 +339,16 @@ module rsl_metric_sort #(
     for (genvar c = 0; c < CANDIDATES; c++) begin : g_against
       a_smallest :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                       o_valid && o_active[j] && check_valid_r[c] && !taken[c] |->
-                       check_value_r[survivor[j]] <= check_value_r[c]);
+                       i_rst_n && o_valid && o_active[j] && check_valid_r[c] && !taken[c] |->
+                       (check_value_r[survivor[j]] < check_value_r[c]) ||
+                       ((check_value_r[survivor[j]] == check_value_r[c]) &&
+                        (int'(survivor[j]) < c)));
     end
 
     for (genvar k = j + 1; k < LIST_SIZE; k++) begin : g_order
       a_order :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                       o_valid && o_active[k] |->
+                       i_rst_n && o_valid && o_active[k] |->
                        (check_value_r[survivor[j]] < check_value_r[survivor[k]]) ||
                        ((check_value_r[survivor[j]] == check_value_r[survivor[k]]) &&
                         (survivor[j] < survivor[k])));

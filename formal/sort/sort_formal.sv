@@ -1,10 +1,11 @@
-// Proof harness for rsl_metric_sort at reduced sizes, optionally with the engine's chained sort
+// Proof harness for rsl_metric_sort at reduced sizes, optionally chained or with the list limit
 module sort_formal #(
     parameter int LIST_SIZE = 4,
     parameter int PM_W = 6,
     parameter int COST_W = 6,
     parameter int SOURCES = 1,
-    parameter bit CHAIN = 1'b0
+    parameter bit CHAIN = 1'b0,
+    parameter bit LIMIT = 1'b0
 ) (
     input logic                                              clk,
     input logic                                              rst_n,
@@ -15,6 +16,7 @@ module sort_formal #(
     input logic [    SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] in_cost,
     input logic [    SOURCES-1:0][LIST_SIZE-1:0]             in_cost_bit,
     input logic [    SOURCES-1:0][LIST_SIZE-1:0]             in_active,
+    input logic [    SOURCES-1:0]                            in_list_two,
     input logic [2*LIST_SIZE-1:0][   COST_W-1:0]             in_next_cost,
     input logic [2*LIST_SIZE-1:0]                            in_next_cost_bit
 );
@@ -39,17 +41,22 @@ module sort_formal #(
   logic [  SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] source_cost;
   logic [  SOURCES-1:0][LIST_SIZE-1:0]             source_cost_bit;
   logic [  SOURCES-1:0][LIST_SIZE-1:0]             source_active;
+  logic [  SOURCES-1:0]                            source_list_two;
 
+  // Without LIMIT every request keeps the full list, and the flag costs the
+  // proof nothing
   always_comb begin
     source_metric   = in_metric;
     source_cost     = in_cost;
     source_cost_bit = in_cost_bit;
     source_active   = in_active;
+    source_list_two = LIMIT ? in_list_two : '0;
     if (CHAIN) begin
       source_metric[0]   = out_metric;
       source_cost[0]     = out_next_cost;
       source_cost_bit[0] = out_next_cost_bit;
       source_active[0]   = out_active;
+      source_list_two[0] = out_list_two;
     end
   end
 
@@ -69,7 +76,7 @@ module sort_formal #(
       .i_cost         (source_cost),
       .i_cost_bit     (source_cost_bit),
       .i_active       (source_active),
-      .i_list_two     ('0),
+      .i_list_two     (source_list_two),
       .i_next_cost    (in_next_cost),
       .i_next_cost_bit(in_next_cost_bit),
       .o_valid        (out_valid),
@@ -88,6 +95,7 @@ module sort_formal #(
   logic [LIST_SIZE-1:0][COST_W-1:0] request_cost;
   logic [LIST_SIZE-1:0]             request_cost_bit;
   logic [LIST_SIZE-1:0]             request_active;
+  logic                             request_list_two;
   logic                             valid_d2;
   logic                             sort_ok;
 
@@ -106,17 +114,20 @@ module sort_formal #(
       .in_cost          (source_cost),
       .in_cost_bit      (source_cost_bit),
       .in_active        (source_active),
+      .in_list_two      (source_list_two),
       .in_next_cost     (in_next_cost),
       .in_next_cost_bit (in_next_cost_bit),
       .request_metric   (request_metric),
       .request_cost     (request_cost),
       .request_cost_bit (request_cost_bit),
       .request_active   (request_active),
+      .request_list_two (request_list_two),
       .out_frame        (out_frame),
       .out_parent       (out_parent),
       .out_bit          (out_bit),
       .out_metric       (out_metric),
       .out_active       (out_active),
+      .out_list_two     (out_list_two),
       .out_next_cost    (out_next_cost),
       .out_next_cost_bit(out_next_cost_bit),
       .valid_d2         (valid_d2),
@@ -147,6 +158,13 @@ module sort_formal #(
   c_saturated :
   cover property (@(posedge clk) started && out_valid && (&out_active) &&
                   (out_metric[LIST_SIZE-1] == METRIC_LIMIT));
+
+  // Reachability of a limit of two that drops valid candidates
+  if (LIMIT) begin : g_limit_cover
+    c_limited :
+    cover property (@(posedge clk) started && out_valid && out_list_two && out_active[1] &&
+                    (u_reference.valid_count > 3'd2));
+  end
 
 `ifndef SYNTHESIS
   // Simulation forms of the two proved properties

@@ -18,6 +18,7 @@ module sort_reference #(
     input logic [   SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] in_cost,
     input logic [   SOURCES-1:0][LIST_SIZE-1:0]             in_cost_bit,
     input logic [   SOURCES-1:0][LIST_SIZE-1:0]             in_active,
+    input logic [   SOURCES-1:0]                            in_list_two,
     input logic [CANDIDATES-1:0][   COST_W-1:0]             in_next_cost,
     input logic [CANDIDATES-1:0]                            in_next_cost_bit,
 
@@ -26,6 +27,7 @@ module sort_reference #(
     output logic [LIST_SIZE-1:0][COST_W-1:0] request_cost,
     output logic [LIST_SIZE-1:0]             request_cost_bit,
     output logic [LIST_SIZE-1:0]             request_active,
+    output logic                             request_list_two,
 
     // Result of the request two cycles back
     input  logic                             out_frame,
@@ -33,6 +35,7 @@ module sort_reference #(
     input  logic [LIST_SIZE-1:0]             out_bit,
     input  logic [LIST_SIZE-1:0][  PM_W-1:0] out_metric,
     input  logic [LIST_SIZE-1:0]             out_active,
+    input  logic                             out_list_two,
     input  logic [LIST_SIZE-1:0][COST_W-1:0] out_next_cost,
     input  logic [LIST_SIZE-1:0]             out_next_cost_bit,
     output logic                             valid_d2,
@@ -49,12 +52,14 @@ module sort_reference #(
     request_cost     = '0;
     request_cost_bit = '0;
     request_active   = '0;
+    request_list_two = 1'b0;
     for (int s = 0; s < SOURCES; s++) begin
       if (in_select[s]) begin
         request_metric   = request_metric | in_metric[s];
         request_cost     = request_cost | in_cost[s];
         request_cost_bit = request_cost_bit | in_cost_bit[s];
         request_active   = request_active | in_active[s];
+        request_list_two = request_list_two | in_list_two[s];
       end
     end
   end
@@ -71,6 +76,8 @@ module sort_reference #(
   logic [ LIST_SIZE-1:0]             cost_bit_d2;
   logic [ LIST_SIZE-1:0]             active_d1;
   logic [ LIST_SIZE-1:0]             active_d2;
+  logic                              list_two_d1;
+  logic                              list_two_d2;
   logic [CANDIDATES-1:0][COST_W-1:0] next_cost_d1;
   logic [CANDIDATES-1:0][COST_W-1:0] next_cost_d2;
   logic [CANDIDATES-1:0]             next_cost_bit_d1;
@@ -94,6 +101,8 @@ module sort_reference #(
     cost_bit_d2      <= cost_bit_d1;
     active_d1        <= request_active;
     active_d2        <= active_d1;
+    list_two_d1      <= request_list_two;
+    list_two_d2      <= list_two_d1;
     next_cost_d1     <= in_next_cost;
     next_cost_d2     <= next_cost_d1;
     next_cost_bit_d1 <= in_next_cost_bit;
@@ -112,17 +121,20 @@ module sort_reference #(
     end
   end
 
-  // Survivors must be the smallest valid candidates in rank order
+  // Survivors must be the smallest valid candidates in rank order, ties to
+  // the lower index, and no more of them than the request's limit
   logic [ LIST_SIZE-1:0][INDEX_W-1:0] survivor;
   logic [CANDIDATES-1:0]              taken;
   logic [     INDEX_W:0]              valid_count;
   logic [     INDEX_W:0]              active_count;
+  logic [     INDEX_W:0]              limit;
 
   always_comb begin
     taken = '0;
     valid_count = '0;
     active_count = '0;
-    sort_ok = (out_frame == frame_d2);
+    limit = list_two_d2 ? (INDEX_W + 1)'(2) : (INDEX_W + 1)'(LIST_SIZE);
+    sort_ok = (out_frame == frame_d2) && (out_list_two == list_two_d2);
     for (int j = 0; j < LIST_SIZE; j++) begin
       survivor[j] = {out_parent[j], out_bit[j]};
       if (out_active[j]) begin
@@ -133,7 +145,7 @@ module sort_reference #(
     for (int c = 0; c < CANDIDATES; c++) begin
       if (candidate_valid[c]) valid_count = valid_count + 1'b1;
     end
-    if (active_count != ((valid_count < LIST_SIZE) ? valid_count : LIST_SIZE)) sort_ok = 1'b0;
+    if (active_count != ((valid_count < limit) ? valid_count : limit)) sort_ok = 1'b0;
     for (int j = 0; j < LIST_SIZE; j++) begin
       if (out_active[j]) begin
         logic [VALUE_W-1:0] gap;
@@ -146,7 +158,11 @@ module sort_reference #(
           sort_ok = 1'b0;
         end
         for (int c = 0; c < CANDIDATES; c++) begin
-          if (candidate_valid[c] && !taken[c] && value[c] < value[survivor[j]]) sort_ok = 1'b0;
+          if (candidate_valid[c] && !taken[c] &&
+              (value[c] < value[survivor[j]] ||
+               (value[c] == value[survivor[j]] && INDEX_W'(c) < survivor[j]))) begin
+            sort_ok = 1'b0;
+          end
         end
         for (int k = j + 1; k < LIST_SIZE; k++) begin
           if (out_active[k] && !((value[survivor[j]] < value[survivor[k]]) ||

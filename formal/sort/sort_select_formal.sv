@@ -13,6 +13,7 @@ module sort_select_formal #(
     input logic [            2:0][LIST_SIZE-1:0][COST_W-1:0] in_cost,
     input logic [            2:0][LIST_SIZE-1:0]             in_cost_bit,
     input logic [            2:0][LIST_SIZE-1:0]             in_active,
+    input logic [            2:0]                            in_list_two,
     input logic [2*LIST_SIZE-1:0][   COST_W-1:0]             in_next_cost,
     input logic [2*LIST_SIZE-1:0]                            in_next_cost_bit
 );
@@ -34,16 +35,19 @@ module sort_select_formal #(
   logic [  SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] source_cost;
   logic [  SOURCES-1:0][LIST_SIZE-1:0]             source_cost_bit;
   logic [  SOURCES-1:0][LIST_SIZE-1:0]             source_active;
+  logic [  SOURCES-1:0]                            source_list_two;
 
   always_comb begin
     source_metric      = in_metric;
     source_cost        = in_cost;
     source_cost_bit    = in_cost_bit;
     source_active      = in_active;
+    source_list_two    = in_list_two;
     source_metric[0]   = select_metric;
     source_cost[0]     = select_next_cost;
     source_cost_bit[0] = select_next_cost_bit;
     source_active[0]   = select_active;
+    source_list_two[0] = select_list_two;
   end
 
   rsl_metric_sort #(
@@ -62,7 +66,7 @@ module sort_select_formal #(
       .i_cost         (source_cost),
       .i_cost_bit     (source_cost_bit),
       .i_active       (source_active),
-      .i_list_two     ('0),
+      .i_list_two     (source_list_two),
       .i_next_cost    (in_next_cost),
       .i_next_cost_bit(in_next_cost_bit),
       .o_valid        (select_valid),
@@ -82,6 +86,7 @@ module sort_select_formal #(
   logic [LIST_SIZE-1:0][COST_W-1:0] request_cost;
   logic [LIST_SIZE-1:0]             request_cost_bit;
   logic [LIST_SIZE-1:0]             request_active;
+  logic                             request_list_two;
   logic                             reference_valid;
   logic                             reference_ok;
 
@@ -100,17 +105,20 @@ module sort_select_formal #(
       .in_cost          (source_cost),
       .in_cost_bit      (source_cost_bit),
       .in_active        (source_active),
+      .in_list_two      (source_list_two),
       .in_next_cost     (in_next_cost),
       .in_next_cost_bit (in_next_cost_bit),
       .request_metric   (request_metric),
       .request_cost     (request_cost),
       .request_cost_bit (request_cost_bit),
       .request_active   (request_active),
+      .request_list_two (request_list_two),
       .out_frame        (select_frame),
       .out_parent       (select_parent),
       .out_bit          (select_bit),
       .out_metric       (select_metric),
       .out_active       (select_active),
+      .out_list_two     (select_list_two),
       .out_next_cost    (select_next_cost),
       .out_next_cost_bit(select_next_cost_bit),
       .valid_d2         (reference_valid),
@@ -144,7 +152,7 @@ module sort_select_formal #(
       .i_cost         (request_cost),
       .i_cost_bit     (request_cost_bit),
       .i_active       (request_active),
-      .i_list_two     ('0),
+      .i_list_two     (request_list_two),
       .i_next_cost    (in_next_cost),
       .i_next_cost_bit(in_next_cost_bit),
       .o_valid        (single_valid),
@@ -186,7 +194,8 @@ module sort_select_formal #(
         (u_select.stage1_candidate_valid_r == u_single.stage1_candidate_valid_r) &&
         (u_select.stage1_precede_r == u_single.stage1_precede_r) &&
         (u_select.stage1_next_cost_r == u_single.stage1_next_cost_r) &&
-        (u_select.stage1_next_cost_bit_r == u_single.stage1_next_cost_bit_r)));
+        (u_select.stage1_next_cost_bit_r == u_single.stage1_next_cost_bit_r) &&
+        (u_select.stage1_list_two_r == u_single.stage1_list_two_r)));
 
   assign result_same =
       (select_valid == single_valid) &&
@@ -194,7 +203,7 @@ module sort_select_formal #(
        ((select_frame == single_frame) && (select_parent == single_parent) &&
         (select_bit == single_bit) && (select_metric == single_metric) &&
         (select_active == single_active) && (select_next_cost == single_next_cost) &&
-        (select_next_cost_bit == single_next_cost_bit)));
+        (select_next_cost_bit == single_next_cost_bit) && (select_list_two == single_list_two)));
 
   // These are immediate assertions because the clocked form is checked a step
   // late, which puts the stage-1 lemma in the same step as the result it backs

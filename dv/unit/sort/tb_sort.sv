@@ -1,4 +1,4 @@
-// rsl_metric_sort against a behavioural sort of the sixteen candidates
+// rsl_metric_sort against a behavioural sort of the sixteen candidates, at the full list and at two
 module tb_sort;
   timeunit 1ns; timeprecision 1ps;
   import rsl_pkg::*;
@@ -15,6 +15,7 @@ module tb_sort;
     logic [LIST_SIZE-1:0][PM_W-1:0]   metric;
     logic [LIST_SIZE-1:0][COST_W-1:0] next_cost;
     logic [LIST_SIZE-1:0]             next_cost_bit;
+    logic                             list_two;
     int                               due;
   } expect_t;
 
@@ -26,6 +27,11 @@ module tb_sort;
   int                                                  saturated = 0;
   int                                                  partial = 0;
   int                                                  wide = 0;
+  int                                                  limited = 0;
+  int                                                  dropped = 0;
+  int                                                  limit_switches = 0;
+  int                                                  directed = 0;
+  logic                                                last_list_two = 1'b0;
 
   logic                                                in_valid;
   logic    [   FRAME_W-1:0]                            in_frame;
@@ -44,7 +50,7 @@ module tb_sort;
   logic                                                out_list_two;
   logic    [ LIST_SIZE-1:0][   COST_W-1:0]             out_next_cost;
   logic    [ LIST_SIZE-1:0]                            out_next_cost_bit;
-  expect_t                                             pending           [      $];
+  expect_t                                             pending              [      $];
 
   // The request goes to one source of the sorter, and the others carry garbage
   logic    [   SOURCES-1:0]                            in_select;
@@ -52,7 +58,8 @@ module tb_sort;
   logic    [   SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] source_cost;
   logic    [   SOURCES-1:0][LIST_SIZE-1:0]             source_cost_bit;
   logic    [   SOURCES-1:0][LIST_SIZE-1:0]             source_active;
-  int                                                  source_used       [SOURCES];
+  logic    [   SOURCES-1:0]                            source_list_two;
+  int                                                  source_used          [SOURCES];
 
   always #1 clk = ~clk;
 
@@ -68,7 +75,7 @@ module tb_sort;
       .i_cost         (source_cost),
       .i_cost_bit     (source_cost_bit),
       .i_active       (source_active),
-      .i_list_two     ('0),
+      .i_list_two     (source_list_two),
       .i_next_cost    (in_next_cost),
       .i_next_cost_bit(in_next_cost_bit),
       .o_valid        (out_valid),
@@ -87,8 +94,9 @@ module tb_sort;
       input logic [LIST_SIZE-1:0][PM_W-1:0] metric, input logic [LIST_SIZE-1:0][COST_W-1:0] cost,
       input logic [LIST_SIZE-1:0] cost_bit, input logic [LIST_SIZE-1:0] active,
       input logic [CANDIDATES-1:0][COST_W-1:0] next_cost,
-      input logic [CANDIDATES-1:0] next_cost_bit);
+      input logic [CANDIDATES-1:0] next_cost_bit, input logic list_two);
     expect_t result;
+    int keep;
     int value[CANDIDATES];
     bit used[CANDIDATES];
     int order[LIST_SIZE];
@@ -103,6 +111,8 @@ module tb_sort;
       if (active[p]) valid_count += 2;
     end
 
+    // A limit of two keeps only the two best of the same order
+    keep = list_two ? FIRST_PASS_LIST : LIST_SIZE;
     for (int j = 0; j < LIST_SIZE; j++) begin
       int pick;
       pick = -1;
@@ -121,7 +131,8 @@ module tb_sort;
     result.metric = '0;
     result.next_cost = '0;
     result.next_cost_bit = '0;
-    for (int j = 0; j < LIST_SIZE; j++) begin
+    result.list_two = list_two;
+    for (int j = 0; j < keep; j++) begin
       if (order[j] >= 0) begin
         int gap;
         gap = value[order[j]] - value[order[0]];
@@ -147,8 +158,6 @@ module tb_sort;
   // One request in one of several value mixes
   task automatic drive_request(input int mix);
     int paths;
-    int source;
-    expect_t expected;
 
     case ($urandom_range(
         3
@@ -204,6 +213,21 @@ module tb_sort;
         in_cost_bit[p] = $urandom_range(1);
       end
     end
+    for (int p = 0; p < LIST_SIZE; p++) begin
+      if (in_active[p] && in_cost[p] > LLR_MAX) begin
+        wide++;
+        break;
+      end
+    end
+    issue_request($urandom_range(1));
+  endtask
+
+  // Drives the request in in_* through a random source with the given limit
+  task automatic issue_request(input logic list_two);
+    int source;
+    int valid_count;
+    expect_t expected;
+
     for (int c = 0; c < CANDIDATES; c++) begin
       in_next_cost[c]     = COST_W'($urandom);
       in_next_cost_bit[c] = $urandom_range(1);
@@ -218,6 +242,7 @@ module tb_sort;
         source_cost[s]     = in_cost;
         source_cost_bit[s] = in_cost_bit;
         source_active[s]   = in_active;
+        source_list_two[s] = list_two;
       end else begin
         for (int p = 0; p < LIST_SIZE; p++) begin
           source_metric[s][p]   = ($urandom_range(3) == 0) ? 'x : PM_W'($urandom);
@@ -225,22 +250,132 @@ module tb_sort;
           source_cost_bit[s][p] = $urandom_range(1);
           source_active[s][p]   = $urandom_range(1);
         end
+        source_list_two[s] = $urandom_range(1);
       end
     end
 
+    valid_count = 0;
+    for (int p = 0; p < LIST_SIZE; p++) valid_count += in_active[p] ? 2 : 0;
+    if (list_two) limited++;
+    if (list_two && valid_count > FIRST_PASS_LIST) dropped++;
+    if (list_two != last_list_two) limit_switches++;
+    last_list_two = list_two;
+
     in_valid = 1'b1;
     in_frame = FRAME_W'($urandom_range(FRAMES - 1));
-    expected =
-        reference(in_metric, in_cost, in_cost_bit, in_active, in_next_cost, in_next_cost_bit);
-    for (int p = 0; p < LIST_SIZE; p++) begin
-      if (in_active[p] && in_cost[p] > LLR_MAX) begin
-        wide++;
-        break;
-      end
-    end
+    expected = reference(in_metric, in_cost, in_cost_bit, in_active, in_next_cost, in_next_cost_bit,
+                         list_two);
     expected.frame = in_frame;
-    expected.due   = cycle + 2;
+    expected.due = cycle + 2;
     pending.push_back(expected);
+  endtask
+
+  // Hand-worked requests at a limit of two, issued back to back with the
+  // limit switching. Each row gives the active paths' metric, cost and
+  // charged bit, and the candidates expected as survivors 0 and 1 (-1 for none).
+  typedef struct {
+    int metric[8];
+    int cost[8];
+    bit cost_bit[8];
+    bit active[8];
+    bit list_two;
+    int first;
+    int second;
+  } directed_t;
+
+  task automatic directed_requests();
+    directed_t cases[$];
+    directed_t one;
+
+    // Every candidate ties, so the two lowest indices win
+    one = '{'{default: 0}, '{default: 0}, '{default: 1}, '{default: 1}, 1'b1, 0, 1};
+    cases.push_back(one);
+
+    // Paths 1 and 2 tie at 3 with no cost, and path 1 has the lower candidates
+    one = '{'{5, 3, 3, 9, 9, 9, 9, 9}, '{default: 0}, '{default: 1}, '{default: 1}, 1'b1, 2, 3};
+    cases.push_back(one);
+
+    // Candidates 3 and 4 tie at 2 for third place, behind candidates 2 and 1,
+    // and the inactive paths carry smaller metrics than any active one
+    one = '{
+        '{1, 0, 2, 0, 0, 0, 0, 0},
+        '{5, 2, 3, 0, 0, 0, 0, 0},
+        '{0, 1, 1, 0, 0, 0, 0, 0},
+        '{1, 1, 1, 0, 0, 0, 0, 0},
+        1'b1,
+        2,
+        1
+    };
+    cases.push_back(one);
+
+    // The same request at the full list
+    one.list_two = 1'b0;
+    cases.push_back(one);
+
+    // One active path keeps both of its candidates
+    one = '{
+        '{0, 0, 0, 7, 0, 0, 0, 0},
+        '{0, 0, 0, 10, 0, 0, 0, 0},
+        '{default: 0},
+        '{0, 0, 0, 1, 0, 0, 0, 0},
+        1'b1,
+        7,
+        6
+    };
+    cases.push_back(one);
+
+    // No active path keeps nothing
+    one = '{'{default: 0}, '{default: 0}, '{default: 0}, '{default: 0}, 1'b1, -1, -1};
+    cases.push_back(one);
+
+    // Near the top of the value range: 1,000 three times and 2,023 once
+    one = '{
+        '{0, 0, 0, 0, 0, 1000, 1000, 0},
+        '{0, 0, 0, 0, 0, COST_MAX, 0, 0},
+        '{default: 1},
+        '{0, 0, 0, 0, 0, 1, 1, 0},
+        1'b1,
+        10,
+        12
+    };
+    cases.push_back(one);
+
+    // Full list with every candidate tied, then the limit again
+    one = '{'{default: 0}, '{default: 0}, '{default: 1}, '{default: 1}, 1'b0, 0, 1};
+    cases.push_back(one);
+    one.list_two = 1'b1;
+    cases.push_back(one);
+
+    foreach (cases[k]) begin
+      expect_t expected;
+      @(negedge clk);
+      for (int p = 0; p < LIST_SIZE; p++) begin
+        in_metric[p]   = PM_W'(cases[k].metric[p]);
+        in_cost[p]     = COST_W'(cases[k].cost[p]);
+        in_cost_bit[p] = cases[k].cost_bit[p];
+        in_active[p]   = cases[k].active[p];
+      end
+      issue_request(cases[k].list_two);
+      expected = pending[$];
+      for (int j = 0; j < 2; j++) begin
+        int want;
+        want = (j == 0) ? cases[k].first : cases[k].second;
+        if ((want < 0 && expected.active[j]) ||
+            (want >= 0 && (!expected.active[j] || {expected.parent[j], expected.bits[j]} != want)))
+        begin
+          $display("FAIL directed case %0d: reference survivor %0d differs from %0d", k, j, want);
+          errors++;
+        end
+      end
+      if (cases[k].list_two && expected.active[LIST_SIZE-1:FIRST_PASS_LIST] != '0) begin
+        $display("FAIL directed case %0d: reference keeps more than two", k);
+        errors++;
+      end
+      directed++;
+    end
+    @(negedge clk);
+    in_valid  = 1'b0;
+    in_select = '0;
   endtask
 
   // Output check
@@ -258,6 +393,11 @@ module tb_sort;
         expected = pending.pop_front();
         if (expected.due != cycle) begin
           $display("FAIL cycle %0d: result due at cycle %0d", cycle, expected.due);
+          errors++;
+        end
+        if (out_list_two !== expected.list_two) begin
+          $display("FAIL cycle %0d: limit flag %b, expected %b", cycle, out_list_two,
+                   expected.list_two);
           errors++;
         end
         if (out_frame !== expected.frame || out_active !== expected.active) begin
@@ -283,7 +423,7 @@ module tb_sort;
           end
           if (expected.active[j] && expected.metric[j] == PM_MAX) saturated++;
         end
-        if (expected.active != '1) partial++;
+        if (!expected.list_two && expected.active != '1) partial++;
         checked++;
       end
     end else if (rst_n && pending.size() != 0 && pending[0].due <= cycle) begin
@@ -310,10 +450,20 @@ module tb_sort;
     source_cost = '0;
     source_cost_bit = '0;
     source_active = '0;
+    source_list_two = '0;
     for (int s = 0; s < SOURCES; s++) source_used[s] = 0;
-    repeat (3) @(posedge clk);
+
+    // A reset of one edge, released right after it, checks that no assertion
+    // starts from the register values before the reset
+    if ($test$plusargs("short_reset")) begin
+      @(posedge clk);
+    end else begin
+      repeat (3) @(posedge clk);
+    end
     rst_n <= 1'b1;
 
+    repeat (2) @(negedge clk);
+    directed_requests();
     sent = 0;
     while (sent < REQUESTS) begin
       @(negedge clk);
@@ -330,6 +480,7 @@ module tb_sort;
         source_cost      = 'x;
         source_cost_bit  = 'x;
         source_active    = 'x;
+        source_list_two  = 'x;
       end else begin
         drive_request(sent % 6);
         sent++;
@@ -342,14 +493,18 @@ module tb_sort;
     $display("tb_sort: %0d results checked, %0d with fewer than %0d paths, %0d saturated metrics",
              checked, partial, LIST_SIZE, saturated);
     $display("tb_sort: %0d requests with costs above %0d", wide, LLR_MAX);
+    $display("tb_sort: %0d at a limit of two, %0d of them dropping valid candidates, %0d switches",
+             limited, dropped, limit_switches);
     for (int s = 0; s < SOURCES; s++) begin
       if (source_used[s] == 0) begin
         $display("FAIL tb_sort: no request through source %0d", s);
         $fatal(1);
       end
     end
-    if (checked != REQUESTS || saturated == 0 || partial == 0 || wide == 0) begin
-      $display("FAIL tb_sort: %0d of %0d results seen", checked, REQUESTS);
+    if (checked != REQUESTS + directed || saturated == 0 || partial == 0 || wide == 0 ||
+        dropped == 0 || limit_switches < REQUESTS / 4) begin
+      $display("FAIL tb_sort: %0d of %0d results seen, or a case not reached", checked,
+               REQUESTS + directed);
       $fatal(1);
     end
     if (errors != 0) begin

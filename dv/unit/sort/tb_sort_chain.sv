@@ -1,4 +1,4 @@
-// Full-size run of the sorter's two proof harnesses with the chained source wired as in the engine
+// The sorter's two proof harnesses at full size, with the chained source wired as in the engine
 module tb_sort_chain;
   timeunit 1ns; timeprecision 1ps;
   import rsl_pkg::*;
@@ -16,6 +16,7 @@ module tb_sort_chain;
   logic [   SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] in_cost;
   logic [   SOURCES-1:0][LIST_SIZE-1:0]             in_cost_bit;
   logic [   SOURCES-1:0][LIST_SIZE-1:0]             in_active;
+  logic [   SOURCES-1:0]                            in_list_two;
   logic [CANDIDATES-1:0][   COST_W-1:0]             in_next_cost;
   logic [CANDIDATES-1:0]                            in_next_cost_bit;
 
@@ -23,6 +24,7 @@ module tb_sort_chain;
   int                                               checked = 0;
   int                                               chained = 0;
   int                                               chained_twice = 0;
+  int                                               chained_limited = 0;
   logic [           3:0]                            chain_history;
 
   always #1 clk = ~clk;
@@ -32,7 +34,8 @@ module tb_sort_chain;
       .PM_W     (PM_W),
       .COST_W   (COST_W),
       .SOURCES  (SOURCES),
-      .CHAIN    (1'b1)
+      .CHAIN    (1'b1),
+      .LIMIT    (1'b1)
   ) u_harness (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -43,6 +46,7 @@ module tb_sort_chain;
       .in_cost         (in_cost),
       .in_cost_bit     (in_cost_bit),
       .in_active       (in_active),
+      .in_list_two     (in_list_two),
       .in_next_cost    (in_next_cost),
       .in_next_cost_bit(in_next_cost_bit)
   );
@@ -61,6 +65,7 @@ module tb_sort_chain;
       .in_cost         (in_cost),
       .in_cost_bit     (in_cost_bit),
       .in_active       (in_active),
+      .in_list_two     (in_list_two),
       .in_next_cost    (in_next_cost),
       .in_next_cost_bit(in_next_cost_bit)
   );
@@ -126,6 +131,7 @@ module tb_sort_chain;
       checked++;
       if (chain_history[1]) chained++;
       if (chain_history[1] && chain_history[3]) chained_twice++;
+      if (chain_history[1] && u_harness.out_list_two === 1'b1) chained_limited++;
       if (u_harness.sort_ok !== 1'b1) begin
         $display("FAIL %0t: result of a %0s request is not the sort of its source", $time,
                  chain_history[1] ? "chained" : "frame");
@@ -172,6 +178,7 @@ module tb_sort_chain;
     in_cost          = '0;
     in_cost_bit      = '0;
     in_active        = '0;
+    in_list_two      = '0;
     in_next_cost     = '0;
     in_next_cost_bit = '0;
     chain_history    = '0;
@@ -191,6 +198,7 @@ module tb_sort_chain;
           in_cost_bit[s][p] = $urandom_range(1);
           in_active[s][p]   = $urandom_range(1);
         end
+        in_list_two[s] = $urandom_range(1);
       end
       for (int c = 0; c < CANDIDATES; c++) begin
         in_next_cost[c]     = COST_W'($urandom);
@@ -218,7 +226,8 @@ module tb_sort_chain;
 
     $display("tb_sort_chain: %0d results checked, %0d chained, %0d chained twice", checked,
              chained, chained_twice);
-    if (chained == 0 || chained_twice == 0 || checked < CYCLES / 2) begin
+    $display("tb_sort_chain: %0d chained at a limit of two", chained_limited);
+    if (chained == 0 || chained_twice == 0 || chained_limited == 0 || checked < CYCLES / 2) begin
       $display("FAIL tb_sort_chain: too few results or chained sorts");
       $fatal(1);
     end
