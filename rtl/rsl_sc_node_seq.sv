@@ -444,49 +444,74 @@ module rsl_sc_node_seq
 
 `ifndef SYNTHESIS
   logic settled;
+  logic list_two_r;
+
   assign settled = flush_count_r == '0 && !i_flush;
 
+  always_ff @(posedge i_clk) begin
+    if (state_r == NS_IDLE && i_start) list_two_r <= i_list_two;
+  end
+
+  // Every check starts only in a cycle sampled out of reset and, where the
+  // flush disables it, sampled out of flush. The disable sees a reset or
+  // flush of one cycle released already, while the antecedent still samples
+  // the registers from before it.
   a_state_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   in_sort_r == (state_r == NS_SORT) &&
+                   i_rst_n |-> in_sort_r == (state_r == NS_SORT) &&
                    more_r == (state_r == NS_SORT && split_r != last_r));
 
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == NS_IDLE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && i_start |-> state_r == NS_IDLE);
 
   a_start_node :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_start |-> i_active != '0 && i_stage >= N_LOG_W'(FAST_STAGE_LO) &&
+                   i_rst_n && i_start |-> i_active != '0 && i_stage >= N_LOG_W'(FAST_STAGE_LO) &&
                    ((i_type == NODE_REP && i_stage <= N_LOG_W'(FROZEN_NODE_STAGE_HI)) ||
                     (i_type inside {NODE_RATE1, NODE_SPC} && i_stage <= N_LOG_W'(FAST_STAGE_HI))));
 
+  // A pass at the limit of two has only paths 0 and 1
+  a_start_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && i_start && i_list_two |->
+                   (i_active >> FIRST_PASS_LIST) == '0);
+
+  a_limit_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && o_busy && !i_flush |-> i_list_two == list_two_r);
+
+  // One split per node at the limit of two
+  a_limit_splits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && in_sort_r && list_two_r |->
+                   last_r == (is_spc ? SPLIT_W'(2) : SPLIT_W'(1)));
+
   a_unit_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_unit_valid && settled) |-> state_r == NS_WAIT && !is_rep);
+                   (i_rst_n && i_unit_valid && settled) |-> state_r == NS_WAIT && !is_rep);
 
   a_sum_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_sum_valid && settled) |-> state_r == NS_WAIT && is_rep);
+                   (i_rst_n && i_sum_valid && settled) |-> state_r == NS_WAIT && is_rep);
 
   a_sort_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_sort_valid && settled) |-> state_r == NS_SORT);
+                   (i_rst_n && i_sort_valid && settled) |-> state_r == NS_SORT);
 
   // The chained costs lag a map by one cycle
   a_sort_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) split_done |=> !i_sort_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && split_done |=> !i_sort_valid);
 
-  // A reset of one edge is seen released by the disable, so this check
-  // starts only in a cycle sampled out of reset
   a_crc_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-                   (i_rst_n && o_crc_valid && !i_crc_ready) |=> o_crc_valid && $stable(
+                   (i_rst_n && !i_flush && o_crc_valid && !i_crc_ready) |=> o_crc_valid && $stable(
       {o_crc_index, o_crc_count, o_crc_u, o_crc_map, o_crc_active}
   ));
 
   a_flush_drops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_flush |=> state_r == NS_IDLE && !o_crc_valid && !o_penalty_valid);
+                   i_rst_n && i_flush |=> state_r == NS_IDLE && !o_crc_valid && !o_penalty_valid);
 
   // Costs loaded by parent select equal those worked out from the new path
   // registers, and the chained ones once they have caught up
@@ -512,11 +537,11 @@ module rsl_sc_node_seq
   end
 
   a_costs_agree :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_sort_r |-> costs_agree);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && in_sort_r |-> costs_agree);
 
   a_chain_agrees :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (in_sort_r && !split_done_r) |-> chain_agrees);
+                   (i_rst_n && in_sort_r && !split_done_r) |-> chain_agrees);
 
   // Split costs rely on ascending magnitudes
   logic unit_ordered;
@@ -534,7 +559,7 @@ module rsl_sc_node_seq
   end
 
   a_unit_ordered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) unit_load |-> unit_ordered);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && unit_load |-> unit_ordered);
 
   // An SPC node ends with even parity on every path, so its frozen bit is 0
   logic parity_even;
@@ -547,7 +572,8 @@ module rsl_sc_node_seq
   end
 
   a_spc_parity :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_done && is_spc) |-> parity_even);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (i_rst_n && o_done && is_spc) |-> parity_even);
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Node sequencer against a behavioural frame, node unit and sorter, at lists of eight and four
+// Node sequencer against a behavioural frame, node unit and sorter, at list limits of 8, 4 and 2
 module tb_node_seq;
   timeunit 1ns; timeprecision 1ps;
 
@@ -165,6 +165,7 @@ module node_seq_bench
   node_type_e        kind;
   int                node_size;
   int                splits;
+  bit                limit_two;
   int                alpha                   [L]                 [MAX_LLRS];
   int                order                   [L]                 [MAX_LLRS];
 
@@ -190,6 +191,10 @@ module node_seq_bench
   int                count_crc_wait = 0;
   int                count_rep_saturated = 0;
   int                count_rep_equal = 0;
+  int                count_limit_type        [3] = '{default: 0};
+  int                count_limit_odd = 0;
+  int                count_limit_even = 0;
+  int                count_flush_held = 0;
 
   function automatic int magnitude(input int value);
     return value < 0 ? -value : value;
@@ -278,7 +283,7 @@ module node_seq_bench
 
   function automatic sort_result_t sort_model(input int metric[L], input bit valid[L],
                                               input int costs[L], input bit bits[L],
-                                              input int next_costs[2*L]);
+                                              input int next_costs[2*L], input bit keep_two);
     sort_result_t result;
     int value[2*L];
     int rank[2*L];
@@ -302,7 +307,7 @@ module node_seq_bench
       if (rank[c] < L) begin
         result.parent[rank[c]] = c / 2;
         result.choice[rank[c]] = c % 2;
-        result.active[rank[c]] = valid[c/2];
+        result.active[rank[c]] = valid[c/2] && (!keep_two || rank[c] < 2);
         result.carried_cost[rank[c]] = next_costs[c];
         if (rank[c] == 0) best = value[c];
       end
@@ -320,6 +325,7 @@ module node_seq_bench
   task automatic make_node(output int mode);
     int pick;
     int paths;
+    int limit;
     pick = $urandom_range(2);
     kind = pick == 0 ? NODE_REP : (pick == 1 ? NODE_RATE1 : NODE_SPC);
     if (kind == NODE_REP) begin
@@ -330,10 +336,15 @@ module node_seq_bench
     count_type[pick]++;
     count_stage[$clog2(node_size)]++;
 
+    // A pass at the limit of two has paths 0 and 1 at most
+    limit_two = $urandom_range(3) == 0;
+    if (limit_two) count_limit_type[pick]++;
     paths = ($urandom_range(2) == 0) ? $urandom_range(L, 1) : L;
+    if (limit_two) paths = $urandom_range(3) == 0 ? 1 : 2;
     if (paths < L) count_partial++;
     for (int p = 0; p < L; p++) begin
       ref_active[p] = ($urandom_range(5) == 0) ? (p == 0 || $urandom_range(1)) : (p < paths);
+      if (limit_two && p >= 2) ref_active[p] = 1'b0;
       ref_metric[p] = ($urandom_range(3) == 0) ? 0 : $urandom_range(PM_MAX);
       ref_entry[p]  = p;
       ref_flip[p]   = 1'b0;
@@ -359,9 +370,10 @@ module node_seq_bench
       for (int i = 0; i < node_size && i < 16; i++) ref_beta[lane][i] = alpha[lane][i] < 0;
     end
 
+    limit = limit_two ? 2 : L;
     case (kind)
-      NODE_RATE1: splits = (node_size < L - 1) ? node_size : L - 1;
-      NODE_SPC:   splits = ((node_size < L) ? node_size : L) - 1;
+      NODE_RATE1: splits = (node_size < limit - 1) ? node_size : limit - 1;
+      NODE_SPC:   splits = ((node_size < limit) ? node_size : limit) - 1;
       default:    splits = 1;
     endcase
   endtask
@@ -371,6 +383,7 @@ module node_seq_bench
   task automatic make_example(input int example);
     int values[2][4];
     kind = example == 1 ? NODE_SPC : NODE_RATE1;
+    limit_two = 1'b0;
     node_size = 4;
     splits = example == 1 ? 3 : 4;
     values = example == 1 ? '{'{5, -2, 7, 1}, '{-4, -6, 3, 2}} : '{'{6, -3, 1, 4}, '{-5, 2, 2, -7}};
@@ -484,7 +497,6 @@ module node_seq_bench
     node_type    = node_type_e'('x);
     stage        = 'x;
     start_active = 'x;
-    list_two     = 'x;
     info_index   = 'x;
   endtask
 
@@ -536,6 +548,7 @@ module node_seq_bench
 
   crc_record_t expected_crc  [$];
   int          crc_delay = 0;
+  bit          hold_crc = 1'b0;
 
   task automatic expect_crc(input int index);
     crc_record_t record;
@@ -567,7 +580,7 @@ module node_seq_bench
   // CRC consumer with random back-pressure
   always @(negedge clk) begin
     crc_ready <= 1'b0;
-    if (rst_n && crc_valid === 1'b1 && !flush) begin
+    if (rst_n && crc_valid === 1'b1 && !flush && !hold_crc) begin
       if (crc_delay > 0) begin
         crc_delay--;
         count_crc_wait++;
@@ -693,14 +706,15 @@ module node_seq_bench
     else make_example(example);
     index = $urandom_range(K_MAX - 1);
     // 0 none, 1 after start, 2 after the node data, then 3 + k after k results
-    flush_at = ($urandom_range(9) == 0 && example == 0) ? $urandom_range(3 + splits - 1, 1) : 0;
+    flush_at = ($urandom_range(9) == 0 && example == 0 && !hold_crc) ?
+        $urandom_range(3 + splits - 1, 1) : 0;
 
     repeat ($urandom_range(2)) step();
     start      = 1'b1;
     node_type  = kind;
     stage      = N_LOG_W'($clog2(node_size));
     info_index = K_W'(index);
-    list_two   = 1'b0;
+    list_two   = limit_two;
     for (int p = 0; p < L; p++) start_active[p] = ref_active[p];
     step();
     repeat ($urandom_range(3)) step();
@@ -782,6 +796,8 @@ module node_seq_bench
           if (ref_active[p]) begin
             if (odd) count_odd++;
             else count_even++;
+            if (odd && limit_two) count_limit_odd++;
+            if (!odd && limit_two) count_limit_even++;
           end
         end
         if (ref_active[p] && penalty[p] !== NODE_SUM_W'(costs[p])) begin
@@ -816,8 +832,8 @@ module node_seq_bench
               ref_cost(p, split_index + 1, ref_flip[p] ^ (kind == NODE_SPC && b == 1)) : 0;
         end
       end
-      pending =
-          sort_model(request_metric, request_valid, request_costs, request_bits, request_next);
+      pending = sort_model(request_metric, request_valid, request_costs, request_bits,
+                           request_next, limit_two);
       step();
       if (flush_at == 3 + results) begin
         do_flush(1);
@@ -872,17 +888,61 @@ module node_seq_bench
     step();
   endtask
 
+  // A flush of one cycle from a register, as the frame drives it, while a
+  // hand-off waits for the CRC unit. The flush is released right after the
+  // edge that takes it, so no check may start from the hand-off it drops.
+  task automatic flush_held_hand_off(input int number);
+    wait_for_crc();
+    hold_crc = 1'b1;
+    run_node(number);
+    wait_for_crc_valid();
+    @(posedge clk);
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    expected_crc.delete();
+    crc_delay = 0;
+    hold_crc  = 1'b0;
+    count_flush_held++;
+    step();
+    #0.1;
+    if (busy !== 1'b0 || crc_valid !== 1'b0) fail("hand-off still seen after a one-cycle flush");
+  endtask
+
+  task automatic wait_for_crc_valid();
+    int cycles = 0;
+    #0.1;
+    while (crc_valid !== 1'b1 && cycles < WATCHDOG) begin
+      step();
+      #0.1;
+      cycles++;
+    end
+    if (crc_valid !== 1'b1) fail("watchdog waiting for a CRC hand-off");
+  endtask
+
   initial begin
     crc_ready = 1'b0;
+    list_two  = 1'b0;
     idle_inputs();
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+
+    // A reset of one edge, released right after it, checks that no assertion
+    // starts from the register values before the reset
+    if ($test$plusargs("short_reset")) begin
+      @(posedge clk);
+      rst_n <= 1'b1;
+    end else begin
+      repeat (4) @(negedge clk);
+      rst_n = 1'b1;
+    end
     repeat (2) step();
     if (L == 8) begin
       run_node(0, 1);
       run_node(0, 2);
     end
-    for (int n = 0; n < NODES; n++) run_node(n);
+    for (int n = 0; n < NODES; n++) begin
+      if (n % 500 == 250) flush_held_hand_off(n);
+      else run_node(n);
+    end
     wait_for_crc();
     $display(
         "list %0d: %0d repetition, %0d rate-1, %0d SPC nodes; %0d flushes, %0d chained and %0d retried sorts",
@@ -892,12 +952,19 @@ module node_seq_bench
         L, count_partial, count_pinned, count_zero, count_odd, count_even, count_crc_wait);
     $display("list %0d: %0d repetition costs saturated and %0d with equal sums", L,
              count_rep_saturated, count_rep_equal);
+    $display("list %0d: at a limit of two %0d repetition, %0d rate-1, %0d SPC nodes", L,
+             count_limit_type[0], count_limit_type[1], count_limit_type[2]);
+    $display("list %0d: at a limit of two SPC paths %0d odd and %0d even", L, count_limit_odd,
+             count_limit_even);
+    $display("list %0d: %0d one-cycle flushes of a held hand-off", L, count_flush_held);
     for (int s = FAST_STAGE_LO; s <= FROZEN_NODE_STAGE_HI; s++) begin
       if (count_stage[s] == 0) fail($sformatf("no node of stage %0d", s));
     end
     if (count_flush == 0 || count_chain == 0 || count_retry == 0 || count_partial == 0 ||
         count_pinned == 0 || count_zero == 0 || count_odd == 0 || count_even == 0 ||
-        count_crc_wait == 0 || count_rep_saturated == 0 || count_rep_equal == 0) begin
+        count_crc_wait == 0 || count_rep_saturated == 0 || count_rep_equal == 0 ||
+        count_limit_type[0] == 0 || count_limit_type[1] == 0 || count_limit_type[2] == 0 ||
+        count_limit_odd == 0 || count_limit_even == 0 || count_flush_held == 0) begin
       fail("a case of the plan was not reached");
     end
     finished = 1'b1;
