@@ -200,7 +200,8 @@ module rsl_sc_node
   end
 
 `ifndef SYNTHESIS
-  // Copy of the rank stage's inputs behind the current result
+  // Copy of the rank stage's inputs behind the current result. It follows the
+  // rank stage without a reset, like the result it checks.
   logic [NODE_LLRS-1:0]                           check_in_node_r;
   logic [LIST_SIZE-1:0][NODE_LLRS-1:0][MAG_W-1:0] check_magnitude_r;
   logic [LIST_SIZE-1:0]                           check_ok;
@@ -247,38 +248,42 @@ module rsl_sc_node
     end
   end
 
+  // Every check starts only in a cycle sampled out of reset, because the
+  // disable sees a reset of one edge released already while the antecedent
+  // still samples the flops from before it
   a_least_reliable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> &check_ok);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_valid |-> &check_ok);
 
   for (genvar f = 0; f < FRAMES; f++) begin : g_frame_check
     a_no_overrun :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     i_load[f] |-> !pending_r[f] || served[f] || i_flush[f]);
+                     i_rst_n && i_load[f] |-> !pending_r[f] || served[f] || i_flush[f]);
 
     a_stage :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     i_load[f] |-> i_stage[f] >= N_LOG_W'(rsl_pkg::FAST_STAGE_LO) &&
+                     i_rst_n && i_load[f] |-> i_stage[f] >= N_LOG_W'(rsl_pkg::FAST_STAGE_LO) &&
                      (1 << i_stage[f]) <= NODE_LLRS);
 
     a_served_next :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     pending_r[f] && !served[f] |=> !pending_r[f] || served[f]);
+                     i_rst_n && pending_r[f] && !served[f] |=> !pending_r[f] || served[f]);
 
     a_waited_pending :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) waited_r[f] |-> pending_r[f]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_rst_n && waited_r[f] |-> pending_r[f]);
 
     for (genvar p = 0; p < LIST_SIZE; p++) begin : g_lane
       for (genvar i = 0; i < NODE_LLRS; i++) begin : g_llr
         a_symmetric :
         assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                         i_load[f] && (i >> i_stage[f]) == 0 |->
+                         i_rst_n && i_load[f] && (i >> i_stage[f]) == 0 |->
                          i_row[f][p][i] != {1'b1, {(LLR_W - 1) {1'b0}}});
       end
     end
   end
 
   a_one_waited :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&waited_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> !(&waited_r));
 
   // Ranks and the select index share the position width
   initial begin

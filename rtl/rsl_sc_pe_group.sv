@@ -229,7 +229,10 @@ module rsl_sc_pe_group
   end
 
 `ifndef SYNTHESIS
-  // Both row sums again, from the computed row of two cycles back
+  // Both row sums again, from the computed row of two cycles back. The copies
+  // follow the row without a reset, like the sums they check, and the checks
+  // start only in a cycle sampled out of reset, because the disable sees a
+  // reset of one edge released already.
   logic [LIST_SIZE-1:0][    WIDTH-1:0][LLR_W-1:0] check_data_r;
   logic [LIST_SIZE-1:0][    WIDTH-1:0][LLR_W-1:0] check_data_rr;
   logic [LIST_SIZE-1:0][PENALTY_W-1:0]            check_negative;
@@ -255,11 +258,13 @@ module rsl_sc_pe_group
   end
 
   a_one_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> !(i_rate0 && i_node));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && i_issue |-> !(i_rate0 && i_node));
 
   a_row_sums :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_penalty_valid |-> o_penalty == check_negative && o_penalty_pos == check_positive);
+                   i_rst_n && o_penalty_valid |->
+                   o_penalty == check_negative && o_penalty_pos == check_positive);
 `endif
 
 endmodule

@@ -275,9 +275,16 @@ module tb_node #(
     serve_valid = 1'b0;
     serve_frame = 0;
     for (int s = 0; s < 3; s++) size_count[s] = 0;
-    repeat (3) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
+    // A reset of one edge, released right after it, checks that no assertion
+    // starts from the register values before the reset
+    if ($test$plusargs("short_reset")) begin
+      @(posedge clk);
+      rst_n <= 1'b1;
+    end else begin
+      repeat (3) @(posedge clk);
+      @(negedge clk);
+      rst_n = 1'b1;
+    end
 
     for (int mix = 0; mix < MIXES; mix++) begin
       for (int c = 0; c < CYCLES_PER_MIX; c++) begin
