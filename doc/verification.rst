@@ -1482,3 +1482,48 @@ hit them:
   rounds each)
 
 The sweep tests and the reset tests pass.
+
+List limit and short resets
+---------------------------
+
+A sort request at the list limit of two must keep exactly min(2, valid
+candidates) survivors, the first two of the usual order. ``sort_unit`` gives
+about half of its requests the limit, while the other sources carry random
+flags, and compares every survivor and the returned flag with the bench's
+own sort. Nine hand-worked requests come first: every candidate tied, ties
+for second and third place, one active path, none, and values near 2,046.
+``sort_chain_unit`` feeds the returned flag back through the chained
+source, as the engine does. The proof task ``limit_prove`` (k-induction,
+depth 3, 21 s) shows the count and the order at reduced size, and
+``limit_cover`` reaches a limit that drops valid candidates. The sorter's
+reference and its ``a_smallest`` assertion now also check the tie rule
+against the candidates left out, which they did not before. In
+``node_seq_unit`` about a quarter of the nodes run at the limit, with one
+or two active paths, and each of them must split once.
+
+The checks of the sorter, the node unit and the PE groups compare a
+registered result with copies kept in checker registers that have no reset.
+The copies follow the stage they shadow, so after the first edge of a reset
+they always match the result flops, whose valid bit is reset. The edge of
+the reset itself is the problem. When the reset is low for one edge and
+released right after it, the disable clause sees it released, while the
+antecedent samples the valid bits from before the reset, so from random
+register values a check starts on random data. With the old checks,
+``sort_unit_short_reset`` fired ``a_smallest``, ``a_order`` and five more
+sorter checks, ``node_unit_short_reset`` fired ``a_least_reliable``, and
+``node_seq_unit_short_reset`` fired ``a_state_copies``, ``a_costs_agree``
+and ``a_chain_agrees``. Every check of these modules and of the node
+sequencer now starts only in a cycle sampled out of reset, as the other
+units' checks did in release 1.1, and the copies still have no reset. We
+have no test of a PE group alone, so its row-sum check got the same fix
+without a test that shows the failure, and the engine tests use longer
+resets.
+
+The node sequencer's CRC hold check is also disabled by the flush, which
+the frame drives from a register. A flush of one cycle is released right
+after the edge that takes it, so the check started at that edge from the
+hand-off that the flush drops, and failed a cycle later. It now also starts
+only in a cycle sampled out of flush. ``node_seq_unit`` flushes a waiting
+hand-off that way 14 times a run, and the old check fails there. The
+deliberate test bug m456 changes a waiting hand-off, and the check still
+fires.
