@@ -1510,7 +1510,8 @@ released right after it, the disable clause sees it released, while the
 antecedent samples the valid bits from before the reset, so from random
 register values a check starts on random data. With the old checks,
 ``sort_unit_short_reset`` fired ``a_smallest``, ``a_order`` and five more
-sorter checks, ``node_unit_short_reset`` fired ``a_least_reliable``, and
+sorter checks, ``node_unit_short_reset`` fired ``a_least_reliable`` and
+``a_waited_pending``, and
 ``node_seq_unit_short_reset`` fired ``a_state_copies``, ``a_costs_agree``
 and ``a_chain_agrees``. Every check of these modules and of the node
 sequencer now starts only in a cycle sampled out of reset, as the other
