@@ -304,6 +304,11 @@ module rsl_metric_sort #(
       i_frame, 2
   )));
 
+  a_list_two_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_valid |-> !$isunknown(
+      list_two
+  ));
+
   a_list_two :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_rst_n && i_valid |-> ##2 (o_list_two == $past(

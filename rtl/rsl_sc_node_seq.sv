@@ -477,6 +477,11 @@ module rsl_sc_node_seq
                    i_rst_n && i_start && i_list_two |->
                    (i_active >> FIRST_PASS_LIST) == '0);
 
+  a_limit_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_start |-> !$isunknown(
+      i_list_two
+  ));
+
   a_limit_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_rst_n && o_busy && !i_flush |-> i_list_two == list_two_r);
