@@ -27,6 +27,7 @@ module rsl_metric_sort #(
     input  logic [    SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] i_cost,
     input  logic [    SOURCES-1:0][LIST_SIZE-1:0]             i_cost_bit,
     input  logic [    SOURCES-1:0][LIST_SIZE-1:0]             i_active,
+    input  logic [    SOURCES-1:0]                            i_list_two = '0,
     input  logic [2*LIST_SIZE-1:0][   COST_W-1:0]             i_next_cost,
     input  logic [2*LIST_SIZE-1:0]                            i_next_cost_bit,
     output logic                                              o_valid,
@@ -35,6 +36,7 @@ module rsl_metric_sort #(
     output logic [  LIST_SIZE-1:0]                            o_bit,
     output logic [  LIST_SIZE-1:0][     PM_W-1:0]             o_metric,
     output logic [  LIST_SIZE-1:0]                            o_active,
+    output logic                                              o_list_two,
     output logic [  LIST_SIZE-1:0][   COST_W-1:0]             o_next_cost,
     output logic [  LIST_SIZE-1:0]                            o_next_cost_bit
 );
@@ -88,11 +90,13 @@ module rsl_metric_sort #(
   logic [CANDIDATES-1:0][   VALUE_W-1:0] value;
   logic [CANDIDATES-1:0]                 candidate_valid;
   logic [CANDIDATES-1:0][CANDIDATES-1:0] precede;
+  logic                                  list_two;
 
   always_comb begin
     value = '0;
     candidate_valid = '0;
     precede = '0;
+    list_two = |(i_select & i_list_two);
     for (int s = 0; s < SOURCES; s++) begin
       value = value | (i_select[s] ? source_value[s] : '0);
       candidate_valid = candidate_valid | (i_select[s] ? source_valid[s] : '0);
@@ -107,6 +111,7 @@ module rsl_metric_sort #(
   logic [CANDIDATES-1:0][CANDIDATES-1:0] stage1_precede_r;
   logic [CANDIDATES-1:0][    COST_W-1:0] stage1_next_cost_r;
   logic [CANDIDATES-1:0]                 stage1_next_cost_bit_r;
+  logic                                  stage1_list_two_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -123,6 +128,7 @@ module rsl_metric_sort #(
     stage1_precede_r         <= precede;
     stage1_next_cost_r       <= i_next_cost;
     stage1_next_cost_bit_r   <= i_next_cost_bit;
+    stage1_list_two_r        <= list_two;
   end
 
   // Stage 2 ranks and best value
@@ -209,6 +215,11 @@ module rsl_metric_sort #(
         end
       end
     end
+
+    // List limit of two
+    for (int j = rsl_pkg::FIRST_PASS_LIST; j < LIST_SIZE; j++) begin
+      if (stage1_list_two_r) active_nxt[j] = 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -225,32 +236,39 @@ module rsl_metric_sort #(
     o_bit           <= bit_nxt;
     o_metric        <= metric_nxt;
     o_active        <= active_nxt;
+    o_list_two      <= stage1_list_two_r;
     o_next_cost     <= next_cost_nxt;
     o_next_cost_bit <= next_cost_bit_nxt;
   end
 
 `ifndef SYNTHESIS
-  // Assertion copy of the candidates that produced the current outputs
+  // Assertion copy of the candidates that produced the current outputs. These
+  // follow the stage-1 flops without a reset, like the outputs they check.
   logic [CANDIDATES-1:0][VALUE_W-1:0] check_value_r;
   logic [CANDIDATES-1:0]              check_valid_r;
   logic [CANDIDATES-1:0][ COST_W-1:0] check_next_cost_r;
   logic [CANDIDATES-1:0]              check_next_cost_bit_r;
+  logic                               check_list_two_r;
   logic [CANDIDATES-1:0]              taken;
   logic [ LIST_SIZE-1:0][ RANK_W-1:0] survivor;
   int                                 valid_count;
   int                                 active_count;
+  int                                 limit;
+  int                                 expected_count;
 
   always_ff @(posedge i_clk) begin
     check_value_r         <= stage1_value_r;
     check_valid_r         <= stage1_candidate_valid_r;
     check_next_cost_r     <= stage1_next_cost_r;
     check_next_cost_bit_r <= stage1_next_cost_bit_r;
+    check_list_two_r      <= stage1_list_two_r;
   end
 
   always_comb begin
     taken = '0;
     active_count = 0;
     valid_count = 0;
+    limit = check_list_two_r ? rsl_pkg::FIRST_PASS_LIST : LIST_SIZE;
     for (int j = 0; j < LIST_SIZE; j++) begin
       survivor[j] = {o_parent[j], o_bit[j]};
       if (o_active[j]) begin
@@ -261,13 +279,17 @@ module rsl_metric_sort #(
     for (int c = 0; c < CANDIDATES; c++) begin
       if (check_valid_r[c]) valid_count++;
     end
+    expected_count = (valid_count < limit) ? valid_count : limit;
   end
 
+  // Every check starts only in a cycle sampled out of reset, because the
+  // disable sees a reset of one edge released already while the antecedent
+  // still samples the flops from before it
   a_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot(i_select));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_valid |-> $onehot(
+      i_select
+  ));
 
-  // The sampled reset in the antecedent keeps a reset of one edge, which
-  // the disable sees released already, from starting a check
   property p_latency;
     @(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> ##2 (o_valid == $past(
         i_valid, 2
@@ -277,32 +299,44 @@ module rsl_metric_sort #(
   assert property (p_latency);
 
   a_frame :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##2 (o_frame == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && i_valid |-> ##2 (o_frame == $past(
       i_frame, 2
+  )));
+
+  a_list_two_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_valid |-> !$isunknown(
+      list_two
+  ));
+
+  a_list_two :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && i_valid |-> ##2 (o_list_two == $past(
+      list_two, 2
   )));
 
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_valid |-> active_count == ((valid_count < LIST_SIZE) ? valid_count : LIST_SIZE));
+                   i_rst_n && o_valid |-> active_count == expected_count);
 
   for (genvar j = 0; j < LIST_SIZE; j++) begin : g_survivor_check
     a_prefix :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     o_valid && o_active[j] |-> (j == 0) || o_active[j-1]);
+                     i_rst_n && o_valid && o_active[j] |-> (j == 0) || o_active[j-1]);
 
     a_real :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     o_valid && o_active[j] |-> check_valid_r[survivor[j]]);
+                     i_rst_n && o_valid && o_active[j] |-> check_valid_r[survivor[j]]);
 
     a_next_cost :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     o_valid && o_active[j] |->
+                     i_rst_n && o_valid && o_active[j] |->
                      o_next_cost[j] == check_next_cost_r[survivor[j]] &&
                      o_next_cost_bit[j] == check_next_cost_bit_r[survivor[j]]);
 
     a_normalised :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     o_valid && o_active[j] |->
+                     i_rst_n && o_valid && o_active[j] |->
                      o_metric[j] == ((check_value_r[survivor[j]] - check_value_r[survivor[0]] >
                                       METRIC_LIMIT) ? METRIC_LIMIT[PM_W-1:0] :
                                      PM_W'(check_value_r[survivor[j]] - check_value_r[survivor[0]])));
@@ -310,14 +344,16 @@ module rsl_metric_sort #(
     for (genvar c = 0; c < CANDIDATES; c++) begin : g_against
       a_smallest :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                       o_valid && o_active[j] && check_valid_r[c] && !taken[c] |->
-                       check_value_r[survivor[j]] <= check_value_r[c]);
+                       i_rst_n && o_valid && o_active[j] && check_valid_r[c] && !taken[c] |->
+                       (check_value_r[survivor[j]] < check_value_r[c]) ||
+                       ((check_value_r[survivor[j]] == check_value_r[c]) &&
+                        (int'(survivor[j]) < c)));
     end
 
     for (genvar k = j + 1; k < LIST_SIZE; k++) begin : g_order
       a_order :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                       o_valid && o_active[k] |->
+                       i_rst_n && o_valid && o_active[k] |->
                        (check_value_r[survivor[j]] < check_value_r[survivor[k]]) ||
                        ((check_value_r[survivor[j]] == check_value_r[survivor[k]]) &&
                         (survivor[j] < survivor[k])));
