@@ -8,6 +8,8 @@
 // in order. A payload bit adds its generator row, and a CRC bit clears the
 // alive bit of every slot whose expected value it contradicts. At the end we
 // pick one winner, the smallest metric among the paths alive for any slot.
+// A restart clears a frame's paths and queue as a start does but keeps the
+// decode's code, RNTIs and interleaver table.
 module rsl_crc_et
   import rsl_pkg::A_MAX, rsl_pkg::A_W, rsl_pkg::CRC_ROWS, rsl_pkg::CRC_W, rsl_pkg::FRAMES;
   import rsl_pkg::FRAME_W, rsl_pkg::K_MAX, rsl_pkg::K_W, rsl_pkg::NODE_LLRS, rsl_pkg::PM_W;
@@ -37,6 +39,9 @@ module rsl_crc_et
     input logic      [RNTI_SLOTS-1:0][RNTI_W-1:0] i_rnti,
     input logic      [RNTI_SLOTS-1:0]             i_rnti_valid,
     input logic      [     K_MAX-1:0][   K_W-1:0] i_info_index,
+
+    // Second pass of a frame's decode
+    input logic [FRAMES-1:0] i_restart,
 
     // One information bit, with the survivor map of its sort
     input logic                             i_bit_valid,
@@ -85,6 +90,7 @@ module rsl_crc_et
   logic [     CRC_W-1:0] acc_r      [FRAMES] [ LIST_SIZE];
   logic [RNTI_SLOTS-1:0] alive_r    [FRAMES] [ LIST_SIZE];
   logic [     A_MAX-1:0] payload_r  [FRAMES] [ LIST_SIZE];
+  logic [RNTI_SLOTS-1:0] start_alive_r[FRAMES];
 
   logic [    FRAMES-1:0] drop;
 
@@ -101,6 +107,8 @@ module rsl_crc_et
   logic [LIST_SIZE-1:0]                final_active_r;
 
   logic [   FRAMES-1:0]                start_now;
+  logic [   FRAMES-1:0]                restart_now;
+  logic [   FRAMES-1:0]                pass_now;
   logic [   FRAMES-1:0]                step_valid;
   logic [   FRAMES-1:0]                step_last;
   logic [   FRAMES-1:0]                step_second;
@@ -114,6 +122,8 @@ module rsl_crc_et
   always_comb begin
     for (int f = 0; f < FRAMES; f++) begin
       start_now[f] = i_start && !i_clear && i_start_frame == FRAME_W'(f);
+      restart_now[f] = i_restart[f] && !i_clear;
+      pass_now[f] = start_now[f] || restart_now[f];
     end
   end
 
@@ -123,7 +133,7 @@ module rsl_crc_et
     ) u_queue (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
-        .i_drop       (drop[f] || start_now[f]),
+        .i_drop       (drop[f] || pass_now[f]),
         .i_start      (start_now[f]),
         .i_info_index (i_info_index),
         .i_node_valid (i_node_valid && i_node_frame == FRAME_W'(f)),
@@ -273,17 +283,20 @@ module rsl_crc_et
 
   always_comb begin
     for (int f = 0; f < FRAMES; f++) begin
-      apply[f] = step_valid[f] && !drop[f] && !start_now[f];
+      apply[f] = step_valid[f] && !drop[f] && !pass_now[f];
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int f = 0; f < FRAMES; f++) begin
       if (start_now[f]) begin
-        first_row_r[f] <= ROW_W'(i_a) + CRC_ROW_LAST;
+        first_row_r[f]   <= ROW_W'(i_a) + CRC_ROW_LAST;
+        start_alive_r[f] <= start_alive;
         for (int s = 0; s < RNTI_SLOTS; s++) begin
           pattern_r[f][s] <= start_pattern[s];
         end
+      end
+      if (pass_now[f]) begin
         for (int p = 0; p < LIST_SIZE; p++) begin
           acc_r[f][p]     <= '0;
           payload_r[f][p] <= '0;
@@ -307,6 +320,10 @@ module rsl_crc_et
       end else if (start_now[f]) begin
         for (int p = 0; p < LIST_SIZE; p++) begin
           alive_r[f][p] <= (p == 0) ? start_alive : '0;
+        end
+      end else if (restart_now[f]) begin
+        for (int p = 0; p < LIST_SIZE; p++) begin
+          alive_r[f][p] <= (p == 0) ? start_alive_r[f] : '0;
         end
       end else if (apply[f]) begin
         for (int p = 0; p < LIST_SIZE; p++) begin
@@ -417,6 +434,16 @@ module rsl_crc_et
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      step_valid[f] |-> step_index[f][0] <= first_row_r[f] &&
                                        (!step_second[f] || step_index[f][1] <= first_row_r[f]));
+  end
+
+  // A frame restarts only while no start of its own and no winner of it is
+  // under way
+  for (genvar f = 0; f < FRAMES; f++) begin : g_restart_checks
+    a_restart_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_restart[f] |-> !start_now[f] &&
+                     !(final_valid_r && final_frame_r == FRAME_W'(f)) &&
+                     !(i_final_valid && i_final_frame == FRAME_W'(f)));
   end
 
   a_final_idle :

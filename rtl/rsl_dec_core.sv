@@ -22,6 +22,7 @@ module rsl_dec_core
     output logic         o_outcome_valid,
     input  logic         i_outcome_ready,
     output dec_outcome_t o_outcome,
+    output logic         o_second_pass,
 
     output logic [FRAMES-1:0] o_frames_busy
 );
@@ -104,6 +105,7 @@ module rsl_dec_core
       .o_outcome_valid (o_outcome_valid),
       .i_outcome_ready (i_outcome_ready),
       .o_outcome       (o_outcome),
+      .o_second_pass   (o_second_pass),
       .o_frames_busy   (o_frames_busy)
   );
 

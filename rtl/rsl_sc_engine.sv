@@ -6,6 +6,8 @@
 // (rsl_sc_engine_groups) fetch through the frame's own path memory or the
 // mother-code buffer, and the sorter's results go back to their frame and to
 // the CRC unit, which also takes each frame's fast nodes and names the winner.
+// An adaptive decode whose first pass fails restarts in its own frame, one
+// frame a cycle, and the restart is counted on o_second_pass.
 module rsl_sc_engine
   import rsl_pkg::A_MAX, rsl_pkg::FRAMES, rsl_pkg::FRAME_W, rsl_pkg::K_W, rsl_pkg::LLR_W;
   import rsl_pkg::LOG_N_MIN, rsl_pkg::MOTHER_BUFFERS, rsl_pkg::N_LOG_W, rsl_pkg::PM_W;
@@ -39,6 +41,7 @@ module rsl_sc_engine
     output logic         o_outcome_valid,
     input  logic         i_outcome_ready,
     output dec_outcome_t o_outcome,
+    output logic         o_second_pass,
 
     output logic [FRAMES-1:0] o_frames_busy
 );
@@ -71,6 +74,12 @@ module rsl_sc_engine
   dec_tag_t     [    FRAMES-1:0]                                tag;
   logic         [    FRAMES-1:0]                                owns_mother;
   logic         [    FRAMES-1:0]                                frame_release;
+  logic         [    FRAMES-1:0]                                list_two;
+  logic         [    FRAMES-1:0]                                in_pass;
+  logic         [    FRAMES-1:0]                                restart_wait;
+  logic         [    FRAMES-1:0]                                restart_ready;
+  logic         [    FRAMES-1:0]                                restart_grant;
+  logic         [    FRAMES-1:0]                                restart;
   logic         [    FRAMES-1:0]                                req_valid;
   logic         [    FRAMES-1:0]                                req_sort;
   logic         [    FRAMES-1:0]                                req_leaf;
@@ -94,7 +103,7 @@ module rsl_sc_engine
   next_cost_t   [    FRAMES-1:0]                                sort_next_cost;
   logic         [    FRAMES-1:0][CANDIDATES-1:0]                sort_next_cost_bit;
   logic         [    FRAMES-1:0][       K_W-1:0]                info_index;
-  logic         [    FRAMES-1:0]                                node_sort;
+  logic         [    FRAMES-1:0]                                leaf_sort;
   logic         [    FRAMES-1:0]                                node_drop;
   logic         [    FRAMES-1:0]                                pm_init;
   logic         [    FRAMES-1:0]                                pm_remap_valid;
@@ -245,6 +254,12 @@ module rsl_sc_engine
         .o_tag               (tag[f]),
         .o_owns_mother       (owns_mother[f]),
         .o_release           (frame_release[f]),
+        .o_list_two          (list_two[f]),
+        .o_in_pass           (in_pass[f]),
+        .o_restart_wait      (restart_wait[f]),
+        .o_restart_ready     (restart_ready[f]),
+        .i_restart_grant     (restart_grant[f]),
+        .o_restart           (restart[f]),
         .o_req_valid         (req_valid[f]),
         .o_req_sort          (req_sort[f]),
         .o_req_leaf          (req_leaf[f]),
@@ -274,7 +289,7 @@ module rsl_sc_engine
         .i_sort_active       (sorted_active),
         .i_sort_next_llr     (sorted_next_llr),
         .o_info_index        (info_index[f]),
-        .o_node_sort         (node_sort[f]),
+        .o_leaf_sort         (leaf_sort[f]),
         .i_leaf_valid        (leaf_valid[f]),
         .i_llr0              (leaf_llr0),
         .i_llr1_zero         (leaf_llr1_zero),
@@ -349,6 +364,14 @@ module rsl_sc_engine
         .o_active      (pm_active[f])
     );
   end
+
+  // Restarts, one a cycle, the older frame first
+  for (genvar f = 0; f < FRAMES; f++) begin : g_restart_grant
+    assign restart_grant[f] = restart_ready[f] &&
+                              !(restart_ready[FRAMES-1-f] && older_frame == FRAME_W'(FRAMES - 1 - f));
+  end
+
+  assign o_second_pass = |restart;
 
   // Unit arbitration, first-started frame wins
   always_comb begin
@@ -593,11 +616,13 @@ module rsl_sc_engine
     end
   end
 
-  // Leaf bits are the sorter's results outside a node
+  // Leaf bits are the sorter's results for a frame waiting for a leaf sort.
+  // A result that returns after its frame has stopped, been aborted or begun
+  // a restart is dropped here, so it never reaches the CRC unit as a leaf bit.
   logic               crc_bit_valid;
   logic [FRAME_W-1:0] crc_bit_frame;
 
-  assign crc_bit_valid = sorted_valid && !node_sort[sorted_frame];
+  assign crc_bit_valid = sorted_valid && leaf_sort[sorted_frame];
   assign crc_bit_frame = sorted_frame;
 
   rsl_crc_et #(
@@ -617,6 +642,7 @@ module rsl_sc_engine
       .i_rnti              (start_job.rnti),
       .i_rnti_valid        (start_job.rnti_valid),
       .i_info_index        (start_tables.info_index),
+      .i_restart           (restart),
       .i_bit_valid         (crc_bit_valid),
       .i_bit_frame         (crc_bit_frame),
       .i_parent            (sorted_parent),
@@ -700,6 +726,24 @@ module rsl_sc_engine
   a_chain_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    chain_request |-> (sorted_valid && sort_chain[sorted_frame]));
+
+  // The CRC unit hears of a frame only during a pass, and never during a
+  // restart wait
+  for (genvar f = 0; f < FRAMES; f++) begin : g_pass_isolation
+    a_leaf_bit_in_pass :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (crc_bit_valid && crc_bit_frame == FRAME_W'(f)) |-> in_pass[f] && !restart_wait[f])
+    else $error("rsl_sc_engine: leaf bit of frame %0d reaches the CRC unit outside a pass", f);
+
+    a_node_in_pass :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (crc_node_valid && crc_node_frame == FRAME_W'(f)) |-> in_pass[f] &&
+                     !restart_wait[f])
+    else $error("rsl_sc_engine: node of frame %0d reaches the CRC unit outside a pass", f);
+  end
+
+  a_restart_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(restart));
 
   a_grant_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,7 +6,9 @@
 // update or the sorter. In fast mode a repetition, rate-1 or SPC node goes to
 // the node sequencer (in rsl_sc_frame_sort), which gives us its penalty and
 // split costs, and we run its chain of splits and hand its bits to the CRC
-// unit at the end.
+// unit at the end. In adaptive mode a first pass runs at a list limit of two
+// and, if no path passes, we wait for its work to leave the shared units and
+// restart the decode at the full list.
 module rsl_sc_frame
   import rsl_pkg::A_MAX, rsl_pkg::A_W, rsl_pkg::K_MAX, rsl_pkg::K_W;
   import rsl_pkg::LLR_W, rsl_pkg::N_LOG_W, rsl_pkg::PM_W, rsl_pkg::RNTI_SLOTS;
@@ -14,7 +16,7 @@ module rsl_sc_frame
   import rsl_pkg::node_type_e, rsl_pkg::NODE_REP, rsl_pkg::NODE_RATE1, rsl_pkg::NODE_SPC;
   import rsl_pkg::code_tables_t, rsl_pkg::dec_job_t, rsl_pkg::dec_outcome_t, rsl_pkg::dec_tag_t;
   import rsl_pkg::OUTCOME_ERROR, rsl_pkg::OUTCOME_NODCI, rsl_pkg::OUTCOME_OK;
-  import rsl_pkg::LIST_FIELD_W;
+  import rsl_pkg::LIST_FIELD_W, rsl_pkg::FIRST_PASS_LIST;
 #(
     parameter int PENALTY_W = 15,
     parameter int ET_DELAY = 1,
@@ -43,6 +45,14 @@ module rsl_sc_frame
     output dec_tag_t     o_tag,
     output logic         o_owns_mother,
     output logic         o_release,
+
+    // Restart of an adaptive decode at the full list
+    output logic o_list_two,
+    output logic o_in_pass,
+    output logic o_restart_wait,
+    output logic o_restart_ready,
+    input  logic i_restart_grant,
+    output logic o_restart,
 
     // Requests
     output logic                             o_req_valid,
@@ -78,7 +88,7 @@ module rsl_sc_frame
     input  logic [LIST_SIZE-1:0]             i_sort_active,
     input  logic [LIST_SIZE-1:0][ LLR_W-1:0] i_sort_next_llr,
     output logic [      K_W-1:0]             o_info_index,
-    output logic                             o_node_sort,
+    output logic                             o_leaf_sort,
 
     // Leaf unit result of this frame
     input logic                            i_leaf_valid,
@@ -161,7 +171,8 @@ module rsl_sc_frame
     FS_FINAL_WAIT,
     FS_STOP,
     FS_DONE,
-    FS_FLUSH
+    FS_FLUSH,
+    FS_RESTART
   } frame_state_e;
 
   frame_state_e                             state_r;
@@ -172,6 +183,8 @@ module rsl_sc_frame
   logic                                     in_sort_wait_r;
   logic                                     in_node_r;
   logic                                     in_node_sort_r;
+  logic                                     in_pass_r;
+  logic                                     in_restart_r;
   // Waiting for a first bit whose second bit is an information bit, so its
   // result starts a chained sort
   logic                                     chain_wait_r;
@@ -181,6 +194,16 @@ module rsl_sc_frame
   dec_tag_t                                 tag_r;
   logic                                     early_term_r;
   logic                                     fast_r;
+
+  // Pass. A first pass stops once no path is alive, whatever the job's
+  // early termination says, as a restart is all that can follow.
+  logic                                     list_two_r;
+  logic                                     stop_dead_r;
+  logic                                     restart_r;
+  logic                                     restart_ready;
+  logic                                     pass_start;
+  logic                                     first_pass_ok;
+  logic                                     first_pass_fail;
   logic         [INFO_SLOTS-1:0][  K_W-1:0] info_index_r;
 
   // Leaf pair and information count
@@ -240,10 +263,13 @@ module rsl_sc_frame
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_start        (i_start),
+      .i_restart      (restart_r),
       .i_tables       (i_tables),
       .i_fast         (i_job.fast_nodes),
       .i_flush        (i_flush),
       .i_stop         (et_stop),
+      .i_hold_mother  (list_two_r),
+      .i_give_back    (first_pass_ok),
       .o_owns_mother  (o_owns_mother),
       .o_release      (o_release),
       .i_op_state     (state_r == FS_OP),
@@ -343,7 +369,7 @@ module rsl_sc_frame
   assign o_info_index = info_index_r[INFO_INDEX_W'(info_count_r)];
 
   // Path memory
-  assign o_pm_init = i_start;
+  assign o_pm_init = pass_start;
   assign o_pm_remap_valid = sort_result;
   assign o_pm_remap_parent = i_sort_parent;
   assign o_pm_remap_active = i_sort_active;
@@ -353,9 +379,16 @@ module rsl_sc_frame
   // leaf bit or node has been applied.
   assign crc_bit = leaf_result && (o_info_index >= K_W'(a_r));
   assign et_check = fast_r ? i_crc_applied : et_check_r[ET_DELAY];
-  assign et_window = state_r inside {FS_OP, FS_LEAF, FS_LEAF_WAIT, FS_BIT, FS_SORT_WAIT, FS_NODE,
-                                     FS_NODE_SORT, FS_FINAL, FS_FINAL_WAIT};
-  assign et_stop = early_term_r && et_check && !(|(i_alive_any & active)) && et_window;
+  assign et_window = in_pass_r;
+  assign et_stop = stop_dead_r && et_check && !(|(i_alive_any & active)) && et_window;
+
+  // End of a first pass: its outcome if the winner passes, a restart if not
+  assign first_pass_ok = list_two_r && state_r == FS_FINAL_WAIT && i_final_valid &&
+                         i_final_ok_mask != '0;
+  assign first_pass_fail = list_two_r && ((state_r == FS_FINAL_WAIT && i_final_valid &&
+                                           i_final_ok_mask == '0) || et_stop);
+  assign restart_ready = in_restart_r && wait_r == '0 && !restart_r;
+  assign pass_start = i_start || restart_r;
 
   // Next state
   always_comb begin
@@ -413,7 +446,7 @@ module rsl_sc_frame
         if (final_request && i_grant) state_nxt = FS_FINAL_WAIT;
       end
       FS_FINAL_WAIT: begin
-        if (i_final_valid) state_nxt = FS_DONE;
+        if (i_final_valid) state_nxt = first_pass_fail ? FS_RESTART : FS_DONE;
       end
       FS_STOP: begin
         if (wait_r == '0) state_nxt = FS_DONE;
@@ -424,9 +457,12 @@ module rsl_sc_frame
       FS_FLUSH: begin
         if (wait_r == '0) state_nxt = FS_IDLE;
       end
+      FS_RESTART: begin
+        if (restart_r) state_nxt = FS_OP;
+      end
       default: state_nxt = FS_IDLE;
     endcase
-    if (et_stop) state_nxt = FS_STOP;
+    if (et_stop) state_nxt = list_two_r ? FS_RESTART : FS_STOP;
     if (i_flush && !(state_r inside {FS_IDLE, FS_FLUSH})) state_nxt = FS_FLUSH;
   end
 
@@ -437,6 +473,8 @@ module rsl_sc_frame
       in_sort_wait_r <= 1'b0;
       in_node_r      <= 1'b0;
       in_node_sort_r <= 1'b0;
+      in_pass_r      <= 1'b0;
+      in_restart_r   <= 1'b0;
       chain_wait_r   <= 1'b0;
     end else begin
       state_r        <= state_nxt;
@@ -444,6 +482,9 @@ module rsl_sc_frame
       in_sort_wait_r <= state_nxt == FS_SORT_WAIT;
       in_node_r      <= state_nxt == FS_NODE;
       in_node_sort_r <= state_nxt == FS_NODE_SORT;
+      in_pass_r      <= state_nxt inside {FS_OP, FS_LEAF, FS_LEAF_WAIT, FS_BIT, FS_SORT_WAIT, FS_NODE,
+                                          FS_NODE_SORT, FS_FINAL, FS_FINAL_WAIT};
+      in_restart_r   <= state_nxt == FS_RESTART;
       chain_wait_r   <= state_nxt == FS_SORT_WAIT && !leaf_result && !bit_r && !second_frozen;
     end
   end
@@ -467,12 +508,37 @@ module rsl_sc_frame
     end
   end
 
+  // List limit and restart. Restarts of the two frames are granted one at a
+  // time, so the engine's second-pass pulse counts each.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      list_two_r  <= 1'b0;
+      stop_dead_r <= 1'b0;
+      restart_r   <= 1'b0;
+    end else begin
+      restart_r <= restart_ready && i_restart_grant && !i_flush;
+      if (i_start) begin
+        list_two_r  <= i_job.adaptive_list && !i_tables.error;
+        stop_dead_r <= i_job.early_term || i_job.adaptive_list;
+      end else if (restart_r) begin
+        list_two_r  <= 1'b0;
+        stop_dead_r <= early_term_r;
+      end
+    end
+  end
+
+  assign o_list_two      = list_two_r;
+  assign o_in_pass       = in_pass_r;
+  assign o_restart_wait  = in_restart_r;
+  assign o_restart_ready = restart_ready;
+  assign o_restart       = restart_r;
+
   // Leaf pair and information count
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bit_r        <= 1'b0;
       info_count_r <= '0;
-    end else if (i_start) begin
+    end else if (pass_start) begin
       bit_r        <= 1'b0;
       info_count_r <= '0;
     end else begin
@@ -493,7 +559,7 @@ module rsl_sc_frame
   ) u_metric (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_start             (i_start),
+      .i_start             (pass_start),
       .i_flush             (i_flush),
       .i_frozen_update     (frozen_update),
       .i_bit_cost          (bit_cost),
@@ -519,8 +585,10 @@ module rsl_sc_frame
   // it ends when the sequencer is done.
   assign node_start    = op_grant && o_fetch_first && view_fast;
   assign node_complete = in_node_r && ns_done;
-  assign o_node_drop   = i_flush || et_stop;
-  assign o_node_sort   = in_node_sort_r;
+  // A restart holds the drop through its wait, so that a node row of the
+  // first pass that reaches the node unit late is dropped too
+  assign o_node_drop   = i_flush || et_stop || in_restart_r;
+  assign o_leaf_sort   = in_sort_wait_r;
 
   // Leaf pair and fast node sort sources
   rsl_sc_frame_sort #(
@@ -584,7 +652,7 @@ module rsl_sc_frame
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sums_to_node_r <= 1'b0;
-    end else if (i_start || i_flush || et_stop || node_complete) begin
+    end else if (pass_start || i_flush || et_stop || node_complete) begin
       sums_to_node_r <= 1'b0;
     end else if (op_grant && view_rep) begin
       sums_to_node_r <= 1'b1;
@@ -598,12 +666,12 @@ module rsl_sc_frame
       wait_r     <= '0;
     end else begin
       et_check_r <= {et_check_r[ET_DELAY-1:0], crc_bit};
-      if (i_start) begin
+      if (pass_start) begin
         et_check_r <= '0;
       end
       if (wait_r != '0) wait_r <= wait_r - 1'b1;
       if (state_nxt == FS_FINAL && state_r != FS_FINAL) wait_r <= 3'(FINAL_DELAY);
-      if (et_stop) begin
+      if (et_stop || first_pass_fail) begin
         wait_r <= 3'(FLUSH_CYCLES);
       end
       if (i_flush && !(state_r inside {FS_IDLE, FS_FLUSH})) wait_r <= 3'(FLUSH_CYCLES);
@@ -616,7 +684,15 @@ module rsl_sc_frame
       outcome_r        <= '0;
       outcome_r.tag    <= i_job.tag;
       outcome_r.status <= i_tables.error ? OUTCOME_ERROR : OUTCOME_NODCI;
-      outcome_r.list_size <= LIST_FIELD_W'(LIST_SIZE);
+      outcome_r.list_size <= (i_job.adaptive_list && !i_tables.error) ?
+          LIST_FIELD_W'(FIRST_PASS_LIST) : LIST_FIELD_W'(LIST_SIZE);
+    end else if (restart_r) begin
+      outcome_r.status     <= OUTCOME_NODCI;
+      outcome_r.ok_mask    <= '0;
+      outcome_r.metric     <= '0;
+      outcome_r.payload    <= '0;
+      outcome_r.early_stop <= 1'b0;
+      outcome_r.list_size  <= LIST_FIELD_W'(LIST_SIZE);
     end else if (et_stop) begin
       outcome_r.status     <= OUTCOME_NODCI;
       outcome_r.ok_mask    <= '0;
@@ -643,7 +719,8 @@ module rsl_sc_frame
   a_state_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    in_bit_r == (state_r == FS_BIT) && in_sort_wait_r == (state_r == FS_SORT_WAIT) &&
-                   in_node_r == (state_r == FS_NODE) && in_node_sort_r == (state_r == FS_NODE_SORT));
+                   in_node_r == (state_r == FS_NODE) && in_node_sort_r == (state_r == FS_NODE_SORT) &&
+                   in_restart_r == (state_r == FS_RESTART));
 
   a_chain_wait :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -660,22 +737,19 @@ module rsl_sc_frame
 
   a_penalty_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_penalty_valid && i_penalty_last && state_r != FS_FLUSH && state_r != FS_STOP)
-                   |-> rate0_pending || sums_to_node_r);
+                   (i_penalty_valid && i_penalty_last && in_pass_r) |-> rate0_pending || sums_to_node_r);
 
   a_leaf_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_leaf_valid && state_r != FS_FLUSH && state_r != FS_STOP)
-                   |-> state_r == FS_LEAF_WAIT);
+                   (i_leaf_valid && in_pass_r) |-> state_r == FS_LEAF_WAIT);
 
   a_sort_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_sort_valid && state_r != FS_FLUSH && state_r != FS_STOP)
-                   |-> state_r inside {FS_SORT_WAIT, FS_NODE_SORT});
+                   (i_sort_valid && in_pass_r) |-> state_r inside {FS_SORT_WAIT, FS_NODE_SORT});
 
   a_unit_result_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_unit_valid && state_r != FS_FLUSH && state_r != FS_STOP) |-> in_node_r);
+                   (i_unit_valid && in_pass_r) |-> in_node_r);
 
   a_info_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -708,10 +782,37 @@ module rsl_sc_frame
   // The sampled reset in the antecedent keeps a reset of one edge, which
   // the disable sees released already, from starting a check
   a_active_grows :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !i_start |=> ($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && !pass_start |=> ($past(
       active
   ) & ~active) == '0)
   else $error("rsl_sc_frame: an active path was dropped during a decode");
+
+  // Restart and list limit. A first pass keeps the mother-code buffer, a
+  // restart happens only in a first pass of a decode with no code error,
+  // and no work of the first pass reaches the second.
+  a_first_pass_owns_mother :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (list_two_r && (in_pass_r || in_restart_r)) |-> o_owns_mother)
+  else $error("rsl_sc_frame: first pass without its mother-code buffer");
+
+  a_restart_first_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_r |-> list_two_r && in_restart_r);
+
+  a_restart_wait_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   in_restart_r |-> !o_req_valid && !o_crc_valid && !o_pm_done_valid &&
+                   !o_pm_remap_valid);
+
+  a_restart_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   restart_r |-> !i_penalty_valid && !i_leaf_valid && !i_unit_valid && !ns_busy &&
+                   !rate0_pending && !metric_busy)
+  else $error("rsl_sc_frame: first-pass work still arriving at the restart");
+
+  a_outcome_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_done |-> (o_outcome.status == OUTCOME_OK) || !list_two_r ||
+                   o_outcome.status == OUTCOME_ERROR);
 
   a_alive_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

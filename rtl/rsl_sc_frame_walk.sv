@@ -31,6 +31,12 @@ module rsl_sc_frame_walk
     input logic         i_flush,
     input logic         i_stop,
 
+    // Restart of the same code, and the mother-code buffer kept through a
+    // first pass and given back at its end
+    input logic i_restart,
+    input logic i_hold_mother,
+    input logic i_give_back,
+
     // Mother-code buffer
     output logic o_owns_mother,
     output logic o_release,
@@ -285,6 +291,12 @@ module rsl_sc_frame_walk
       op_kind_g_r <= 1'b0;
       op_row_r    <= '0;
       hold_r      <= 1'b0;
+    end else if (i_restart) begin
+      op_stage_r  <= n_log2_r;
+      op_index_r  <= '0;
+      op_kind_g_r <= 1'b0;
+      op_row_r    <= '0;
+      hold_r      <= 1'b0;
     end else begin
       hold_r <= 1'b0;
 
@@ -345,7 +357,8 @@ module rsl_sc_frame_walk
     end
   end
 
-  // Mother buffer ownership, given back after the last top-stage read
+  // Mother buffer ownership, given back after the last top-stage read, or
+  // at the end of a first pass that passed
   logic owns_mother_r;
   logic release_r;
 
@@ -360,8 +373,8 @@ module rsl_sc_frame_walk
         release_r     <= i_tables.error;
       end else if (i_flush) begin
         owns_mother_r <= 1'b0;
-      end else if (owns_mother_r && ((op_grant && view_last && view_kind_g && o_fetch_mother) ||
-                                     i_stop)) begin
+      end else if (owns_mother_r && (i_give_back || (!i_hold_mother &&
+                   ((op_grant && view_last && view_kind_g && o_fetch_mother) || i_stop)))) begin
         owns_mother_r <= 1'b0;
         release_r     <= 1'b1;
       end

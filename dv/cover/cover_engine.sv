@@ -199,6 +199,6 @@ bind rsl_sc_engine cover_engine u_cover (
     .node_start    ({g_frame[1].u_frame.node_start, g_frame[0].u_frame.node_start}),
     .node_type     ({g_frame[1].u_frame.node_type, g_frame[0].u_frame.node_type}),
     .node_stage    ({g_frame[1].u_frame.node_stage, g_frame[0].u_frame.node_stage}),
-    .node_sort     (node_sort),
+    .node_sort     ({g_frame[1].u_frame.in_node_sort_r, g_frame[0].u_frame.in_node_sort_r}),
     .node_load     (node_load)
 );

@@ -22,6 +22,7 @@ module crc_alive_formal
     input logic      [RNTI_SLOTS-1:0][RNTI_W-1:0] in_rnti,
     input logic      [RNTI_SLOTS-1:0]             in_rnti_valid,
     input logic      [     K_MAX-1:0][   K_W-1:0] in_info_index,
+    input logic      [    FRAMES-1:0]             in_restart,
 
     input logic                             in_bit_valid,
     input logic [  FRAME_W-1:0]             in_bit_frame,
@@ -66,6 +67,7 @@ module crc_alive_formal
       .i_rnti              (in_rnti),
       .i_rnti_valid        (in_rnti_valid),
       .i_info_index        (in_info_index),
+      .i_restart           (in_restart),
       .i_bit_valid         (in_bit_valid),
       .i_bit_frame         (in_bit_frame),
       .i_parent            (in_parent),
@@ -106,7 +108,7 @@ module crc_alive_formal
   end
 
   // Each frame's active paths, as its path metrics hold them. They are reset
-  // to path 0 by the frame's start and only grow after it. A hand-over
+  // to path 0 by the frame's start or restart and only grow after it. A hand-over
   // carries active paths of this cycle's sort or of an earlier one.
   logic [FRAMES-1:0]                start_now;
   logic [FRAMES-1:0]                handover;
@@ -116,7 +118,8 @@ module crc_alive_formal
 
   always_comb begin
     for (int f = 0; f < FRAMES; f++) begin
-      start_now[f] = in_start && !in_clear && in_start_frame == FRAME_W'(f);
+      start_now[f] = (in_start && !in_clear && in_start_frame == FRAME_W'(f)) ||
+          (in_restart[f] && !in_clear);
       handover[f] = (in_bit_valid && in_bit_frame == FRAME_W'(f)) ||
           (in_node_valid && in_node_frame == FRAME_W'(f));
       active_now[f] = active_r[f] | in_grow[f];
@@ -147,6 +150,7 @@ module crc_alive_formal
       if (in_bit_valid) assume ((in_active & ~active_now[in_bit_frame]) == '0);
       assume (!(in_node_valid && in_bit_valid && in_node_frame == in_bit_frame));
       assume ((handover & handover_r) == '0);
+      if (in_start) assume (!in_restart[in_start_frame]);
     end
   end
 
@@ -211,6 +215,10 @@ module crc_alive_formal
   c_fifo_full :
   cover property (@(posedge clk) started && rst_n &&
                   u_dut.g_queue[0].u_queue.leaf_count_r == 3'(LEAF_DEPTH));
+
+  c_restart_queued :
+  cover property (@(posedge clk) started && rst_n && in_restart[0] &&
+                  u_dut.g_queue[0].u_queue.node_valid_r);
 
   c_last_alive :
   cover property (@(posedge clk) started && rst_n && alive_any[1][LIST_SIZE-1]);

@@ -130,6 +130,7 @@ module tb_crc;
       .i_rnti              (start_rnti),
       .i_rnti_valid        (start_rnti_valid),
       .i_info_index        ('0),
+      .i_restart           ('0),
       .i_bit_valid         (bit_valid),
       .i_bit_frame         (bit_frame),
       .i_parent            (bit_parent),

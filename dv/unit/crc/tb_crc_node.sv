@@ -178,6 +178,7 @@ module tb_crc_node;
       .i_rnti              (start_rnti),
       .i_rnti_valid        (start_rnti_valid),
       .i_info_index        (start_info),
+      .i_restart           ('0),
       .i_bit_valid         (bit_valid),
       .i_bit_frame         (bit_frame),
       .i_parent            (bit_parent),

@@ -30,6 +30,7 @@ module tb_engine #(
   logic                                                           outcome_ready;
   dec_outcome_t                                                   outcome;
   logic         [        FRAMES-1:0]                              frames_busy;
+  logic                                                           second_pass;
 
   rsl_sc_engine #(
       .LIST_SIZE(LIST_SIZE),
@@ -51,6 +52,7 @@ module tb_engine #(
       .o_outcome_valid (outcome_valid),
       .i_outcome_ready (outcome_ready),
       .o_outcome       (outcome),
+      .o_second_pass   (second_pass),
       .o_frames_busy   (frames_busy)
   );
 
