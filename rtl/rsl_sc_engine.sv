@@ -183,6 +183,7 @@ module rsl_sc_engine
   logic         [ LIST_SIZE-1:0]                                sorted_bit;
   logic         [ LIST_SIZE-1:0][      PM_W-1:0]                sorted_metric;
   logic         [ LIST_SIZE-1:0]                                sorted_active;
+  logic                                                         sorted_list_two;
   logic         [ LIST_SIZE-1:0][     LLR_W-1:0]                sorted_next_llr;
   logic         [ LIST_SIZE-1:0][    COST_W-1:0]                sorted_next_cost;
   logic         [ LIST_SIZE-1:0]                                sorted_next_cost_bit;
@@ -501,6 +502,7 @@ module rsl_sc_engine
   logic [SORT_SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] sort_in_cost;
   logic [SORT_SOURCES-1:0][LIST_SIZE-1:0]             sort_in_cost_bit;
   logic [SORT_SOURCES-1:0][LIST_SIZE-1:0]             sort_in_active;
+  logic [SORT_SOURCES-1:0]                            sort_in_list_two;
   logic [  CANDIDATES-1:0][   COST_W-1:0]             sort_in_next_cost;
   logic [  CANDIDATES-1:0]                            sort_in_next_cost_bit;
 
@@ -527,6 +529,7 @@ module rsl_sc_engine
 
   assign sort_in_metric        = {sort_metric, sorted_metric};
   assign sort_in_active        = {sort_active, sorted_active};
+  assign sort_in_list_two      = {list_two, sorted_list_two};
 
   assign sort_in_cost          = {sort_cost, sorted_next_cost};
   assign sort_in_cost_bit      = {sort_cost_bit, sorted_next_cost_bit};
@@ -555,6 +558,7 @@ module rsl_sc_engine
       .i_cost         (sort_in_cost),
       .i_cost_bit     (sort_in_cost_bit),
       .i_active       (sort_in_active),
+      .i_list_two     (sort_in_list_two),
       .i_next_cost    (sort_in_next_cost),
       .i_next_cost_bit(sort_in_next_cost_bit),
       .o_valid        (sorted_valid),
@@ -563,6 +567,7 @@ module rsl_sc_engine
       .o_bit          (sorted_bit),
       .o_metric       (sorted_metric),
       .o_active       (sorted_active),
+      .o_list_two     (sorted_list_two),
       .o_next_cost    (sorted_next_cost),
       .o_next_cost_bit(sorted_next_cost_bit)
   );
@@ -726,6 +731,11 @@ module rsl_sc_engine
   a_chain_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    chain_request |-> (sorted_valid && sort_chain[sorted_frame]));
+
+  // A chained sort carries its frame's list limit back into the sorter
+  a_chain_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   chain_request |-> sorted_list_two == list_two[sorted_frame]);
 
   // The CRC unit hears of a frame only during a pass, and never during a
   // restart wait

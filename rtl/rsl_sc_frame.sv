@@ -611,6 +611,7 @@ module rsl_sc_frame
       .i_node_type      (node_type),
       .i_node_stage     (node_stage),
       .i_active         (active),
+      .i_list_two       (list_two_r),
       .i_info_index     (info_count_r),
       .i_node_mode      (in_node_r || in_node_sort_r),
       .i_node_complete  (node_complete),
@@ -794,6 +795,11 @@ module rsl_sc_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (list_two_r && (in_pass_r || in_restart_r)) |-> o_owns_mother)
   else $error("rsl_sc_frame: first pass without its mother-code buffer");
+
+  a_first_pass_two_paths :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   list_two_r |-> active[LIST_SIZE-1:FIRST_PASS_LIST] == '0)
+  else $error("rsl_sc_frame: more than two active paths in a first pass");
 
   a_restart_first_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_r |-> list_two_r && in_restart_r);
