@@ -151,6 +151,7 @@ module rsl_sc_frame
   localparam logic [UNIT_W-1:0] UNIT_SORT = UNIT_W'(GROUPS + 1);
   localparam logic [UNIT_W-1:0] UNIT_FINAL = UNIT_W'(GROUPS + 2);
   localparam int FLUSH_CYCLES = 4;
+  localparam int RESTART_CYCLES = 4;
   localparam int FINAL_DELAY = 2;
   localparam int MAG_W = LLR_W - 1;
   localparam int INFO_SLOTS = (N_MAX < K_MAX) ? N_MAX : 1 << K_W;
@@ -382,11 +383,10 @@ module rsl_sc_frame
   assign et_window = in_pass_r;
   assign et_stop = stop_dead_r && et_check && !(|(i_alive_any & active)) && et_window;
 
-  // End of a first pass: its outcome if the winner passes, a restart if not
-  assign first_pass_ok = list_two_r && state_r == FS_FINAL_WAIT && i_final_valid &&
-                         i_final_ok_mask != '0;
-  assign first_pass_fail = list_two_r && ((state_r == FS_FINAL_WAIT && i_final_valid &&
-                                           i_final_ok_mask == '0) || et_stop);
+  // End of a first pass. Its forced early stop leads to the restart, so a
+  // first pass that reaches its winner always has one.
+  assign first_pass_ok = list_two_r && state_r == FS_FINAL_WAIT && i_final_valid;
+  assign first_pass_fail = list_two_r && et_stop;
   assign restart_ready = in_restart_r && wait_r == '0 && !restart_r;
   assign pass_start = i_start || restart_r;
 
@@ -446,7 +446,7 @@ module rsl_sc_frame
         if (final_request && i_grant) state_nxt = FS_FINAL_WAIT;
       end
       FS_FINAL_WAIT: begin
-        if (i_final_valid) state_nxt = first_pass_fail ? FS_RESTART : FS_DONE;
+        if (i_final_valid) state_nxt = FS_DONE;
       end
       FS_STOP: begin
         if (wait_r == '0) state_nxt = FS_DONE;
@@ -672,9 +672,10 @@ module rsl_sc_frame
       end
       if (wait_r != '0) wait_r <= wait_r - 1'b1;
       if (state_nxt == FS_FINAL && state_r != FS_FINAL) wait_r <= 3'(FINAL_DELAY);
-      if (et_stop || first_pass_fail) begin
+      if (et_stop) begin
         wait_r <= 3'(FLUSH_CYCLES);
       end
+      if (first_pass_fail) wait_r <= 3'(RESTART_CYCLES);
       if (i_flush && !(state_r inside {FS_IDLE, FS_FLUSH})) wait_r <= 3'(FLUSH_CYCLES);
     end
   end
@@ -801,6 +802,11 @@ module rsl_sc_frame
                    list_two_r |-> active[LIST_SIZE-1:FIRST_PASS_LIST] == '0)
   else $error("rsl_sc_frame: more than two active paths in a first pass");
 
+  a_first_pass_winner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   first_pass_ok |-> i_final_ok_mask != '0)
+  else $error("rsl_sc_frame: a first pass reached its end with no path alive");
+
   a_restart_first_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) restart_r |-> list_two_r && in_restart_r);
 
@@ -809,10 +815,14 @@ module rsl_sc_frame
                    in_restart_r |-> !o_req_valid && !o_crc_valid && !o_pm_done_valid &&
                    !o_pm_remap_valid);
 
+  // The second pass issues nothing before the cycle after the restart, so
+  // a result in that cycle or the one before belongs to the first pass. The
+  // metric pipeline can still be settling, and the restart clears it.
   a_restart_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    restart_r |-> !i_penalty_valid && !i_leaf_valid && !i_unit_valid && !ns_busy &&
-                   !rate0_pending && !metric_busy)
+                   !i_sort_valid ##1 !i_penalty_valid && !i_leaf_valid && !i_unit_valid &&
+                   !i_sort_valid)
   else $error("rsl_sc_frame: first-pass work still arriving at the restart");
 
   a_outcome_decided :
