@@ -3,7 +3,9 @@
 Each case gives the engine what rate recovery and the code constructor would
 hand it (mother-code LLRs, frozen mask, information order, CRC initial term)
 and the outcome the decoding rules give for it. The flags field holds early
-termination in bit 0 and the fast-node mode in bit 1.
+termination in bit 0, the fast-node mode in bit 1 and the adaptive list in
+bit 2. An adaptive case gives the list size of the deciding pass after its
+early-stop flag.
 """
 
 import argparse
@@ -18,7 +20,7 @@ sys.path.insert(0, str(ROOT / "dv"))
 
 from model import fast as nodes  # noqa: E402
 from model.channel import qpsk_soft, quantise  # noqa: E402
-from model.decoder import LIST_SIZE, ListDecoder, initial_term, recover_fixed  # noqa: E402
+from model.decoder import LIST_SIZE, ListDecoder, decode, initial_term, recover_fixed  # noqa: E402
 from model.polar import (DCI, PBCH, attach_crc_dci, downlink_code, encode_dci, encode_pbch,  # noqa: E402
                          place_bits, polar_transform)
 
@@ -55,13 +57,16 @@ def make_case(rng, A, E, kind, esn0_db, et, signal=True, rnti_count=1, list_size
 def format_case(case):
     rnti_valid = (1 << len(case["rntis"])) - 1
     rntis = case["rntis"] + [0] * (4 - len(case["rntis"]))
-    flags = case["et"] | case.get("fast", 0) << 1
+    flags = case["et"] | case.get("fast", 0) << 1 | case.get("adaptive", 0) << 2
     lines = [" ".join(str(v) for v in (case["A"], case["E"], case["kind"], case["n"], case["K"],
                                           rnti_valid, *rntis, flags, case["crc_init"]))]
     lines.append(" ".join(str(int(v)) for v in case["d"]))
     lines.append(" ".join(str(int(v)) for v in case["frozen"]))
     lines.append(" ".join(str(int(v)) for v in case["order"]))
-    lines.append(f"{case['ok_mask']} {case['metric']} {case['early_stop']}")
+    expected = f"{case['ok_mask']} {case['metric']} {case['early_stop']}"
+    if case.get("adaptive"):
+        expected += f" {case['list_size']}"
+    lines.append(expected)
     lines.append(" ".join(str(int(v)) for v in case["payload"]))
     return "\n".join(lines)
 
@@ -627,12 +632,154 @@ def fast_queue_reduced_set(rng):
     return cases
 
 
+# Adaptive list: a first pass at a list of two, and the full list only when
+# no path of it passes
+
+ADAPTIVE_CODES = ((39, 108), (57, 216), (39, 432), (140, 1728), (20, 70), (64, 128))
+
+
+def adaptive_case(rng, A, E, kind, esn0_db, et, signal=True, rnti_count=1, list_size=LIST_SIZE, fast=False):
+    """One adaptive decode of received LLRs, with the model's outcome and its first pass."""
+    rnti = int(rng.integers(0, 0x10000))
+    payload = rng.integers(0, 2, A)
+    bits = encode_pbch(payload, E) if kind == PBCH else encode_dci(payload, rnti, E)
+    llrs = np.where(bits == 1, -31, 31) if esn0_db is None else quantise(qpsk_soft(bits, esn0_db, rng, signal))
+    rntis = [0] if kind == PBCH else [rnti] + [int(v) for v in rng.integers(0, 0x10000, rnti_count - 1)]
+    outcome = decode(llrs, A, E, kind, rntis, et=bool(et), fast=fast, adaptive=True, list_size=list_size)
+    code = downlink_code(A, E)
+    return {
+        "A": A, "E": E, "kind": kind, "n": code.n, "K": code.K, "rntis": rntis, "et": int(et),
+        "crc_init": initial_term(A, kind), "d": recover_fixed(llrs[None, :], code)[0],
+        "frozen": code.frozen.astype(int), "order": code.order, "ok_mask": outcome.ok_mask,
+        "metric": outcome.metric, "payload": outcome.payload,
+        "early_stop": int(et and outcome.second_pass and outcome.winner < 0), "fast": int(fast),
+        "adaptive": 1, "list_size": outcome.list_size, "second_pass": bool(outcome.second_pass),
+        "first_stop": outcome.first_pass.et_leaf,
+    }
+
+
+def adaptive_search(rng, name, make, want, tries=600):
+    for _ in range(tries):
+        case = make()
+        if want(case):
+            return case
+    raise RuntimeError(f"{name}: no case found")
+
+
+def passes_first(case):
+    return not case["second_pass"]
+
+
+def passes_second(case):
+    return case["second_pass"] and case["ok_mask"] != 0
+
+
+def fails_both(case):
+    return case["second_pass"] and case["ok_mask"] == 0
+
+
+def adaptive_summary(name, cases):
+    kinds = collections.Counter()
+    for case in cases:
+        kind = "first" if passes_first(case) else ("second" if passes_second(case) else "none")
+        kinds[f"{kind}_{'fast' if case['fast'] else 'standard'}_et{case['et']}"] += 1
+    print(f"{name}: " + ", ".join(f"{key} {kinds[key]}" for key in sorted(kinds)))
+
+
+def adaptive_set(rng, codes=ADAPTIVE_CODES, list_size=LIST_SIZE):
+    """Per code and mode, a first pass that passes, one that fails and then passes at the full list
+    (early termination on and off in turn), and one that fails in both passes. Then a PBCH, and a
+    shared decode whose first pass passes for one RNTI slot of two."""
+    cases = []
+    for index, (A, E) in enumerate(codes):
+        for fast in (False, True):
+            et = (index + int(fast)) % 2
+            cases.append(adaptive_search(rng, "adaptive first", lambda: adaptive_case(
+                rng, A, E, DCI, threshold(A, E) + 6.0, et, fast=fast, list_size=list_size), passes_first))
+            cases.append(adaptive_search(rng, f"adaptive second A={A} E={E}", lambda: adaptive_case(
+                rng, A, E, DCI, threshold(A, E) + rng.uniform(-1.5, 1.5), et, fast=fast,
+                rnti_count=int(rng.integers(1, 3)), list_size=list_size), passes_second))
+            cases.append(adaptive_case(rng, A, E, DCI, 0.0, 1 - et, signal=False, rnti_count=2, fast=fast,
+                                       list_size=list_size))
+    if list_size == LIST_SIZE:
+        cases.append(adaptive_case(rng, 32, 864, PBCH, None, 1, fast=True, list_size=list_size))
+    cases.append(adaptive_search(rng, "adaptive shared", lambda: adaptive_case(
+        rng, 39, 108, DCI, threshold(39, 108) + 6.0, 1, rnti_count=2, fast=True, list_size=list_size),
+        lambda case: passes_first(case) and case["ok_mask"] == 1))
+    if not all(any(want(case) and case["et"] == et for case in cases)
+               for want in (passes_second, fails_both) for et in (0, 1)):
+        raise RuntimeError("adaptive set: a second pass is missing with early termination on or off")
+    adaptive_summary("adaptive", cases)
+    return cases
+
+
+def adaptive_isolation_set(rng):
+    """First passes that stop early in the middle of the tree, in fast and standard mode, so that
+    splits, node rows, leaf sorts and CRC work of the first pass are in flight at its end."""
+    cases = []
+    codes = ((39, 108), (57, 216), (20, 70), (64, 128), (12, 108), (40, 64), (22, 46), (34, 64),
+             (57, 108), (80, 216), (39, 432), (100, 864))
+    for index, (A, E) in enumerate(codes):
+        for fast in (True, True, False):
+            cases.append(adaptive_search(rng, "adaptive_isolation", lambda: adaptive_case(
+                rng, A, E, DCI, threshold(A, E) + rng.uniform(-3.0, 0.0), index % 2, fast=fast,
+                signal=bool(rng.integers(0, 2))),
+                lambda case: case["second_pass"] and case["first_stop"] >= 0))
+    adaptive_summary("adaptive_isolation", cases)
+    return cases
+
+
+def adaptive_two_frames_set(rng):
+    """Pairs of one code started together: one decided by its first pass beside one that restarts,
+    both decided by first passes, and both restarting in the same cycle."""
+    cases = []
+    for A, E in ((57, 216), (140, 1728), (39, 108), (64, 128)):
+        for fast in (True, False):
+            first = adaptive_search(rng, "adaptive_two_frames first", lambda: adaptive_case(
+                rng, A, E, DCI, threshold(A, E) + 6.0, 1, fast=fast), passes_first)
+            second = adaptive_search(rng, "adaptive_two_frames second", lambda: adaptive_case(
+                rng, A, E, DCI, threshold(A, E) + rng.uniform(-1.0, 1.0), 1, fast=fast), passes_second)
+            cases += [first, second, second, first]
+            cases.append(adaptive_search(rng, "adaptive_two_frames first", lambda: adaptive_case(
+                rng, A, E, DCI, threshold(A, E) + 6.0, 0, fast=fast), passes_first))
+            cases.append(first)
+    # The same noise in both frames, so that both first passes stop in one cycle
+    for A, E in ((39, 108), (57, 216)):
+        noise = adaptive_case(rng, A, E, DCI, 0.0, 1, signal=False, fast=True)
+        cases += [noise, noise]
+    adaptive_summary("adaptive_two_frames", cases)
+    return cases
+
+
+def adaptive_abort_set(rng):
+    """Short codes whose first pass fails, noise only or near the waterfall, for aborts in each
+    pass and in the restart."""
+    cases = []
+    for A, E in ((8, 32), (12, 36), (20, 64), (39, 108), (1, 25), (16, 128)):
+        for fast in (True, False):
+            cases.append(adaptive_case(rng, A, E, DCI, 0.0, 0, signal=False, fast=fast))
+            cases.append(adaptive_search(rng, "adaptive_abort", lambda: adaptive_case(
+                rng, A, E, DCI, threshold(A, E) + rng.uniform(-1.0, 1.0), 1, fast=fast), passes_second))
+    adaptive_summary("adaptive_abort", cases)
+    return cases
+
+
+def adaptive_reduced_set(rng):
+    """The adaptive set in the build with a list of four and mother codes up to N = 128."""
+    cases = adaptive_set(rng, ((39, 108), (20, 70), (64, 128), (24, 96)), REDUCED_LIST_SIZE)
+    if max(case["n"] for case in cases) > REDUCED_LOG_N_MAX:
+        raise RuntimeError("adaptive_reduced set: a code is larger than the reduced engine takes")
+    return cases
+
+
 SETS = {"basic": basic_set, "chain": chain_set, "saturate": saturate_set, "share": share_set,
         "reduced": reduced_set, "fast": fast_set, "fast_codes_standard": fast_codes_standard_set,
         "fast_corner": fast_corner_set,
         "fast_two_frames": fast_two_frames_set,
         "fast_abort": fast_abort_set, "fast_reduced": fast_reduced_set, "fast_queue": fast_queue_set,
-        "fast_queue_reduced": fast_queue_reduced_set}
+        "fast_queue_reduced": fast_queue_reduced_set, "adaptive": adaptive_set,
+        "adaptive_isolation": adaptive_isolation_set, "adaptive_two_frames": adaptive_two_frames_set,
+        "adaptive_abort": adaptive_abort_set, "adaptive_reduced": adaptive_reduced_set}
 
 
 def main():

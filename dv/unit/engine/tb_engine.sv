@@ -73,6 +73,7 @@ module tb_engine #(
   int               case_ok_mask   [MAX_CASES];
   int               case_metric    [MAX_CASES];
   int               case_early     [MAX_CASES];
+  int               case_list      [MAX_CASES];
   logic [A_MAX-1:0] case_payload   [MAX_CASES];
 
   int               errors = 0;
@@ -123,6 +124,9 @@ module tb_engine #(
       end
       for (int k = 0; k < case_k[c]; k++) void'($fscanf(fd, "%d", case_order[c][k]));
       void'($fscanf(fd, "%d %d %d", case_ok_mask[c], case_metric[c], case_early[c]));
+      // An adaptive case also gives the list size of the pass that decides it
+      case_list[c] = LIST_SIZE;
+      if (case_et[c][2]) void'($fscanf(fd, "%d", case_list[c]));
       case_payload[c] = '0;
       for (int k = 0; k < case_a[c]; k++) begin
         if ($fscanf(fd, "%d", value) != 1) begin
@@ -190,7 +194,7 @@ module tb_engine #(
   // Leaf by leaf, the highest node above a leaf that the walk takes whole
   // (rate-0, or a fast node in fast mode) covers it, and a leaf with no
   // such node is decoded alone
-  function automatic walk_t expected_walk(input int c);
+  function automatic walk_t expected_walk(input int c, input int list_size);
     walk_t walk;
     int    leaf;
     walk = '{0, 0, 0};
@@ -222,8 +226,8 @@ module tb_engine #(
           walk.leaves += size;
         end
         if (kind == NODE_REP) walk.sorts += 1;
-        else if (kind == NODE_RATE1) walk.sorts += (LIST_SIZE - 1 < size) ? LIST_SIZE - 1 : size;
-        else if (kind == NODE_SPC) walk.sorts += ((LIST_SIZE < size) ? LIST_SIZE : size) - 1;
+        else if (kind == NODE_RATE1) walk.sorts += (list_size - 1 < size) ? list_size - 1 : size;
+        else if (kind == NODE_SPC) walk.sorts += ((list_size < size) ? list_size : size) - 1;
         leaf += size;
       end
     end
@@ -251,9 +255,10 @@ module tb_engine #(
     job.a = A_W'(case_a[c]);
     job.rnti_valid = RNTI_SLOTS'(case_rnti_valid[c]);
     for (int r = 0; r < RNTI_SLOTS; r++) job.rnti[r] = RNTI_W'(case_rnti[c][r]);
-    // Case flags: early termination, fast-node mode
+    // Case flags: early termination, fast-node mode, adaptive list
     job.early_term = case_et[c][0];
     job.fast_nodes = case_et[c][1];
+    job.adaptive_list = case_et[c][2];
     for (int i = 0; i < ENGINE_N_MAX; i++)
       mother_llr[b][i] = (i < (1 << case_n[c])) ? LLR_W'(case_llr[c][i]) : '0;
     mother_job[b] = job;
@@ -302,9 +307,84 @@ module tb_engine #(
   logic  [FRAMES-1:0]              node_started;
   logic  [FRAMES-1:0][N_LOG_W-1:0] node_started_stage;
 
+  // Restarts of each frame since its start, and second-pass pulses against
+  // the decodes that the model has decided at the full list
+  int restarts        [FRAMES];
+  int second_count = 0;
+  int second_expected = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && second_pass !== |u_dut.restart) begin
+      $display("FAIL second-pass pulse %b with restarts %b", second_pass, u_dut.restart);
+      errors++;
+    end
+    if (i_rst_n && second_pass) second_count++;
+    for (int f = 0; f < FRAMES; f++) begin
+      if (u_dut.start[f]) restarts[f] = 0;
+      else if (u_dut.restart[f]) restarts[f]++;
+    end
+  end
+
+  // First-pass work still in flight when a first pass ends and its frame
+  // waits to restart: a leaf sort or a node split in the sorter, a node row
+  // in the node unit or a group, and CRC work queued. A sort's kind is kept
+  // from its issue until its result.
+  typedef enum int {
+    FLIGHT_LEAF_SORT,
+    FLIGHT_SPLIT,
+    FLIGHT_NODE_ROW,
+    FLIGHT_CRC,
+    FLIGHTS
+  } flight_e;
+
+  int                             flight_count[FLIGHTS];
+  logic [FRAMES-1:0]              node_mode;
+  logic [FRAMES-1:0]              first_stop;
+  logic [     1:0]                sort_split_pipe;
+  logic [FRAMES-1:0]              wait_seen;
+  logic [FRAMES-1:0][FLIGHTS-1:0] flight_mask;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sort_split_pipe <= '0;
+      wait_seen       <= '0;
+      flight_mask     <= '0;
+    end else begin
+      sort_split_pipe <= {sort_split_pipe[0], u_dut.sort_issue && node_mode[u_dut.sort_frame]};
+      for (int f = 0; f < FRAMES; f++) begin
+        logic [FLIGHTS-1:0] seen;
+        seen = wait_seen[f] ? flight_mask[f] : '0;
+        wait_seen[f] <= u_dut.restart_wait[f] || first_stop[f];
+        if (first_stop[f]) begin
+          if (u_dut.node_load[f] || u_dut.unit_valid[f] || u_dut.u_node.pending_r[f] ||
+              (u_dut.u_node.rank_valid_r && u_dut.u_node.rank_frame_r == FRAME_W'(f))) begin
+            seen[FLIGHT_NODE_ROW] = 1'b1;
+          end
+          if (!u_dut.crc_idle[f]) seen[FLIGHT_CRC] = 1'b1;
+        end
+        if (u_dut.restart_wait[f]) begin
+          if (u_dut.sorted_valid && u_dut.sorted_frame == FRAME_W'(f)) begin
+            if (sort_split_pipe[1]) seen[FLIGHT_SPLIT] = 1'b1;
+            else seen[FLIGHT_LEAF_SORT] = 1'b1;
+          end
+          if (u_dut.node_load[f] || u_dut.unit_valid[f] || u_dut.u_node.pending_r[f]) begin
+            seen[FLIGHT_NODE_ROW] = 1'b1;
+          end
+          if (!u_dut.crc_idle[f] && !u_dut.restart[f]) seen[FLIGHT_CRC] = 1'b1;
+        end
+        flight_mask[f] <= seen;
+        if (u_dut.restart[f]) begin
+          for (int k = 0; k < FLIGHTS; k++) flight_count[k] += int'(flight_mask[f][k]);
+        end
+      end
+    end
+  end
+
   for (genvar f = 0; f < FRAMES; f++) begin : g_walk_probe
     assign node_started[f]       = u_dut.g_frame[f].u_frame.node_start;
     assign node_started_stage[f] = u_dut.g_frame[f].u_frame.node_stage;
+    assign node_mode[f] = u_dut.g_frame[f].u_frame.in_node_r || u_dut.g_frame[f].u_frame.in_node_sort_r;
+    assign first_stop[f] = u_dut.g_frame[f].u_frame.et_stop && u_dut.list_two[f];
   end
 
   always @(posedge i_clk) begin
@@ -328,23 +408,33 @@ module tb_engine #(
       end else if (outcome.ok_mask !== RNTI_SLOTS'(case_ok_mask[c]) ||
           outcome.metric !== PM_W'(case_metric[c]) ||
           outcome.early_stop !== case_early[c][0] ||
-          outcome.payload !== case_payload[c] ||
+          outcome.payload !== case_payload[c] || outcome.list_size !== LIST_FIELD_W'(case_list[c]) ||
           outcome.status !== ((case_ok_mask[c] != 0) ? OUTCOME_OK : OUTCOME_NODCI)) begin
         $display(
-            "FAIL case %0d (A=%0d E=%0d): ok %h metric %0d stop %0d, expected ok %h metric %0d stop %0d%s",
+            "FAIL case %0d (A=%0d E=%0d): ok %h metric %0d stop %0d list %0d, expected ok %h metric %0d stop %0d list %0d%s",
             c, case_a[c], case_e[c], outcome.ok_mask, outcome.metric, outcome.early_stop,
-            case_ok_mask[c], case_metric[c], case_early[c],
+            outcome.list_size, case_ok_mask[c], case_metric[c], case_early[c], case_list[c],
             (outcome.payload !== case_payload[c]) ? ", payload differs" : "");
         errors++;
       end else begin
-        $display("case %0d A=%0d E=%0d N=%0d: %0d engine cycles", c, case_a[c], case_e[c],
-                 1 << case_n[c], cycle - start_cycle[c]);
+        $display("case %0d A=%0d E=%0d N=%0d: %0d engine cycles%s", c, case_a[c], case_e[c],
+                 1 << case_n[c], cycle - start_cycle[c],
+                 case_et[c][2] ? $sformatf(", decided at list %0d", case_list[c]) : "");
       end
+      // Exactly one restart for a decode that its second pass decides
+      for (int f = 0; f < FRAMES; f++) begin
+        if (u_dut.taken[f] && !aborted[c] &&
+            restarts[f] != int'(case_et[c][2] && case_list[c] == LIST_SIZE)) begin
+          $display("FAIL case %0d: %0d restarts of its frame", c, restarts[f]);
+          errors++;
+        end
+      end
+      if (case_et[c][2] && case_list[c] == LIST_SIZE) second_expected++;
       // An early stop ends the walk anywhere, so only whole decodes are compared
       if (!case_early[c][0] && !aborted[c]) begin
         walk_t expected;
         walk_t seen;
-        expected = expected_walk(c);
+        expected = expected_walk(c, case_list[c]);
         seen = '{0, 0, 0};
         for (int f = 0; f < FRAMES; f++) if (u_dut.taken[f]) seen = frame_walk[f];
         if (seen != expected) begin
@@ -360,7 +450,7 @@ module tb_engine #(
       finished[c] = 1'b1;
     end
     for (int f = 0; f < FRAMES; f++) begin
-      if (u_dut.start[f]) begin
+      if (u_dut.start[f] || u_dut.restart[f]) begin
         frame_walk[f] = '{0, 0, 0};
       end else begin
         if (u_dut.sorted_valid && u_dut.sorted_frame == FRAME_W'(f)) frame_walk[f].sorts++;
@@ -372,11 +462,24 @@ module tb_engine #(
     end
   end
 
+  // Second passes counted against those expected, outside the abort rounds
+  task automatic check_second_passes(input int count_before, input int expected_before);
+    if (second_count - count_before != second_expected - expected_before) begin
+      $display("FAIL %0d second passes counted, %0d expected", second_count - count_before,
+               second_expected - expected_before);
+      errors++;
+    end
+  endtask
+
   // Run all cases with at most `depth` decodes in the engine
   task automatic run(input int depth);
     int next;
     int started;
+    int count_before;
+    int expected_before;
     longint limit;
+    count_before = second_count;
+    expected_before = second_expected;
     next = 0;
     done_count = 0;
     busy_cycles = 0;
@@ -397,11 +500,16 @@ module tb_engine #(
     end
     $display("%0d cases with up to %0d in flight: %0d busy cycles, %0d requests waited for a unit",
              case_count, depth, busy_cycles, denied_cycles);
+    check_second_passes(count_before, expected_before);
   endtask
 
   // Cases two at a time, both loaded in one cycle, so both frames reach the same nodes together
   task automatic run_pairs();
+    int count_before;
+    int expected_before;
     longint limit;
+    count_before = second_count;
+    expected_before = second_expected;
     done_count = 0;
     for (int c = 0; c + 1 < case_count; c += 2) begin
       while (mother_full != '0 || tables_valid != '0 || frames_busy != '0) @(negedge i_clk);
@@ -418,6 +526,7 @@ module tb_engine #(
       end
     end
     $display("%0d cases in pairs", done_count);
+    check_second_passes(count_before, expected_before);
   endtask
 
   // Cases two at a time through buffer 0, the second loaded in the cycle after
@@ -445,42 +554,93 @@ module tb_engine #(
     $display("%0d cases with buffer 0 filled again on its release", done_count);
   endtask
 
+  // Where an abort of an adaptive decode lands: anywhere after a delay, in
+  // the first pass, in the wait before the restart, in the restart cycle
+  // itself, or in the second pass
+  typedef enum int {
+    PHASE_ANY,
+    PHASE_FIRST,
+    PHASE_WAIT,
+    PHASE_RESTART,
+    PHASE_SECOND
+  } abort_phase_e;
+
+  abort_phase_e abort_phase = PHASE_ANY;
+  int           phase_hits = 0;
+
+  function automatic bit in_phase(input bit slot_ctx);
+    for (int f = 0; f < FRAMES; f++) begin
+      if (u_dut.busy[f] && u_dut.tag[f].slot_ctx == slot_ctx) begin
+        case (abort_phase)
+          PHASE_FIRST:   return u_dut.list_two[f] && u_dut.in_pass[f];
+          PHASE_WAIT:    return u_dut.restart_wait[f] && !u_dut.restart[f];
+          PHASE_RESTART: return u_dut.restart[f];
+          PHASE_SECOND:  return !u_dut.list_two[f] && u_dut.in_pass[f] && restarts[f] > 0;
+          default:       return 1'b1;
+        endcase
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Two decodes, one per slot context, and an abort of one context at a random time
   task automatic abort_round(input int first, input int second, input int delay,
                              input bit slot_ctx);
     int busy_length;
     int target;
+    bit skip;
     longint limit;
+    skip = 1'b0;
     while (mother_full != '0 || tables_valid != '0 || frames_busy != '0) @(negedge i_clk);
     finished[first]  = 1'b0;
     finished[second] = 1'b0;
     load(0, first, 1'b0);
     load(1, second, 1'b1);
-    repeat (delay) @(negedge i_clk);
+    if (abort_phase == PHASE_ANY || abort_phase == PHASE_FIRST) begin
+      repeat (delay) @(negedge i_clk);
+    end
+    if (abort_phase != PHASE_ANY) begin
+      limit = cycle + TIMEOUT;
+      while (!in_phase(slot_ctx) && !finished[slot_ctx ? second : first] && cycle < limit) begin
+        @(negedge i_clk);
+      end
+      if (abort_phase == PHASE_SECOND) begin
+        repeat (delay) begin
+          if (!in_phase(slot_ctx)) break;
+          @(negedge i_clk);
+        end
+      end
+      // A decode that has left its phase, or never reached it, is not
+      // aborted, so that no abort meets its outcome
+      if (in_phase(slot_ctx)) phase_hits++;
+      else skip = 1'b1;
+    end
 
-    // Rate recovery and the constructor drop the context's buffers themselves
-    abort_valid    = 1'b1;
-    abort_slot_ctx = slot_ctx;
     target = slot_ctx ? second : first;
-    @(posedge i_clk);
-    if (!finished[target]) begin
-      aborted[target] = 1'b1;
-      aborts_hit++;
-    end
-    for (int b = 0; b < MOTHER_BUFFERS; b++) begin
-      if (mother_full[b] && mother_job[b].tag.slot_ctx == slot_ctx) mother_full[b] <= 1'b0;
-      if (tables_valid[b] && mother_job[b].tag.slot_ctx == slot_ctx) tables_valid[b] <= 1'b0;
-    end
-    @(negedge i_clk);
-    abort_valid = 1'b0;
-    busy_length = 0;
-    while (abort_busy !== 1'b0 && busy_length <= 8) begin
-      busy_length++;
+    if (!skip) begin
+      // Rate recovery and the constructor drop the context's buffers themselves
+      abort_valid    = 1'b1;
+      abort_slot_ctx = slot_ctx;
+      @(posedge i_clk);
+      if (!finished[target]) begin
+        aborted[target] = 1'b1;
+        aborts_hit++;
+      end
+      for (int b = 0; b < MOTHER_BUFFERS; b++) begin
+        if (mother_full[b] && mother_job[b].tag.slot_ctx == slot_ctx) mother_full[b] <= 1'b0;
+        if (tables_valid[b] && mother_job[b].tag.slot_ctx == slot_ctx) tables_valid[b] <= 1'b0;
+      end
       @(negedge i_clk);
-    end
-    if (busy_length > 8) begin
-      $display("FAIL abort busy for %0d cycles", busy_length);
-      errors++;
+      abort_valid = 1'b0;
+      busy_length = 0;
+      while (abort_busy !== 1'b0 && busy_length <= 8) begin
+        busy_length++;
+        @(negedge i_clk);
+      end
+      if (busy_length > 8) begin
+        $display("FAIL abort busy for %0d cycles", busy_length);
+        errors++;
+      end
     end
 
     limit = cycle + TIMEOUT;
@@ -498,6 +658,8 @@ module tb_engine #(
 
   initial begin
     string path;
+    string phase_name;
+    int    isolation_min;
     int    abort_delay;
     int    abort_from;
     int    delay;
@@ -506,6 +668,19 @@ module tb_engine #(
     if (!$value$plusargs("abort_delay=%d", abort_delay)) abort_delay = 700;
     // With abort_from the 24 rounds step evenly from abort_from to abort_delay
     if (!$value$plusargs("abort_from=%d", abort_from)) abort_from = 0;
+    if ($value$plusargs("abort_phase=%s", phase_name)) begin
+      case (phase_name)
+        "first":   abort_phase = PHASE_FIRST;
+        "wait":    abort_phase = PHASE_WAIT;
+        "restart": abort_phase = PHASE_RESTART;
+        "second":  abort_phase = PHASE_SECOND;
+        default: begin
+          $display("FAIL unknown abort phase %s", phase_name);
+          $finish;
+        end
+      endcase
+    end
+    if (!$value$plusargs("isolation_min=%d", isolation_min)) isolation_min = 0;
     read_cases(path);
     mother_full  = '0;
     tables_valid = '0;
@@ -536,7 +711,29 @@ module tb_engine #(
       $display("FAIL too few aborts hit a decode");
       errors++;
     end
+    if (abort_phase != PHASE_ANY) begin
+      $display("%0d of 24 aborts hit the phase %s", phase_hits, abort_phase.name());
+      if (phase_hits < 12) begin
+        $display("FAIL too few aborts hit their phase");
+        errors++;
+      end
+    end
     run(2);
+    $display("%0d second passes; at first-pass ends in flight: %0d leaf sorts, %0d splits, %0d node rows, %0d CRC queues",
+             second_count, flight_count[FLIGHT_LEAF_SORT], flight_count[FLIGHT_SPLIT],
+             flight_count[FLIGHT_NODE_ROW], flight_count[FLIGHT_CRC]);
+    // A leaf sort is never in flight at a first pass's early stop, because
+    // the stop comes two cycles after a leaf bit's result, in the cycle in
+    // which a chained second sort returns. Only a leaf bit waiting behind a
+    // node in the CRC queue could stop a pass later, and none does here.
+    for (int k = FLIGHT_SPLIT; k < FLIGHTS; k++) begin
+      if (flight_count[k] < isolation_min) begin
+        flight_e kind;
+        kind = flight_e'(k);
+        $display("FAIL fewer than %0d restarts with %s in flight", isolation_min, kind.name());
+        errors++;
+      end
+    end
     $display("%0d decodes walked the tree as the rules do", walks_checked);
     if (walks_checked == 0) begin
       $display("FAIL no decode had its walk checked");
