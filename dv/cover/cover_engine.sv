@@ -21,7 +21,20 @@ module cover_engine
     input node_type_e [FRAMES-1:0]              node_type,
     input logic       [FRAMES-1:0][N_LOG_W-1:0] node_stage,
     input logic       [FRAMES-1:0]              node_sort,
-    input logic       [FRAMES-1:0]              node_load
+    input logic       [FRAMES-1:0]              node_load,
+
+    // Adaptive list
+    input logic [    FRAMES-1:0]                 list_two,
+    input logic [    FRAMES-1:0]                 in_pass,
+    input logic [    FRAMES-1:0]                 restart_wait,
+    input logic [    FRAMES-1:0]                 restart,
+    input logic [    FRAMES-1:0]                 first_stop,
+    input logic [    FRAMES-1:0]                 node_pending,
+    input logic [    FRAMES-1:0]                 crc_idle,
+    input logic                                  final_valid,
+    input logic [   FRAME_W-1:0]                 final_frame,
+    input logic [RNTI_SLOTS-1:0]                 final_ok_mask,
+    input logic [    FRAMES-1:0][RNTI_SLOTS-1:0] slots_valid
 );
 
   // Chained sort against the other frame's sort request
@@ -180,6 +193,81 @@ module cover_engine
   node_rows_both_frames :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) &node_load);
 
+  // Restarts in each frame, and both frames in first passes at once
+  restart_frame0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) restart[0]);
+
+  restart_frame1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) restart[1]);
+
+  first_pass_both_frames :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) &(list_two & in_pass));
+
+  // First-pass work in flight when the pass stops early or while its frame
+  // waits to restart: a leaf sort or split in the sorter, a split chain, a
+  // node row and CRC queue work
+  logic [FRAMES-1:0] sort_in_wait;
+  logic [FRAMES-1:0] chain_at_stop;
+  logic [FRAMES-1:0] row_at_stop;
+  logic [FRAMES-1:0] crc_at_stop;
+
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      sort_in_wait[f]  = restart_wait[f] && ((stage1_valid && stage1_frame == FRAME_W'(f)) ||
+                                             (sorted_valid && sorted_frame == FRAME_W'(f)));
+      chain_at_stop[f] = first_stop[f] && node_sort[f];
+      row_at_stop[f]   = first_stop[f] && (node_load[f] || node_pending[f]);
+      crc_at_stop[f]   = first_stop[f] && !crc_idle[f];
+    end
+  end
+
+  restart_sort_in_flight :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |sort_in_wait);
+
+  restart_split_chain_in_flight :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |chain_at_stop);
+
+  restart_node_row_in_flight :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |row_at_stop);
+
+  restart_crc_queue_in_flight :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |crc_at_stop);
+
+  // Aborts in a first pass, in the wait before a restart, in the restart
+  // cycle and in a second pass
+  abort_in_first_pass :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(frames_aborted & list_two & in_pass));
+
+  abort_in_restart_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  |(frames_aborted & restart_wait & ~restart));
+
+  abort_in_restart_cycle :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(frames_aborted & restart));
+
+  logic [FRAMES-1:0] second_pass_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      second_pass_r <= '0;
+    end else begin
+      for (int f = 0; f < FRAMES; f++) begin
+        if (restart[f]) second_pass_r[f] <= 1'b1;
+        else if (!frames_busy[f]) second_pass_r[f] <= 1'b0;
+      end
+    end
+  end
+
+  abort_in_second_pass :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  |(frames_aborted & second_pass_r & in_pass));
+
+  // A first pass that passes for some RNTI slots of a shared decode only
+  first_pass_partial_ok :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  final_valid && list_two[final_frame] && final_ok_mask != '0 &&
+                  final_ok_mask != slots_valid[final_frame]);
+
 endmodule
 
 bind rsl_sc_engine cover_engine u_cover (
@@ -200,5 +288,17 @@ bind rsl_sc_engine cover_engine u_cover (
     .node_type     ({g_frame[1].u_frame.node_type, g_frame[0].u_frame.node_type}),
     .node_stage    ({g_frame[1].u_frame.node_stage, g_frame[0].u_frame.node_stage}),
     .node_sort     ({g_frame[1].u_frame.in_node_sort_r, g_frame[0].u_frame.in_node_sort_r}),
-    .node_load     (node_load)
+    .node_load     (node_load),
+    .list_two      (list_two),
+    .in_pass       (in_pass),
+    .restart_wait  (restart_wait),
+    .restart       (restart),
+    .first_stop    ({g_frame[1].u_frame.et_stop && list_two[1],
+                     g_frame[0].u_frame.et_stop && list_two[0]}),
+    .node_pending  (u_node.pending_r),
+    .crc_idle      (crc_idle),
+    .final_valid   (crc_final_valid),
+    .final_frame   (crc_final_frame),
+    .final_ok_mask (crc_final_ok_mask),
+    .slots_valid   ({u_crc.start_alive_r[1], u_crc.start_alive_r[0]})
 );
