@@ -9,6 +9,7 @@ module path_mem_formal
     input logic                                        clk,
     input logic                                        rst_n,
     input logic                                        init,
+    input logic                                        init_two,
     input logic                                        remap_valid,
     input logic [LIST_SIZE-1:0][$clog2(LIST_SIZE)-1:0] remap_parent,
     input logic [LIST_SIZE-1:0]                        remap_active,
@@ -70,11 +71,42 @@ module path_mem_formal
     if (remap_valid) assume ((remap_active & (remap_active + 1'b1)) == '0);
   end
 
-  // Reachability of a full list and of a move on a written stage
+  // A pass of an adaptive decode. An init with init_two starts a first pass,
+  // whose sorts keep at most two paths, and an init without it is a start or
+  // the restart of the same decode at the full list. Init may come in any
+  // cycle, so a restart from any state of a first pass is in the proof.
+  logic list_two_r;
+  logic restarted_r;
+  logic shared;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_two_r  <= 1'b0;
+      restarted_r <= 1'b0;
+    end else if (init) begin
+      list_two_r  <= init_two;
+      restarted_r <= list_two_r && !init_two;
+    end
+  end
+
+  always_comb begin
+    if (remap_valid && list_two_r) assume (remap_active[LIST_SIZE-1:2] == '0);
+    shared = 1'b0;
+    for (int s = 0; s < STAGES; s++) begin
+      for (int b = 0; b < LIST_SIZE; b++) begin
+        if (u_dut.count_r[s][b] > 1) shared = 1'b1;
+      end
+    end
+  end
+
+  // Reachability of a full list, of a move on a written stage, of a restart
+  // while two paths of a first pass share a buffer, and of a full list after it
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
       cover (&active);
       cover (wr_valid && wr_first && (&active) && u_dut.mover[LIST_SIZE-1]);
+      cover (init && !init_two && list_two_r && active[1] && shared);
+      cover (restarted_r && (&active));
     end
   end
 
