@@ -347,8 +347,9 @@ result are unchanged, and an assertion checks that no work of the requesting
 frame is left when the request is registered. Waiting two cycles after the
 last bit, as the standard frame does, meets this.
 
-An abort, a flush, a clear or the frame's next start drops the frame's node,
-its waiting leaf bits and its step register in that cycle. No ``o_applied``
+An abort, a flush, a clear, the frame's next start or its restart
+(``i_restart``) drops the frame's node, its waiting leaf bits and its step
+register in that cycle. No ``o_applied``
 follows, and ``o_idle`` and ``o_node_ready`` are high in the next cycle.
 
 Each frame's copy of the interleaver table is 1,312 flops. The abort port
@@ -786,6 +787,19 @@ Assertions
        queued or in the step register
    * - ``rsl_dec_core``
      - ``o_abort_busy`` is never high for more than 8 cycles in a row
+   * - ``rsl_sc_frame``
+     - a first pass has at most two active paths, owns its mother-code
+       buffer until its end, and reaches its winner only with a path alive
+   * - ``rsl_sc_frame``
+     - a frame restarts only from the wait of a first pass, asks for nothing
+       and hands nothing to the CRC unit or the path memory in the wait, and
+       sees no result of any unit in the restart cycle or the cycle after
+   * - ``rsl_sc_engine``
+     - a leaf bit or a node reaches the CRC unit only for a frame in a pass,
+       never in its restart wait, at most one frame restarts in a cycle, and a
+       chained sort carries its frame's list limit
+   * - ``rsl_crc_et``
+     - a frame's restart never meets its own start or a winner request of it
    * - ``rsl_sc_node_seq``
      - the flops behind ``o_sort_ready`` and ``o_sort_more`` equal the state
        decodes they copy
@@ -1042,8 +1056,8 @@ cycles in which the CRC unit reports a leaf bit or a node applied, instead of
 two cycles after each CRC bit, and it asks for the winner only once its
 queue is idle and no hand-off waits. An abort, a flush or an early stop drops
 the sequencer's node and the frame's row in the node unit in that cycle, and
-the CRC unit drops the frame's queue on the abort or on the frame's next
-start. Results of the node unit and the groups that arrive later fall within
+the CRC unit drops the frame's queue on the abort, on the frame's next start
+or on its restart. Results of the node unit and the groups that arrive later fall within
 the frame's five flush cycles.
 
 Engine hookup
@@ -1095,11 +1109,124 @@ node's rows. A frame's metric module takes every row sum into its rate-0
 total, and ignores those of a repetition node, which keeps the node's select
 off the total's adder. A node penalty has a total register of its own.
 
-A sorter result of a frame that is in ``FS_NODE_SORT`` is a split and does
-not reach the CRC unit as a leaf bit. The CRC unit also takes the code
+Only a sorter result of a frame that waits in ``FS_SORT_WAIT`` reaches the
+CRC unit as a leaf bit (``o_leaf_sort``). A split, and a result that returns
+after its frame has stopped early, been aborted or begun to wait for a
+restart, is dropped there. The CRC unit also takes the code
 tables' information order at the frame's start, for its own look-up of a
 node's bits.
 
 With the mode off, ``engine_unit``, ``engine_chain``, ``engine_saturate``,
 ``engine_share`` and ``engine_reduced`` report the same busy cycles and
 waits as before the feature.
+
+Adaptive list
+-------------
+
+An adaptive decode (the job's ``adaptive_list``) runs in one frame from start
+to outcome, in one or two passes. The first pass is the decode of the
+Decoding rules page at a list of two. It stops as soon as no active path is
+alive for any RNTI slot, whatever the job's ``early_term`` says, because
+nothing but a second pass can follow a pass in that state. A first pass that
+reaches its winner therefore always has one, and its outcome leaves the
+engine with ``list_size`` 2. A first pass that stops gives no outcome.
+Instead the frame waits for the pass's work to leave the shared units and
+starts the same decode again at the full list, from the same mother-code
+buffer and its own copies of the code tables. This second pass is an
+ordinary decode, with early termination as the job says, and its outcome
+carries ``list_size`` equal to the engine's list. A decode with a code error
+never restarts, and its outcome, like every outcome outside adaptive mode,
+gives the full list.
+
+List limit
+~~~~~~~~~~
+
+Each frame holds its list limit in one flop (``list_two_r``), set at the
+start of an adaptive decode and cleared by its restart. The flag travels with
+every sort request of the frame, and a chained request takes it back from the
+sorter's own output flop (``o_list_two``), as it does its metrics. With the
+flag set the sorter keeps only the two best survivors active, so paths 0 and 1
+are the only active paths of a first pass. The node sequencer takes the same
+flag and splits a rate-1 node on one position and an SPC node on two. The
+flag goes into the sorter's select beside the metrics and is registered with
+the stage-1 values, so it adds nothing in front of the comparators or the
+path-memory pointers.
+
+Mother-code buffer
+~~~~~~~~~~~~~~~~~~
+
+A first pass keeps its mother-code buffer, because the second pass reads it
+again. The frame hands it back with the winner of a first pass that passed,
+and in a second pass after its last top-stage read, as in any decode. An
+abort or a deadline expiry in either pass or in the restart frees the frame
+as it does today, and the start logic releases the buffer that the frame
+still owns.
+
+Restart
+~~~~~~~
+
+The first pass's forced early stop puts the frame into ``FS_RESTART`` with
+the same drop as an early stop: the node sequencer and the frame's row in the
+node unit are dropped, and that drop is held through the whole wait, so that
+a node row fetched in the stop cycle is dropped when it reaches the node
+unit. The frame requests nothing and ignores every result while it waits. A
+sorter result of the first pass is not a leaf bit, because the engine passes
+a result to the CRC unit only for a frame in ``FS_SORT_WAIT``. After four
+cycles the frame asks to restart, and the engine grants one frame a cycle,
+the older first, so that ``o_second_pass`` pulses once per restart. In the
+cycle after the grant ``restart_r`` is high for one cycle and does what a
+start does, except for the tables and the job:
+
+* the path memory is initialised (``o_pm_init``), which frees every buffer,
+* the walk returns to the root of the code it has kept,
+* the metrics return to one active path of metric 0, and the bit count and
+  early-termination pipeline are cleared,
+* the CRC unit clears the frame's accumulators, payloads and queue and sets
+  path 0 alive for the RNTI slots it took at the start (``i_restart``), and
+* the outcome register returns to ``nodci`` with the full list size.
+
+The frame is in ``FS_OP`` in the next cycle. From the stop to the first
+request of the second pass takes seven cycles: the stop cycle, four wait
+cycles, the grant cycle and the restart cycle, and one more for a frame that
+waits behind the other's restart. A group's row sums arrive at most three
+cycles after the last grant of the first pass, a sorter result two and a
+node unit result four, so the wait is long enough, and the frame asserts
+that no result of any unit arrives in the restart cycle or the one after.
+
+For example, take a first pass that splits an SPC node when the CRC unit
+applies the previous node and finds no path alive in cycle 500. The split
+issued in cycle 500 returns in cycle 502, in the wait, and is dropped. The
+frame asks to restart in cycle 505 and restarts in cycle 506, and the second
+pass fetches the root's first row in cycle 507. An abort in any of these
+cycles, the restart cycle included, flushes the frame as in any other state.
+A restart cycle that meets the abort still pulses ``o_second_pass``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning and timing
+   * - ``o_second_pass`` (``rsl_sc_engine``, ``rsl_dec_core``)
+     - 1
+     - one-cycle pulse in each frame's restart cycle, at most one a cycle
+   * - ``o_list_two`` (``rsl_sc_frame``)
+     - 1
+     - the frame is in a first pass, to the sorter and node sequencer
+   * - ``o_restart_ready``, ``i_restart_grant`` (``rsl_sc_frame``)
+     - 1
+     - the wait has ended, and the engine lets the frame restart
+   * - ``o_restart`` (``rsl_sc_frame``)
+     - 1
+     - restart cycle, to the CRC unit's ``i_restart``
+   * - ``o_leaf_sort`` (``rsl_sc_frame``)
+     - 1
+     - the frame waits for a leaf sort, so its sorter result is a leaf bit
+
+No leaf sort is ever in flight at a first pass's early stop. The stop comes
+two cycles after a leaf bit's result, in the very cycle in which a chained
+second sort returns, so that result still counts. Only a leaf bit waiting
+behind a node in the CRC queue could stop a pass later, and no engine test
+has one. ``engine_adaptive_isolation`` counts, over its restarts, the splits,
+node rows and CRC queue work that are in flight and fails below four of each.
+
