@@ -313,18 +313,6 @@ module tb_engine #(
   int second_count = 0;
   int second_expected = 0;
 
-  always @(posedge i_clk) begin
-    if (i_rst_n && second_pass !== |u_dut.restart) begin
-      $display("FAIL second-pass pulse %b with restarts %b", second_pass, u_dut.restart);
-      errors++;
-    end
-    if (i_rst_n && second_pass) second_count++;
-    for (int f = 0; f < FRAMES; f++) begin
-      if (u_dut.start[f]) restarts[f] = 0;
-      else if (u_dut.restart[f]) restarts[f]++;
-    end
-  end
-
   // First-pass work still in flight when a first pass ends and its frame
   // waits to restart: a leaf sort or a node split in the sorter, a node row
   // in the node unit or a group, and CRC work queued. A sort's kind is kept
@@ -343,42 +331,6 @@ module tb_engine #(
   logic [     1:0]                sort_split_pipe;
   logic [FRAMES-1:0]              wait_seen;
   logic [FRAMES-1:0][FLIGHTS-1:0] flight_mask;
-
-  always @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sort_split_pipe <= '0;
-      wait_seen       <= '0;
-      flight_mask     <= '0;
-    end else begin
-      sort_split_pipe <= {sort_split_pipe[0], u_dut.sort_issue && node_mode[u_dut.sort_frame]};
-      for (int f = 0; f < FRAMES; f++) begin
-        logic [FLIGHTS-1:0] seen;
-        seen = wait_seen[f] ? flight_mask[f] : '0;
-        wait_seen[f] <= u_dut.restart_wait[f] || first_stop[f];
-        if (first_stop[f]) begin
-          if (u_dut.node_load[f] || u_dut.unit_valid[f] || u_dut.u_node.pending_r[f] ||
-              (u_dut.u_node.rank_valid_r && u_dut.u_node.rank_frame_r == FRAME_W'(f))) begin
-            seen[FLIGHT_NODE_ROW] = 1'b1;
-          end
-          if (!u_dut.crc_idle[f]) seen[FLIGHT_CRC] = 1'b1;
-        end
-        if (u_dut.restart_wait[f]) begin
-          if (u_dut.sorted_valid && u_dut.sorted_frame == FRAME_W'(f)) begin
-            if (sort_split_pipe[1]) seen[FLIGHT_SPLIT] = 1'b1;
-            else seen[FLIGHT_LEAF_SORT] = 1'b1;
-          end
-          if (u_dut.node_load[f] || u_dut.unit_valid[f] || u_dut.u_node.pending_r[f]) begin
-            seen[FLIGHT_NODE_ROW] = 1'b1;
-          end
-          if (!u_dut.crc_idle[f] && !u_dut.restart[f]) seen[FLIGHT_CRC] = 1'b1;
-        end
-        flight_mask[f] <= seen;
-        if (u_dut.restart[f]) begin
-          for (int k = 0; k < FLIGHTS; k++) flight_count[k] += int'(flight_mask[f][k]);
-        end
-      end
-    end
-  end
 
   for (genvar f = 0; f < FRAMES; f++) begin : g_walk_probe
     assign node_started[f]       = u_dut.g_frame[f].u_frame.node_start;
@@ -742,6 +694,56 @@ module tb_engine #(
     if (errors == 0) $display("PASS tb_engine");
     else $display("FAIL tb_engine with %0d errors", errors);
     $finish;
+  end
+
+  // Restart and in-flight probes. They are placed after the main sequence so
+  // that the random abort times of the existing tests stay as they were.
+  always @(posedge i_clk) begin
+    if (i_rst_n && second_pass !== |u_dut.restart) begin
+      $display("FAIL second-pass pulse %b with restarts %b", second_pass, u_dut.restart);
+      errors++;
+    end
+    if (i_rst_n && second_pass) second_count++;
+    for (int f = 0; f < FRAMES; f++) begin
+      if (u_dut.start[f]) restarts[f] = 0;
+      else if (u_dut.restart[f]) restarts[f]++;
+    end
+  end
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sort_split_pipe <= '0;
+      wait_seen       <= '0;
+      flight_mask     <= '0;
+    end else begin
+      sort_split_pipe <= {sort_split_pipe[0], u_dut.sort_issue && node_mode[u_dut.sort_frame]};
+      for (int f = 0; f < FRAMES; f++) begin
+        logic [FLIGHTS-1:0] seen;
+        seen = wait_seen[f] ? flight_mask[f] : '0;
+        wait_seen[f] <= u_dut.restart_wait[f] || first_stop[f];
+        if (first_stop[f]) begin
+          if (u_dut.node_load[f] || u_dut.unit_valid[f] || u_dut.u_node.pending_r[f] ||
+              (u_dut.u_node.rank_valid_r && u_dut.u_node.rank_frame_r == FRAME_W'(f))) begin
+            seen[FLIGHT_NODE_ROW] = 1'b1;
+          end
+          if (!u_dut.crc_idle[f]) seen[FLIGHT_CRC] = 1'b1;
+        end
+        if (u_dut.restart_wait[f]) begin
+          if (u_dut.sorted_valid && u_dut.sorted_frame == FRAME_W'(f)) begin
+            if (sort_split_pipe[1]) seen[FLIGHT_SPLIT] = 1'b1;
+            else seen[FLIGHT_LEAF_SORT] = 1'b1;
+          end
+          if (u_dut.node_load[f] || u_dut.unit_valid[f] || u_dut.u_node.pending_r[f]) begin
+            seen[FLIGHT_NODE_ROW] = 1'b1;
+          end
+          if (!u_dut.crc_idle[f] && !u_dut.restart[f]) seen[FLIGHT_CRC] = 1'b1;
+        end
+        flight_mask[f] <= seen;
+        if (u_dut.restart[f]) begin
+          for (int k = 0; k < FLIGHTS; k++) flight_count[k] += int'(flight_mask[f][k]);
+        end
+      end
+    end
   end
 
 endmodule
