@@ -26,7 +26,8 @@ module tb_crc_node;
     ACT_NODE,
     ACT_FINAL,
     ACT_ABORT,
-    ACT_EARLY_TERM
+    ACT_EARLY_TERM,
+    ACT_RESTART
   } action_e;
 
   typedef struct {
@@ -97,12 +98,15 @@ module tb_crc_node;
   int                                              early_stops = 0;
   int                                              aborts_mid_node = 0;
   int                                              flushes = 0;
+  int                                              restarts = 0;
+  bit                                              with_restarts;
   int                                              pulses_checked = 0;
   int                                              cross_steps = 0;
 
   logic                                            clear;
   logic                                            abort;
   logic          [      FRAMES-1:0]                flush;
+  logic          [      FRAMES-1:0]                restart;
   logic          [     FRAME_W-1:0]                abort_frame;
   logic                                            start;
   logic          [     FRAME_W-1:0]                start_frame;
@@ -178,7 +182,7 @@ module tb_crc_node;
       .i_rnti              (start_rnti),
       .i_rnti_valid        (start_rnti_valid),
       .i_info_index        (start_info),
-      .i_restart           ('0),
+      .i_restart           (restart),
       .i_bit_valid         (bit_valid),
       .i_bit_frame         (bit_frame),
       .i_parent            (bit_parent),
@@ -261,7 +265,33 @@ module tb_crc_node;
   endfunction
 
   // One decode as a list of actions, with the model's state after each
+  // With +restarts a third of the decodes run a first pass first: a prefix
+  // of the decode's bits and nodes, then a restart, then the whole decode,
+  // whose expected values hold only if the restart returns every path to
+  // its start state and keeps the decode's code and RNTIs
   task automatic build_decode(input int frame, input mode_e mode);
+    int begin_at;
+    begin_at = script[frame].size();
+    build_pass(frame, mode);
+    if (with_restarts && $urandom_range(2) == 0) begin
+      action_t body[$];
+      action_t act;
+      int cut;
+      for (int i = begin_at + 1; i < script[frame].size(); i++) body.push_back(script[frame][i]);
+      cut = 0;
+      while (cut < body.size() && body[cut].kind inside {ACT_BIT, ACT_NODE}) cut++;
+      if (cut > 0) begin
+        cut = $urandom_range(1, cut);
+        while (script[frame].size() > begin_at + 1) void'(script[frame].pop_back());
+        for (int i = 0; i < cut; i++) script[frame].push_back(body[i]);
+        act = new_action(ACT_RESTART, $urandom_range(1, 4));
+        script[frame].push_back(act);
+        for (int i = 0; i < body.size(); i++) script[frame].push_back(body[i]);
+      end
+    end
+  endtask
+
+  task automatic build_pass(input int frame, input mode_e mode);
     action_t act;
     path_t paths[LIST_SIZE];
     path_t next_paths[LIST_SIZE];
@@ -509,6 +539,7 @@ module tb_crc_node;
     final_valid = 1'b0;
     abort       = 1'b0;
     flush       = '0;
+    restart     = '0;
     bit_parent  = 'x;
     bit_value   = 'x;
     bit_index   = 'x;
@@ -592,6 +623,14 @@ module tb_crc_node;
                            metric: act.final_metric, payload: act.payload,
                            winner_valid: act.winner_valid, winner: act.winner,
                            must_pass: act.must_pass});
+        end
+        ACT_RESTART: begin
+          restart[f] = 1'b1;
+          restarts++;
+          drop_frame(f);
+          settled_alive[f] = LIST_SIZE'(1);
+          settled_known[f] = 1'b1;
+          last_due[f]      = cycle + 1;
         end
         ACT_EARLY_TERM: begin
           // Wait for the frame's own check at the completion pulse
@@ -763,6 +802,8 @@ module tb_crc_node;
     abort = 1'b0;
     abort_frame = '0;
     flush = '0;
+    restart = '0;
+    with_restarts = $test$plusargs("restarts");
     start = 1'b0;
     start_frame = '0;
     start_a = '0;
@@ -828,8 +869,12 @@ module tb_crc_node;
              pulses_checked, finals_seen, winners_seen, passes_checked);
     $display("tb_crc_node: pair winners %0d under FFFF and %0d under FFFE, %0d PBCH winners",
              pair_winner[0], pair_winner[1], pbch_winners);
-    $display("tb_crc_node: %0d early stops, %0d aborts in the middle of a node, %0d by flush",
-             early_stops, aborts_mid_node, flushes);
+    $display("tb_crc_node: %0d early stops, %0d aborts in the middle of a node, %0d by flush, %0d restarts",
+             early_stops, aborts_mid_node, flushes, restarts);
+    if (with_restarts && restarts < DECODES / 6) begin
+      $display("FAIL tb_crc_node: only %0d restarts", restarts);
+      $fatal(1);
+    end
     if (bits_queued == 0 || node_waits == 0 || both_busy_cycles == 0 || cross_steps == 0 ||
         pair_winner[0] == 0 || pair_winner[1] == 0 || pbch_winners == 0 ||
         early_stops < DECODES / MODES / 2 || aborts_mid_node < DECODES / MODES / 2 ||
