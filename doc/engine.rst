@@ -1223,10 +1223,11 @@ A restart cycle that meets the abort still pulses ``o_second_pass``.
      - 1
      - the frame waits for a leaf sort, so its sorter result is a leaf bit
 
-No leaf sort is ever in flight at a first pass's early stop. The stop comes
-two cycles after a leaf bit's result, in the very cycle in which a chained
-second sort returns, so that result still counts. Only a leaf bit waiting
-behind a node in the CRC queue could stop a pass later, and no engine test
-has one. ``engine_adaptive_isolation`` counts, over its restarts, the splits,
-node rows and CRC queue work that are in flight and fails below four of each.
+A leaf sort is rarely in flight at a first pass's early stop. The stop that
+follows a leaf bit comes two cycles after its result, in the very cycle in
+which a chained second sort returns, so that result still counts. Only a node
+whose CRC bits are applied after the frame has gone on to a leaf sort leaves
+one in flight, and ``engine_adaptive_two_frames`` has a single such restart.
+``engine_adaptive_isolation`` counts, over its restarts, the splits, node rows
+and CRC queue work that are in flight and fails below four of each.
 

@@ -262,6 +262,12 @@ module cover_engine
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
                   |(frames_aborted & second_pass_r & in_pass));
 
+  // One frame in its first pass while the other runs its second
+  frames_in_both_passes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  (list_two[0] && in_pass[0] && second_pass_r[1] && in_pass[1]) ||
+                  (list_two[1] && in_pass[1] && second_pass_r[0] && in_pass[0]));
+
   // A first pass that passes for some RNTI slots of a shared decode only
   first_pass_partial_ok :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -725,8 +725,31 @@ def adaptive_isolation_set(rng):
                 rng, A, E, DCI, threshold(A, E) + rng.uniform(-3.0, 0.0), index % 2, fast=fast,
                 signal=bool(rng.integers(0, 2))),
                 lambda case: case["second_pass"] and case["first_stop"] >= 0))
+
+    # Fast first passes that stop at the last bit of a rate-1 or SPC node of 8 or 16 LLRs which a leaf
+    # pair follows, so that the frame walks on toward the pair while the node's bits are still in the
+    # CRC queue
+    for A, E in ((21, 432), (24, 64), (36, 108), (36, 432), (39, 108), (39, 432), (51, 216), (54, 216),
+                 (57, 432), (60, 432)):
+        ends = node_ends_before_leaf(downlink_code(A, E))
+        cases.append(adaptive_search(rng, f"adaptive_isolation leaf A={A} E={E}", lambda: adaptive_case(
+            rng, A, E, DCI, threshold(A, E) + rng.uniform(-3.0, 0.0), 1, fast=True,
+            signal=bool(rng.integers(0, 2))),
+            lambda case: case["second_pass"] and case["first_stop"] in ends))
     adaptive_summary("adaptive_isolation", cases)
     return cases
+
+
+def node_ends_before_leaf(code):
+    """Last leaves of the rate-1 and SPC nodes of stage 3 or 4 that a leaf pair follows in fast mode."""
+    walk = nodes.fast_walk(code.frozen, code.n)
+    ends = []
+    for index, (stage, first, kind) in enumerate(walk):
+        if stage >= 3 and kind in (nodes.NODE_RATE1, nodes.NODE_SPC):
+            rest = [step for step in walk[index + 1:] if step[2] != nodes.NODE_RATE0]
+            if rest and rest[0][0] == 1:
+                ends.append(first + (1 << stage) - 1)
+    return ends
 
 
 def adaptive_two_frames_set(rng):

@@ -310,6 +310,8 @@ module tb_engine #(
   // Restarts of each frame since its start, and second-pass pulses against
   // the decodes that the model has decided at the full list
   int restarts        [FRAMES];
+  int both_first_cycles = 0;
+  int mixed_pass_cycles = 0;
   int second_count = 0;
   int second_expected = 0;
 
@@ -674,10 +676,10 @@ module tb_engine #(
     $display("%0d second passes; at first-pass ends in flight: %0d leaf sorts, %0d splits, %0d node rows, %0d CRC queues",
              second_count, flight_count[FLIGHT_LEAF_SORT], flight_count[FLIGHT_SPLIT],
              flight_count[FLIGHT_NODE_ROW], flight_count[FLIGHT_CRC]);
-    // A leaf sort is never in flight at a first pass's early stop, because
-    // the stop comes two cycles after a leaf bit's result, in the cycle in
-    // which a chained second sort returns. Only a leaf bit waiting behind a
-    // node in the CRC queue could stop a pass later, and none does here.
+    // A leaf sort is rarely in flight at a first pass's early stop, because
+    // the stop after a leaf bit comes in the cycle in which a chained second
+    // sort returns. Only a node whose CRC bits are applied after the frame
+    // has gone on to a leaf sort leaves one in flight, so no minimum is set.
     for (int k = FLIGHT_SPLIT; k < FLIGHTS; k++) begin
       if (flight_count[k] < isolation_min) begin
         flight_e kind;
@@ -685,6 +687,12 @@ module tb_engine #(
         $display("FAIL fewer than %0d restarts with %s in flight", isolation_min, kind.name());
         errors++;
       end
+    end
+    $display("%0d cycles with both frames in first passes, %0d with one frame in each pass",
+             both_first_cycles, mixed_pass_cycles);
+    if ($test$plusargs("pass_mix") && (both_first_cycles == 0 || mixed_pass_cycles == 0)) begin
+      $display("FAIL the two frames never ran both first passes or one pass each");
+      errors++;
     end
     $display("%0d decodes walked the tree as the rules do", walks_checked);
     if (walks_checked == 0) begin
@@ -698,6 +706,18 @@ module tb_engine #(
 
   // Restart and in-flight probes. They are placed after the main sequence so
   // that the random abort times of the existing tests stay as they were.
+
+  // Cycles with both frames in first passes, and with one frame in each pass
+  always @(posedge i_clk) begin
+    if (i_rst_n) begin
+      bit second[FRAMES];
+      for (int f = 0; f < FRAMES; f++) second[f] = u_dut.in_pass[f] && !u_dut.list_two[f] && restarts[f] > 0;
+      if (&(u_dut.list_two & u_dut.in_pass)) both_first_cycles++;
+      if ((u_dut.list_two[0] && u_dut.in_pass[0] && second[1]) ||
+          (u_dut.list_two[1] && u_dut.in_pass[1] && second[0])) mixed_pass_cycles++;
+    end
+  end
+
   always @(posedge i_clk) begin
     if (i_rst_n && second_pass !== |u_dut.restart) begin
       $display("FAIL second-pass pulse %b with restarts %b", second_pass, u_dut.restart);
