@@ -1159,7 +1159,7 @@ A first pass keeps its mother-code buffer, because the second pass reads it
 again. The frame hands it back with the winner of a first pass that passed,
 and in a second pass after its last top-stage read, as in any decode. An
 abort or a deadline expiry in either pass or in the restart frees the frame
-as it does today, and the start logic releases the buffer that the frame
+as in any decode, and the start logic releases the buffer that the frame
 still owns.
 
 Restart
