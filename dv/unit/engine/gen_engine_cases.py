@@ -770,6 +770,12 @@ def adaptive_two_frames_set(rng):
     for A, E in ((39, 108), (57, 216)):
         noise = adaptive_case(rng, A, E, DCI, 0.0, 1, signal=False, fast=True)
         cases += [noise, noise]
+    # Last, a long and a short noise decode, which the testbench starts at a
+    # sweep of offsets. Frames that share the units restart mostly on cycles
+    # of opposite parity, and these two are ready to restart in one cycle at
+    # one offset of the sweep.
+    cases.append(adaptive_case(rng, 57, 216, DCI, 0.0, 0, signal=False))
+    cases.append(adaptive_case(rng, 8, 32, DCI, 0.0, 0, signal=False, fast=True))
     adaptive_summary("adaptive_two_frames", cases)
     return cases
 

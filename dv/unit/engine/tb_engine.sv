@@ -537,6 +537,50 @@ module tb_engine #(
     return 1'b0;
   endfunction
 
+  // The last two cases, the second started a number of cycles after the
+  // first. A first run at offset 0 measures when each frame becomes ready to
+  // restart, and count offsets around their difference follow, so that at
+  // some offset both frames are ready in the same cycle.
+  int     both_ready_cycles = 0;
+  longint ready_cycle      [FRAMES];
+
+  task automatic run_offsets(input int count);
+    int count_before;
+    int expected_before;
+    int gap;
+    longint limit;
+    count_before = second_count;
+    expected_before = second_expected;
+    gap = 0;
+    for (int step = 0; step <= count; step++) begin
+      int offset;
+      offset = (step == 0) ? 0 : gap - count / 2 + step - 1;
+      if (offset < 0) continue;
+      while (mother_full != '0 || tables_valid != '0 || frames_busy != '0) @(negedge i_clk);
+      finished[case_count-2] = 1'b0;
+      finished[case_count-1] = 1'b0;
+      ready_cycle = '{0, 0};
+      load(0, case_count - 2);
+      repeat (offset) @(negedge i_clk);
+      load(1, case_count - 1);
+      limit = cycle + TIMEOUT;
+      while (!(finished[case_count-2] && finished[case_count-1]) && cycle < limit) @(negedge i_clk);
+      if (cycle >= limit) begin
+        $display("FAIL time-out at offset %0d", offset);
+        errors++;
+        return;
+      end
+      if (step == 0) gap = int'(ready_cycle[0] - ready_cycle[1]);
+    end
+    $display("%0d cycles with both frames ready to restart over %0d offsets around %0d", both_ready_cycles,
+             count, gap);
+    if (both_ready_cycles == 0) begin
+      $display("FAIL the frames were never ready to restart in the same cycle");
+      errors++;
+    end
+    check_second_passes(count_before, expected_before);
+  endtask
+
   // Two decodes, one per slot context, and an abort of one context at a random time
   task automatic abort_round(input int first, input int second, input int delay,
                              input bit slot_ctx);
@@ -614,6 +658,7 @@ module tb_engine #(
     string path;
     string phase_name;
     int    isolation_min;
+    int    offsets;
     int    abort_delay;
     int    abort_from;
     int    delay;
@@ -649,6 +694,7 @@ module tb_engine #(
     run(1);
     if ($test$plusargs("pairs")) run_pairs();
     if ($test$plusargs("refill")) run_refill();
+    if ($value$plusargs("offsets=%d", offsets)) run_offsets(offsets);
     run(2);
     for (int round = 0; round < 24; round++) begin
       int first;
@@ -713,6 +759,8 @@ module tb_engine #(
       bit second[FRAMES];
       for (int f = 0; f < FRAMES; f++) second[f] = u_dut.in_pass[f] && !u_dut.list_two[f] && restarts[f] > 0;
       if (&(u_dut.list_two & u_dut.in_pass)) both_first_cycles++;
+      if (&u_dut.restart_ready) both_ready_cycles++;
+      for (int f = 0; f < FRAMES; f++) if (u_dut.restart_ready[f] && ready_cycle[f] == 0) ready_cycle[f] = cycle;
       if ((u_dut.list_two[0] && u_dut.in_pass[0] && second[1]) ||
           (u_dut.list_two[1] && u_dut.in_pass[1] && second[0])) mixed_pass_cycles++;
     end
