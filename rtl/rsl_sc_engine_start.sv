@@ -1,8 +1,9 @@
 // Frame start, aborts and the outcome port of the SC engine.
 //
-// A decode starts in a free frame context once its mother-code buffer is full
-// and its code tables are valid, oldest buffer first, and we remember which
-// frame started first, since it wins every conflict. An abort flushes the
+// A decode starts in a free frame context from the oldest full buffer that no
+// frame holds, once that buffer's code tables are valid, and we remember which
+// frame started first, since it wins every conflict. The buffers are kept in
+// the order in which they became full, for any number of buffers. An abort flushes the
 // frames of its slot context and hands back the mother buffers they still
 // own. Outcomes leave the older frame first.
 module rsl_sc_engine_start
@@ -55,9 +56,12 @@ module rsl_sc_engine_start
 
   // Frame start, oldest full buffer first
   logic [MOTHER_BUFFERS-1:0]               bound_r;
-  logic [MOTHER_BUFFERS-1:0]               younger_r;
   logic [MOTHER_BUFFERS-1:0]               full_r;
+  logic [MOTHER_BUFFERS-1:0]               filled;
+  logic [MOTHER_BUFFERS-1:0]               preceded_by_r [MOTHER_BUFFERS];
+  logic [MOTHER_BUFFERS-1:0]               preceded_by   [MOTHER_BUFFERS];
   logic [MOTHER_BUFFERS-1:0]               waiting;
+  logic [MOTHER_BUFFERS-1:0]               oldest;
   logic [MOTHER_BUFFERS-1:0]               aborting;
   logic [MOTHER_BUFFERS-1:0]               eligible;
   logic                                    start_any;
@@ -67,6 +71,21 @@ module rsl_sc_engine_start
   logic [        FRAMES-1:0][BUFFER_W-1:0] buffer_r;
 
   assign waiting = i_mother_full & ~bound_r;
+  assign filled  = i_mother_full & ~full_r;
+
+  // Age order. A buffer that becomes full comes after every buffer already
+  // full, and buffers that fill in the same cycle go by index. The order is
+  // corrected in the cycle of the fill, so that a start there sees it too.
+  always_comb begin
+    for (int b = 0; b < MOTHER_BUFFERS; b++) begin
+      for (int other = 0; other < MOTHER_BUFFERS; other++) begin
+        if (filled[b]) preceded_by[b][other] = (other != b) && (!filled[other] || other < b);
+        else if (filled[other]) preceded_by[b][other] = 1'b0;
+        else preceded_by[b][other] = preceded_by_r[b][other];
+      end
+      oldest[b] = waiting[b] && (waiting & preceded_by[b]) == '0;
+    end
+  end
 
   // A buffer whose slot context is aborted in this cycle must not start, because
   // rate recovery frees it and the constructor clears its tables in the same cycle
@@ -77,7 +96,7 @@ module rsl_sc_engine_start
   end
 
   always_comb begin
-    eligible = waiting & i_tables_valid & ~younger_r & ~aborting;
+    eligible = oldest & i_tables_valid & ~aborting;
     start_any = 1'b0;
     start_buffer = '0;
     for (int b = MOTHER_BUFFERS - 1; b >= 0; b--) begin
@@ -94,18 +113,17 @@ module rsl_sc_engine_start
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bound_r       <= '0;
-      younger_r     <= '0;
       full_r        <= '0;
+      preceded_by_r <= '{default: '0};
       buffer_r      <= '0;
       first_frame_r <= '0;
     end else begin
       // A released buffer is unbound at once, because the next job may fill
       // it again before its full flag has been seen low
       full_r <= i_mother_full & ~o_mother_release;
+      preceded_by_r <= preceded_by;
       for (int b = 0; b < MOTHER_BUFFERS; b++) begin
         if (!i_mother_full[b] || o_mother_release[b]) bound_r[b] <= 1'b0;
-        if (i_mother_full[b] && !full_r[b]) younger_r[b] <= |(waiting & ~(MOTHER_BUFFERS'(1) << b));
-        if (!(|(waiting & ~(MOTHER_BUFFERS'(1) << b)))) younger_r[b] <= 1'b0;
       end
       if (start_any) begin
         bound_r[start_buffer] <= 1'b1;
