@@ -4,7 +4,8 @@
 // entry. The frozen set comes from rsl_code_frozen, while the input
 // interleaver table is compacted into the decoding order and the DCI CRC
 // initial term is summed alongside. A start that arrives during a build
-// waits in a one-deep queue.
+// waits in a queue with room for one start per other entry, and an abort
+// drops the queued starts of its slot context.
 module rsl_code_construct
   import rsl_pkg::*;
 #(
@@ -31,6 +32,8 @@ module rsl_code_construct
   import rsl_polar_pkg::CRC24C_ROW;
 
   localparam int BUFFER_W = $clog2(MOTHER_BUFFERS);
+  localparam int QUEUE_DEPTH = MOTHER_BUFFERS - 1;
+  localparam int QUEUE_W = $clog2(QUEUE_DEPTH + 1);
   localparam int LANES = 16;
   localparam int LANE_W = $clog2(LANES);
 
@@ -58,36 +61,41 @@ module rsl_code_construct
     $error("rsl_code_construct: code_tables_t holds N up to 512 only");
   end
 
-  state_e                            state_r;
-  state_e                            state_nxt;
+  state_e                   state_r;
+  state_e                   state_nxt;
 
   // Job under construction
-  logic         [      BUFFER_W-1:0] entry_r;
-  logic         [      BUFFER_W-1:0] entry_nxt;
-  logic         [           A_W-1:0] a_r;
-  logic         [           A_W-1:0] a_nxt;
-  logic         [           K_W-1:0] k_r;
-  logic         [           K_W-1:0] k_nxt;
-  logic         [           E_W-1:0] e_r;
-  logic         [           E_W-1:0] e_nxt;
-  dec_kind_e                         kind_r;
-  dec_kind_e                         kind_nxt;
-  logic                              slot_r;
-  logic                              slot_nxt;
+  logic      [BUFFER_W-1:0] entry_r;
+  logic      [BUFFER_W-1:0] entry_nxt;
+  logic      [     A_W-1:0] a_r;
+  logic      [     A_W-1:0] a_nxt;
+  logic      [     K_W-1:0] k_r;
+  logic      [     K_W-1:0] k_nxt;
+  logic      [     E_W-1:0] e_r;
+  logic      [     E_W-1:0] e_nxt;
+  dec_kind_e                kind_r;
+  dec_kind_e                kind_nxt;
+  logic                     slot_r;
+  logic                     slot_nxt;
 
-  // Queued start
-  logic                              pending_r;
-  logic                              pending_nxt;
-  logic         [      BUFFER_W-1:0] pending_entry_r;
-  logic         [      BUFFER_W-1:0] pending_entry_nxt;
-  logic         [           A_W-1:0] pending_a_r;
-  logic         [           A_W-1:0] pending_a_nxt;
-  logic         [           E_W-1:0] pending_e_r;
-  logic         [           E_W-1:0] pending_e_nxt;
-  dec_kind_e                         pending_kind_r;
-  dec_kind_e                         pending_kind_nxt;
-  logic                              pending_slot_r;
-  logic                              pending_slot_nxt;
+  // Queued starts, oldest first
+  typedef struct packed {
+    logic [BUFFER_W-1:0] entry;
+    logic [A_W-1:0]      a;
+    logic [E_W-1:0]      e;
+    dec_kind_e           kind;
+    logic                slot;
+  } start_t;
+
+  logic         [   QUEUE_DEPTH-1:0] pending_r;
+  logic         [   QUEUE_DEPTH-1:0] pending_nxt;
+  start_t       [   QUEUE_DEPTH-1:0] pending_start_r;
+  start_t       [   QUEUE_DEPTH-1:0] pending_start_nxt;
+  logic         [   QUEUE_DEPTH-1:0] pending_kept;
+  start_t       [   QUEUE_DEPTH-1:0] kept_start;
+  logic         [       QUEUE_W-1:0] kept_count;
+  logic         [       QUEUE_W-1:0] queue_tail;
+  start_t                            new_start;
 
   // Frozen set
   logic                              frozen_busy;
@@ -147,7 +155,6 @@ module rsl_code_construct
   logic         [MOTHER_BUFFERS-1:0] entry_slot_nxt;
 
   logic                              abort_build;
-  logic                              abort_pending;
   logic                              take_pending;
   logic                              start_kept;
   logic                              take_start;
@@ -245,14 +252,33 @@ module rsl_code_construct
 
   // Start, queue and abort
   assign abort_build = i_abort_valid && (state_r != ST_IDLE) && (slot_r == i_abort_slot_ctx);
-  assign abort_pending = i_abort_valid && pending_r && (pending_slot_r == i_abort_slot_ctx);
-  assign take_pending = (state_r == ST_IDLE) && pending_r && !abort_pending;
+  always_comb begin
+    for (int index = 0; index < QUEUE_DEPTH; index++) begin
+      pending_kept[index] = pending_r[index] &&
+          !(i_abort_valid && pending_start_r[index].slot == i_abort_slot_ctx);
+    end
+  end
+
+  // Queue with the aborted starts taken out, in order
+  always_comb begin
+    kept_start = pending_start_r;
+    kept_count = '0;
+    for (int index = 0; index < QUEUE_DEPTH; index++) begin
+      if (pending_kept[index]) begin
+        kept_start[kept_count] = pending_start_r[index];
+        kept_count = kept_count + 1'b1;
+      end
+    end
+  end
+
+  assign take_pending = (state_r == ST_IDLE) && (kept_count != '0);
+  assign queue_tail   = take_pending ? kept_count - 1'b1 : kept_count;
 
   // A start that meets an abort of its own slot context is dropped, since rate
   // recovery registers its start pulse and can send it in the abort cycle.
-  assign start_kept = i_start && !(i_abort_valid && (i_slot_ctx == i_abort_slot_ctx));
-  assign take_start = (state_r == ST_IDLE) && !take_pending && start_kept;
-  assign queue_start = start_kept && !take_start;
+  assign start_kept   = i_start && !(i_abort_valid && (i_slot_ctx == i_abort_slot_ctx));
+  assign take_start   = (state_r == ST_IDLE) && !take_pending && start_kept;
+  assign queue_start  = start_kept && !take_start;
 
   always_comb begin
     state_nxt         = state_r;
@@ -261,22 +287,29 @@ module rsl_code_construct
     e_nxt             = e_r;
     kind_nxt          = kind_r;
     slot_nxt          = slot_r;
-    pending_nxt       = pending_r;
-    pending_entry_nxt = pending_entry_r;
-    pending_a_nxt     = pending_a_r;
-    pending_e_nxt     = pending_e_r;
-    pending_kind_nxt  = pending_kind_r;
-    pending_slot_nxt  = pending_slot_r;
-    frozen_done_nxt   = frozen_done_r || frozen_done;
+    pending_start_nxt = kept_start;
+    for (int index = 0; index < QUEUE_DEPTH; index++) begin
+      pending_nxt[index] = (QUEUE_W'(index) < kept_count);
+    end
+    new_start.entry = i_entry;
+    new_start.a     = i_a;
+    new_start.e     = i_e;
+    new_start.kind  = i_kind;
+    new_start.slot  = i_slot_ctx;
+    frozen_done_nxt = frozen_done_r || frozen_done;
 
     if (take_pending) begin
-      entry_nxt   = pending_entry_r;
-      a_nxt       = pending_a_r;
-      e_nxt       = pending_e_r;
-      kind_nxt    = pending_kind_r;
-      slot_nxt    = pending_slot_r;
-      pending_nxt = 1'b0;
-      state_nxt   = ST_SIZE;
+      entry_nxt = kept_start[0].entry;
+      a_nxt     = kept_start[0].a;
+      e_nxt     = kept_start[0].e;
+      kind_nxt  = kept_start[0].kind;
+      slot_nxt  = kept_start[0].slot;
+      state_nxt = ST_SIZE;
+      for (int index = 0; index < QUEUE_DEPTH - 1; index++) begin
+        pending_start_nxt[index] = pending_start_nxt[index+1];
+        pending_nxt[index] = pending_nxt[index+1];
+      end
+      pending_nxt[QUEUE_DEPTH-1] = 1'b0;
     end else if (take_start) begin
       entry_nxt = i_entry;
       a_nxt     = i_a;
@@ -285,14 +318,13 @@ module rsl_code_construct
       slot_nxt  = i_slot_ctx;
       state_nxt = ST_SIZE;
     end
-    if (abort_pending) pending_nxt = 1'b0;
-    if (queue_start) begin
-      pending_nxt       = 1'b1;
-      pending_entry_nxt = i_entry;
-      pending_a_nxt     = i_a;
-      pending_e_nxt     = i_e;
-      pending_kind_nxt  = i_kind;
-      pending_slot_nxt  = i_slot_ctx;
+
+    // The queue always has room, because every start owns its own entry
+    for (int index = 0; index < QUEUE_DEPTH; index++) begin
+      if (queue_start && queue_tail == QUEUE_W'(index)) begin
+        pending_start_nxt[index] = new_start;
+        pending_nxt[index] = 1'b1;
+      end
     end
 
     unique case (state_r)
@@ -310,7 +342,7 @@ module rsl_code_construct
     if (abort_build) state_nxt = ST_IDLE;
     if (i_clear) begin
       state_nxt   = ST_IDLE;
-      pending_nxt = 1'b0;
+      pending_nxt = '0;
     end
   end
 
@@ -459,7 +491,7 @@ module rsl_code_construct
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r             <= ST_IDLE;
-      pending_r           <= 1'b0;
+      pending_r           <= '0;
       valid_r             <= '0;
       order_active_r      <= 1'b0;
       order_fetch_valid_r <= 1'b0;
@@ -487,11 +519,7 @@ module rsl_code_construct
     e_r                 <= e_nxt;
     kind_r              <= kind_nxt;
     slot_r              <= slot_nxt;
-    pending_entry_r     <= pending_entry_nxt;
-    pending_a_r         <= pending_a_nxt;
-    pending_e_r         <= pending_e_nxt;
-    pending_kind_r      <= pending_kind_nxt;
-    pending_slot_r      <= pending_slot_nxt;
+    pending_start_r     <= pending_start_nxt;
     order_group_r       <= order_group_nxt;
     order_keep_r        <= order_keep_nxt;
     order_value_r       <= order_value_nxt;
@@ -510,7 +538,7 @@ module rsl_code_construct
 
   assign o_tables = tables_r;
   assign o_tables_valid = valid_r;
-  assign o_busy = (state_r != ST_IDLE) || pending_r;
+  assign o_busy = (state_r != ST_IDLE) || (pending_r != '0);
 
   // Protocol checks
 `ifndef SYNTHESIS
@@ -521,13 +549,27 @@ module rsl_code_construct
   assert property (p_start_on_free_entry)
   else $error("start on a valid table entry");
 
+  logic [QUEUE_DEPTH-1:0] queued_entry;
+
+  always_comb begin
+    for (int index = 0; index < QUEUE_DEPTH; index++) begin
+      queued_entry[index] = pending_r[index] && pending_start_r[index].entry == i_entry;
+    end
+  end
+
   property p_start_not_building;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      i_start && (state_r != ST_IDLE) |-> (entry_r != i_entry) && !pending_r;
+      i_start |-> !((state_r != ST_IDLE) && entry_r == i_entry) && queued_entry == '0 &&
+                  !(&pending_r);
   endproperty
   a_start_not_building :
   assert property (p_start_not_building)
-  else $error("start while both entries are in construction");
+  else $error("start on an entry in construction, or with the queue full");
+
+  // Queued starts are packed at the front
+  a_queue_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((pending_r + 1'b1) & pending_r) == '0)
+  else $error("gap in the start queue");
 
   property p_release_valid;
     @(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -1,7 +1,7 @@
-// Rate recovery into the two mother-code buffers
+// Rate recovery into the mother-code buffers
 //
-// A job header takes a free buffer and starts the constructor on the same
-// entry. We then work out N and the selection mode, set the whole buffer to
+// A job header takes the lowest free buffer, records its tag there and starts
+// the constructor on the same entry. We then work out N and the selection mode, set the whole buffer to
 // 0 with +127 in the shortened positions in one cycle, and stream the LLR
 // beats through three stages: a rotation of the lanes by their y position,
 // the sub-block map to d, and a saturating accumulate into the buffer.
@@ -51,11 +51,6 @@ module rsl_rate_recover
     ST_FILL
   } state_e;
 
-  // Buffer order and abort rules assume exactly two buffers
-  if (MOTHER_BUFFERS != 2) begin : g_buffer_check
-    $error("rsl_rate_recover: written for two mother-code buffers");
-  end
-
   state_e                            state_r;
   state_e                            state_nxt;
   dec_job_t                          job_r;
@@ -81,8 +76,9 @@ module rsl_rate_recover
   logic         [MOTHER_BUFFERS-1:0] owned_nxt;
   logic         [MOTHER_BUFFERS-1:0] full_r;
   logic         [MOTHER_BUFFERS-1:0] full_nxt;
-  logic         [      BUFFER_W-1:0] older_r;
-  logic         [      BUFFER_W-1:0] older_nxt;
+  logic         [MOTHER_BUFFERS-1:0] preceded_by_r       [MOTHER_BUFFERS];
+  logic         [MOTHER_BUFFERS-1:0] preceded_by_nxt     [MOTHER_BUFFERS];
+  logic         [      BUFFER_W-1:0] oldest_full;
   dec_job_t                          buffer_job_r        [MOTHER_BUFFERS];
   dec_job_t                          buffer_job_nxt      [MOTHER_BUFFERS];
   logic signed  [         LLR_W-1:0] mother_r            [MOTHER_BUFFERS] [N_MAX];
@@ -162,9 +158,16 @@ module rsl_rate_recover
     return LLR_W'(sum);
   endfunction
 
-  assign n_size = SIZE_W'(1) << n_log2_r;
+  assign n_size  = SIZE_W'(1) << n_log2_r;
   assign k_value = job_r.a + K_W'(CRC_W);
-  assign free_buffer = owned_r[0] ? BUFFER_W'(1) : BUFFER_W'(0);
+
+  // Lowest free buffer
+  always_comb begin
+    free_buffer = '0;
+    for (int buffer = MOTHER_BUFFERS - 1; buffer >= 0; buffer--) begin
+      if (!owned_r[buffer]) free_buffer = BUFFER_W'(buffer);
+    end
+  end
 
   // Handshakes
   assign o_job_ready = (state_r == ST_IDLE) && !(&owned_r) && !i_abort_valid && !i_clear;
@@ -275,7 +278,7 @@ module rsl_rate_recover
     mother_nxt = mother_r;
     owned_nxt = owned_r;
     full_nxt = full_r;
-    older_nxt = older_r;
+    preceded_by_nxt = preceded_by_r;
     buffer_job_nxt = buffer_job_r;
 
     if (job_take) begin
@@ -304,9 +307,13 @@ module rsl_rate_recover
       end
     end
 
+    // Fill order: a buffer that fills comes after every other one
     if (write_last) begin
       full_nxt[map_buffer_r] = 1'b1;
-      older_nxt = full_r[~map_buffer_r] ? ~map_buffer_r : map_buffer_r;
+      for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
+        preceded_by_nxt[map_buffer_r][buffer] = (BUFFER_W'(buffer) != map_buffer_r);
+        preceded_by_nxt[buffer][map_buffer_r] = 1'b0;
+      end
     end
 
     owned_nxt = owned_nxt & ~i_release & ~abort_free;
@@ -322,7 +329,7 @@ module rsl_rate_recover
       state_r           <= ST_IDLE;
       owned_r           <= '0;
       full_r            <= '0;
-      older_r           <= '0;
+      preceded_by_r     <= '{default: '0};
       construct_start_r <= 1'b0;
       beat_valid_r      <= 1'b0;
       map_valid_r       <= 1'b0;
@@ -330,7 +337,7 @@ module rsl_rate_recover
       state_r           <= state_nxt;
       owned_r           <= owned_nxt;
       full_r            <= full_nxt;
-      older_r           <= older_nxt;
+      preceded_by_r     <= preceded_by_nxt;
       construct_start_r <= construct_start_nxt;
       beat_valid_r      <= beat_valid_nxt;
       map_valid_r       <= map_valid_nxt;
@@ -373,8 +380,19 @@ module rsl_rate_recover
       end
     end
   end
+
+  // Oldest full buffer, buffer 0 when none is full
+  always_comb begin
+    oldest_full = '0;
+    for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
+      if (full_r[buffer] && (full_r & preceded_by_r[buffer]) == '0) begin
+        oldest_full = BUFFER_W'(buffer);
+      end
+    end
+  end
+
   assign o_buffer_full  = full_r;
-  assign o_buffer_older = older_r;
+  assign o_buffer_older = oldest_full;
 
   // Protocol and buffer ownership checks
 `ifndef SYNTHESIS
@@ -425,7 +443,23 @@ module rsl_rate_recover
     a_full_stays :
     assert property (p_full_stays)
     else $error("buffer %0d lost its full flag", buffer);
+
+    // Full buffers are strictly ordered by their fill
+    for (genvar other = 0; other < MOTHER_BUFFERS; other++) begin : g_order_checks
+      if (other != buffer) begin : g_pair
+        a_fill_order :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                         full_r[buffer] && full_r[other] |->
+                         preceded_by_r[buffer][other] != preceded_by_r[other][buffer])
+        else $error("buffers %0d and %0d have no fill order", buffer, other);
+      end
+    end
   end
+
+  a_job_tag_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   job_take |=> owned_r[buffer_r] && buffer_job_r[buffer_r] == job_r)
+  else $error("job header not recorded in its buffer");
 `endif
 
 endmodule
