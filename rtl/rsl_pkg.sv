@@ -17,7 +17,7 @@ package rsl_pkg;
   localparam int PM_MAX = 1023;
   localparam int FRAMES = 2;
   localparam int FRAME_W = 1;
-  localparam int MOTHER_BUFFERS = 2;
+  localparam int MOTHER_BUFFERS = 3;
   localparam int CRC_W = 24;
   localparam int CRC_ROWS = 188;
   localparam int RNTI_SLOTS = 4;

@@ -7,6 +7,8 @@ module tb_construct;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int ABORT_PERCENT = 6;
   localparam int BUILD_CYCLES_LIMIT = 200;
+  // Each build queued ahead beyond the first adds one build time
+  localparam int BUILD_CYCLES_STEP = 100;
 
   typedef struct {
     int           line;
@@ -18,25 +20,25 @@ module tb_construct;
     code_tables_t tables;
   } build_t;
 
-  logic                              clk = 1'b0;
-  logic                              rst_n = 1'b0;
-  logic                              clear = 1'b0;
-  logic                              start = 1'b0;
-  logic                              start_entry = 1'b0;
-  logic         [           A_W-1:0] start_a = '0;
-  logic         [           E_W-1:0] start_e = '0;
-  dec_kind_e                         start_kind = DEC_DCI;
-  logic                              start_slot_ctx = 1'b0;
-  logic                              abort_valid = 1'b0;
-  logic                              abort_slot_ctx = 1'b0;
-  logic         [MOTHER_BUFFERS-1:0] release_entry = '0;
-  code_tables_t                      tables                [MOTHER_BUFFERS];
-  logic         [MOTHER_BUFFERS-1:0] tables_valid;
-  logic                              busy;
+  logic                                      clk = 1'b0;
+  logic                                      rst_n = 1'b0;
+  logic                                      clear = 1'b0;
+  logic                                      start = 1'b0;
+  logic         [$clog2(MOTHER_BUFFERS)-1:0] start_entry = '0;
+  logic         [                   A_W-1:0] start_a = '0;
+  logic         [                   E_W-1:0] start_e = '0;
+  dec_kind_e                                 start_kind = DEC_DCI;
+  logic                                      start_slot_ctx = 1'b0;
+  logic                                      abort_valid = 1'b0;
+  logic                                      abort_slot_ctx = 1'b0;
+  logic         [        MOTHER_BUFFERS-1:0] release_entry = '0;
+  code_tables_t                              tables                [MOTHER_BUFFERS];
+  logic         [        MOTHER_BUFFERS-1:0] tables_valid;
+  logic                                      busy;
 
-  build_t                            queue                 [             $];
-  int                                cycle = 0;
-  int                                errors = 0;
+  build_t                                    queue                 [             $];
+  int                                        cycle = 0;
+  int                                        errors = 0;
 
   always #1 clk = ~clk;
 
@@ -194,6 +196,8 @@ module tb_construct;
     logic [MOTHER_BUFFERS-1:0] timed;
     int release_at[MOTHER_BUFFERS];
     int start_cycle[MOTHER_BUFFERS];
+    int build_limit[MOTHER_BUFFERS];
+    int queued_max;
     int total;
     int passed;
     int aborts;
@@ -227,6 +231,7 @@ module tb_construct;
     latency_min = BUILD_CYCLES_LIMIT;
     last_start = -2;
     dropped_starts = 0;
+    queued_max = 0;
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -252,9 +257,9 @@ module tb_construct;
               if (latency > latency_512) latency_512 = latency;
               if (latency < latency_min) latency_min = latency;
             end
-          end else if (cycle - start_cycle[entry] > BUILD_CYCLES_LIMIT) begin
+          end else if (cycle - start_cycle[entry] > build_limit[entry]) begin
             $error("line %0d: entry %0d not valid %0d cycles after its start",
-                   in_flight[entry].line, entry, BUILD_CYCLES_LIMIT);
+                   in_flight[entry].line, entry, build_limit[entry]);
             $fatal(1);
           end
         end
@@ -313,7 +318,7 @@ module tb_construct;
           for (int entry = 0; entry < MOTHER_BUFFERS; entry++) begin
             if (!occupied[entry] && !abort_dropped[entry]) begin
               start <= 1'b1;
-              start_entry <= 1'(entry);
+              start_entry <= $clog2(MOTHER_BUFFERS)'(entry);
               start_a <= A_W'(queue[0].a);
               start_e <= E_W'(queue[0].e);
               start_kind <= queue[0].kind;
@@ -351,8 +356,18 @@ module tb_construct;
             timed[entry] = !busy && (cycle - last_start > 1);
             last_start = cycle;
             start_cycle[entry] = cycle;
+            build_limit[entry] = BUILD_CYCLES_LIMIT;
+            begin
+              int ahead;
+              ahead = 0;
+              for (int other = 0; other < MOTHER_BUFFERS; other++) begin
+                if (other != entry && occupied[other] && !checked[other]) ahead++;
+              end
+              if (ahead > 1) build_limit[entry] += BUILD_CYCLES_STEP * (ahead - 1);
+              if (ahead > queued_max) queued_max = ahead;
+            end
             start <= 1'b1;
-            start_entry <= 1'(entry);
+            start_entry <= $clog2(MOTHER_BUFFERS)'(entry);
             start_a <= A_W'(build.a);
             start_e <= E_W'(build.e);
             start_kind <= build.kind;
@@ -382,6 +397,11 @@ module tb_construct;
         "tb_construct: %0d cases, %0d aborts with %0d starts in the same cycle, %0d soft resets",
         total, aborts, dropped_starts, clears);
     $display("tb_construct: N = 512 build takes %0d to %0d cycles", latency_min, latency_512);
+    $display("tb_construct: up to %0d builds ahead of a start", queued_max);
+    if (queued_max < MOTHER_BUFFERS - 1) begin
+      $error("no start found every other entry in construction");
+      errors++;
+    end
     if (errors != 0) begin
       $display("FAIL tb_construct: %0d errors", errors);
       $fatal(1);

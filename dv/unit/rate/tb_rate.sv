@@ -138,6 +138,15 @@ module tb_rate;
     return made;
   endfunction
 
+  function automatic int owned_count(input int owner[MOTHER_BUFFERS]);
+    int count;
+    count = 0;
+    for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
+      if (owner[buffer] >= 0) count++;
+    end
+    return count;
+  endfunction
+
   task automatic check_buffer(input int buffer, input int index, input dec_job_t sent);
     int n;
     int at;
@@ -197,6 +206,9 @@ module tb_rate;
     logic llr_transfer;
     int early_aborts;
     int early_abort_cycle;
+    int buffer_fills[MOTHER_BUFFERS];
+    int all_full_cycles;
+    bit busy;
 
     if (!$value$plusargs("cases=%s", path)) path = "dv/tests/cases/rate/buffers.txt";
     load_cases(path);
@@ -229,18 +241,20 @@ module tb_rate;
       grace[buffer] = 0;
       fill_sequence[buffer] = 0;
       release_at[buffer] = 0;
+      buffer_fills[buffer] = 0;
     end
+    all_full_cycles = 0;
+    busy = 1'b0;
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
-    while (checked_count < case_a.size() || queue.size() != 0 || state != D_IDLE ||
-           owner[0] >= 0 || owner[1] >= 0) begin
+    while (checked_count < case_a.size() || queue.size() != 0 || state != D_IDLE || busy) begin
       @(posedge clk);
+      busy = owned_count(owner) != 0;
       if (cycle == WATCHDOG_CYCLES - 10) begin
-        $display(
-            "tb_rate: stuck with %0d of %0d cases checked, %0d queued, driver %s, owners %0d %0d",
-            checked_count, case_a.size(), queue.size(), state.name(), owner[0], owner[1]);
+        $display("tb_rate: stuck with %0d of %0d cases checked, %0d queued, driver %s, %0d owned",
+                 checked_count, case_a.size(), queue.size(), state.name(), owned_count(owner));
       end
       job_transfer = job_valid && job_ready;
       llr_transfer = llr_valid && llr_ready;
@@ -293,6 +307,7 @@ module tb_rate;
             checked[send_case[owner[buffer]%SENDS]] = 1'b1;
             full[buffer] = 1'b1;
             fill_sequence[buffer] = sequence_count++;
+            buffer_fills[buffer]++;
             release_at[buffer] = cycle + $urandom_range(0, 60);
             fills++;
           end
@@ -303,11 +318,24 @@ module tb_rate;
         end
       end
 
-      // Engine order
-      if (full == '1 && grace[0] == 0 && grace[1] == 0) begin
-        if (buffer_older !== ((fill_sequence[0] < fill_sequence[1]) ? 1'b0 : 1'b1)) begin
-          $error("older buffer %0d, but buffer %0d was filled first", buffer_older,
-                 (fill_sequence[0] < fill_sequence[1]) ? 0 : 1);
+      // Engine order: the oldest of the full buffers
+      begin
+        int oldest;
+        int full_count;
+        bit settled;
+        oldest = -1;
+        full_count = 0;
+        settled = 1'b1;
+        for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
+          if (grace[buffer] != 0) settled = 1'b0;
+          if (full[buffer]) begin
+            full_count++;
+            if (oldest < 0 || fill_sequence[buffer] < fill_sequence[oldest]) oldest = buffer;
+          end
+        end
+        if (full_count == MOTHER_BUFFERS) all_full_cycles++;
+        if (settled && full_count >= 2 && buffer_older !== $clog2(MOTHER_BUFFERS)'(oldest)) begin
+          $error("older buffer %0d, but buffer %0d was filled first", buffer_older, oldest);
           errors++;
         end
       end
@@ -470,6 +498,18 @@ module tb_rate;
         "tb_rate: %0d cases, %0d fills, %0d aborts (%0d of the other slot, %0d right after the header), %0d soft resets",
         case_a.size(), fills, aborts, foreign_aborts, early_aborts, clears);
     $display("tb_rate: first beat taken %0d cycles after the header", first_beat_latency);
+    $display("tb_rate: every buffer full in %0d cycles", all_full_cycles);
+    for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
+      $display("tb_rate: buffer %0d filled %0d times", buffer, buffer_fills[buffer]);
+      if (buffer_fills[buffer] == 0) begin
+        $error("buffer %0d was never filled", buffer);
+        errors++;
+      end
+    end
+    if (all_full_cycles == 0) begin
+      $error("the buffers were never all full at once");
+      errors++;
+    end
     if (errors != 0) begin
       $display("FAIL tb_rate: %0d errors", errors);
       $fatal(1);
