@@ -3,7 +3,7 @@ Decoder core
 
 The decoder core (``rsl_dec_core``) takes one decode at a time from LLR
 gather and hands back one outcome per decode. Inside, rate recovery fills one
-of two mother-code buffers while the code constructor builds the tables for
+of three mother-code buffers while the code constructor builds the tables for
 the same decode, and the SC tree engine runs up to two decodes in its two
 frame contexts. The path memory, the metric sorter and the CRC unit sit under
 the engine. The decoding itself is defined bit for bit in the Decoding rules
@@ -80,11 +80,12 @@ Units and their interfaces
 --------------------------
 
 Rate recovery (``rsl_rate_recover``)
-   Takes the job header and the LLR beats, picks a free mother-code buffer
-   b, starts the constructor on entry b with the job, and writes y(n) as
-   d(J(n)) into buffer b. When the last LLR is written the buffer is full.
-   It exports both buffers as flops (``o_mother_llr[b][i]``, 8-bit signed),
-   a full flag, and the job of each buffer. The engine pulses
+   Takes the job header and the LLR beats, picks the lowest-indexed free
+   mother-code buffer b, records the job there, starts the constructor on
+   entry b with the job, and writes y(n) as d(J(n)) into buffer b. When the
+   last LLR is written the buffer is full. It exports every buffer as flops
+   (``o_mother_llr[b][i]``, 8-bit signed), a full flag, the job of each
+   buffer and the oldest full buffer (``o_buffer_older``). The engine pulses
    ``i_release[b]`` after the last cycle of the last top-stage read. An
    abort frees a buffer only if its job has the aborted slot context, and a
    buffer is never written while it is full.
@@ -101,6 +102,12 @@ Code constructor (``rsl_code_construct``)
    engine clears an entry with ``i_tables_release[b]`` when it has copied it
    at frame start. A build that finds fewer than K usable positions sets
    ``error``.
+
+   A start that arrives during a build waits in a queue with one place for
+   every other entry, so it can never overflow, because each queued start
+   owns its own buffer. Queued starts are built in arrival order, which is
+   also the order in which their buffers will fill. An abort takes the
+   queued starts of its slot context out and keeps the others in order.
 
    ``node_type`` is indexed like ``frozen_node``. A node is rate-0 when all
    its leaves are frozen, repetition when all but the last are, rate-1 when
@@ -126,14 +133,15 @@ Code constructor (``rsl_code_construct``)
    ``o_tables_valid[b]`` for every code size, because the walk always
    covers all 1,024 entries. Only rate recovery of a level-16 candidate
    (108 beats) takes longer, so a smaller candidate's frame can wait for
-   its tables. The UCI
+   its tables. A start behind two queued builds waits up to 162 cycles
+   more. The UCI
    encoder uses ``rsl_code_frozen`` on its own, with N up to 1,024 and
    parity-check bits.
 
 SC tree engine (``rsl_sc_engine``)
-   When a frame context is free and buffer b is full with its tables valid
-   (buffers in the order they were filled), it starts the decode in that
-   frame, copies the tables and runs the SC schedule. A table entry with
+   When a frame context is free and the oldest waiting buffer b has its
+   tables valid (see Mother-code buffers below), it starts the decode in
+   that frame, copies the tables and runs the SC schedule. A table entry with
    ``error`` produces an ``OUTCOME_ERROR`` outcome at once. It owns the
    path memory, the sorter and the CRC unit and produces the outcome. It
    pulses ``i_release[b]`` of rate recovery in the cycle after the last row
@@ -162,6 +170,53 @@ SC tree engine (``rsl_sc_engine``)
           ``o_frames_busy``, ``i_clear``
         - in/out
         - as the core ports
+
+Mother-code buffers
+-------------------
+
+There are three buffers (``MOTHER_BUFFERS``) for two frames, so while both
+frames hold their buffers the next decode can already be gathered, rate
+recovered and constructed into the third. A buffer goes through these
+states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Entered when
+     - Left when
+   * - free
+     - released or aborted
+     - rate recovery takes a job header into it
+   * - filling
+     - a job header is taken
+     - the last LLR is written (full), or its slot context is aborted
+   * - waiting
+     - the last LLR is written
+     - a frame starts from it, or its slot context is aborted
+   * - held
+     - a frame starts from it
+     - the frame releases it, or its slot context is aborted
+
+The start logic keeps the buffers in the order in which they became full.
+For each buffer it remembers which other buffers were already full at that
+time, and a decode starts only from the waiting buffer that no other waiting
+buffer precedes. The order does not follow the index. For example, with
+long decodes in buffers 0 and 1 and a short one waiting in buffer 2, the
+frame in buffer 0 releases it after its root's G, and the next job fills
+buffer 0. When the first frame finishes, the decode in buffer 2 starts, and
+buffer 0 waits for the other frame. The oldest waiting buffer also waits
+for its tables, and no younger buffer passes it meanwhile, so decodes start
+in the order in which their jobs were taken. Rate recovery keeps the same
+fill order for ``o_buffer_older``.
+
+A frame releases its buffer when it no longer reads it, and it may hold it
+for any time after its start. The start logic assumes nothing about when a
+release comes. An abort releases every buffer whose job has the aborted slot
+context, whether it is filling, waiting or held. Rate recovery frees all of
+them in the cycle of the abort, the constructor clears their table entries
+and queued starts, and the engine releases the held ones with their frames.
+No decode starts in that cycle from a buffer of the aborted context.
 
 Path memory (``rsl_path_mem``)
    Per frame and stage from 8 down to 1, eight LLR buffers, one pointer per
