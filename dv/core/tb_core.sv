@@ -54,16 +54,25 @@ module tb_core;
   // Cases and runs
   string                                         cases_path;
   int                                            fd;
-  case_t                                         cases                   [       $];
-  int                                            llr_store               [       $];
-  int                                            run_case                [MAX_RUNS];
-  bit                                            run_expected            [MAX_RUNS];
-  bit                                            run_seen                [MAX_RUNS];
-  int                                            run_accepted            [MAX_RUNS];
-  int                                            run_first               [MAX_RUNS];
+  case_t                                         cases                   [             $];
+  int                                            llr_store               [             $];
+  int                                            run_case                [      MAX_RUNS];
+  bit                                            run_expected            [      MAX_RUNS];
+  bit                                            run_seen                [      MAX_RUNS];
+  int                                            run_accepted            [      MAX_RUNS];
+  int                                            run_first               [      MAX_RUNS];
   int                                            runs = 0;
   int                                            ready_percent = 100;
   bit                                            both_frames_busy = 1'b0;
+
+  // Mother-code buffers as seen at the engine, for the start order
+  int                                            buffer_filled           [MOTHER_BUFFERS];
+  bit                                            buffer_started          [MOTHER_BUFFERS];
+  bit                                            buffer_was_full         [MOTHER_BUFFERS];
+  int                                            run_buffer              [      MAX_RUNS];
+  int                                            fills = 0;
+  int                                            buffer_starts = 0;
+  bit                                            third_waiting = 1'b0;
 
   always #1 clk = ~clk;
 
@@ -214,6 +223,7 @@ module tb_core;
     run_expected[run] = expect_outcome;
     run_seen[run]     = 1'b0;
     run_first[run]    = -1;
+    run_buffer[run]   = -1;
 
     while ($urandom_range(99) < gap_percent) @(negedge clk);
     job       = make_job(index, run, slot_ctx);
@@ -312,6 +322,57 @@ module tb_core;
              item.a, item.e, status.name(), run_first[run] - run_accepted[run]);
   endtask
 
+  // Start order. A decode must start from the oldest full buffer that no frame
+  // has taken, whatever the buffer's index.
+  always @(posedge clk) begin
+    int held;
+    int waiting;
+    if (!rst_n || clear) begin
+      for (int b = 0; b < MOTHER_BUFFERS; b++) begin
+        buffer_was_full[b] = 1'b0;
+        buffer_started[b]  = 1'b0;
+      end
+    end else begin
+      for (int b = 0; b < MOTHER_BUFFERS; b++) begin
+        if (u_dut.mother_full[b] && !buffer_was_full[b]) begin
+          int run;
+          buffer_filled[b] = fills++;
+          buffer_started[b] = 1'b0;
+          run = int'(u_dut.mother_job[b].tag) & ((1 << RUN_ID_W) - 1);
+          if (run < MAX_RUNS) run_buffer[run] = b;
+        end
+        if (!u_dut.mother_full[b]) buffer_started[b] = 1'b0;
+        buffer_was_full[b] = u_dut.mother_full[b];
+      end
+      for (int b = 0; b < MOTHER_BUFFERS; b++) begin
+        if (u_dut.tables_release[b]) begin
+          buffer_starts++;
+          if (!u_dut.mother_full[b] || buffer_started[b]) begin
+            $display("FAIL cycle %0d: start from buffer %0d, which is not waiting full", cycle, b);
+            errors++;
+          end
+          for (int other = 0; other < MOTHER_BUFFERS; other++) begin
+            if (other != b && buffer_was_full[other] && !buffer_started[other] &&
+                buffer_filled[other] < buffer_filled[b]) begin
+              $display(
+                  "FAIL cycle %0d: start from buffer %0d while buffer %0d, full earlier, waits",
+                  cycle, b, other);
+              errors++;
+            end
+          end
+          buffer_started[b] = 1'b1;
+        end
+      end
+      held = 0;
+      waiting = 0;
+      for (int b = 0; b < MOTHER_BUFFERS; b++) begin
+        if (u_dut.mother_full[b] && buffer_started[b]) held++;
+        if (u_dut.mother_full[b] && !buffer_started[b]) waiting++;
+      end
+      if (held == FRAMES && waiting != 0) third_waiting = 1'b1;
+    end
+  end
+
   // Outcome held while stalled, except across an abort or a clear
   logic         held_valid = 1'b0;
   dec_outcome_t held_outcome;
@@ -330,6 +391,20 @@ module tb_core;
   always @(negedge clk) begin
     outcome_ready <= ($urandom_range(99) < ready_percent);
   end
+
+  // Wait until the buffer of a decode is full
+  task automatic wait_filled(input int run);
+    int waited;
+    waited = 0;
+    while (run_buffer[run] < 0 && waited < DECODE_WATCHDOG) begin
+      waited++;
+      @(negedge clk);
+    end
+    if (run_buffer[run] < 0) begin
+      $display("FAIL tb_core: the buffer of decode %0d never became full", run);
+      $fatal(1);
+    end
+  endtask
 
   // Wait until every decode sent so far has answered
   task automatic drain(input string phase);
@@ -473,6 +548,7 @@ module tb_core;
       int first_run;
       int second_run;
       int third_run;
+      int fourth_run;
       int abort_wait;
 
       // Two long decodes back to back share the engine
@@ -498,13 +574,21 @@ module tb_core;
       drain("abort in flight");
 
       // Abort after the top-stage G, once the next decode holds the freed buffer.
-      // The older frame reaches its G first, so the third decode is bound to the
-      // buffer of the first.
+      // The third decode waits full in the spare buffer. The older frame reaches
+      // its G first, so the fourth decode is bound to the buffer of the first,
+      // and the third must still start before it.
       send_case(long_case, 1'b1, 1'b0, 0, first_run);
       send_case(long_case, 1'b0, 1'b1, 0, second_run);
       send_case(short_case, 1'b0, 1'b1, 0, third_run);
+      send_case(short_case, 1'b0, 1'b1, 0, fourth_run);
       if (run_first[first_run] >= 0) begin
         $display("FAIL tb_core: decode %0d ended before the re-bound buffer was filled", first_run);
+        errors++;
+      end
+      wait_filled(fourth_run);
+      if (run_buffer[fourth_run] != run_buffer[first_run]) begin
+        $display("FAIL tb_core: decode %0d took buffer %0d, not buffer %0d of the first decode",
+                 fourth_run, run_buffer[fourth_run], run_buffer[first_run]);
         errors++;
       end
       abort_context(1'b1);
@@ -516,6 +600,58 @@ module tb_core;
       errors++;
     end
 
+    // Three decodes in flight: both frames hold their buffers while the third
+    // decode waits full. An abort of their slot context hands back all three
+    // buffers and table entries, and the next decodes are correct.
+    if (long_case >= 0) begin
+      int runs_aborted[3];
+      int waited;
+      third_waiting = 1'b0;
+      send_case(long_case, 1'b1, 1'b0, 0, runs_aborted[0]);
+      send_case(long_case, 1'b1, 1'b0, 0, runs_aborted[1]);
+      send_case(short_case, 1'b1, 1'b0, 0, runs_aborted[2]);
+      waited = 0;
+      while (!third_waiting && waited < DECODE_WATCHDOG) begin
+        waited++;
+        @(negedge clk);
+      end
+      if (!third_waiting) begin
+        $display("FAIL tb_core: no third decode waited full while both frames held buffers");
+        errors++;
+      end
+      wait_filled(runs_aborted[2]);
+      waited = 0;
+      while (u_dut.tables_valid[run_buffer[runs_aborted[2]]] !== 1'b1 && waited < DECODE_WATCHDOG) begin
+        waited++;
+        @(negedge clk);
+      end
+      repeat (20) @(negedge clk);
+      for (int r = 0; r < 3; r++) begin
+        if (run_first[runs_aborted[r]] >= 0) begin
+          $display("FAIL tb_core: decode %0d ended before the abort of three", runs_aborted[r]);
+          errors++;
+        end
+      end
+      if (u_dut.mother_full !== '1 || u_dut.tables_valid[run_buffer[runs_aborted[2]]] !== 1'b1) begin
+        $display("FAIL tb_core: buffers full %b, tables valid %b before the abort of three",
+                 u_dut.mother_full, u_dut.tables_valid);
+        errors++;
+      end
+      abort_context(1'b1);
+      @(posedge clk);
+      if (u_dut.mother_full !== '0 || u_dut.tables_valid !== '0 ||
+          u_dut.u_rate_recover.owned_r !== '0 || frames_busy !== '0) begin
+        $display("FAIL tb_core: after the abort of three, full %b, owned %b, tables %b, frames %b",
+                 u_dut.mother_full, u_dut.u_rate_recover.owned_r, u_dut.tables_valid, frames_busy);
+        errors++;
+      end
+      @(negedge clk);
+      send_case(short_case, 1'b0, 1'b1, 0, run);
+      send_case(long_case, 1'b0, 1'b1, 0, run);
+      send_case(short_case, 1'b1, 1'b1, 10, run);
+      drain("after the abort of three");
+    end
+
     // A younger short decode finishes first and waits at the port until the
     // older long one is done, then both leave under random backpressure
     if (long_case >= 0) begin
@@ -525,7 +661,9 @@ module tb_core;
       send_case(short_case, 1'b0, 1'b1, 0, second_run);
       ready_percent = 0;
       while (!outcome_valid && cycle - run_accepted[first_run] < DECODE_WATCHDOG) @(negedge clk);
-      if ($isunknown(outcome.tag) || (int'(outcome.tag) & ((1 << RUN_ID_W) - 1)) != second_run) begin
+      if ($isunknown(
+              outcome.tag
+          ) || (int'(outcome.tag) & ((1 << RUN_ID_W) - 1)) != second_run) begin
         $display("FAIL tb_core: the short decode was not presented first");
         errors++;
       end
@@ -580,7 +718,8 @@ module tb_core;
         send_case(long_case, 1'b0, 1'b0, 0, second_run);
         repeat (delay) @(negedge clk);
         if (run_first[first_run] >= 0 || run_first[second_run] >= 0) begin
-          $display("FAIL tb_core: a decode ended before the clear %0d cycles after its LLRs", delay);
+          $display("FAIL tb_core: a decode ended before the clear %0d cycles after its LLRs",
+                   delay);
           errors++;
         end
         clear_core(16);
@@ -595,7 +734,12 @@ module tb_core;
         errors++;
       end
     end
-    $display("tb_core: %0d decodes, %0d errors", runs, errors);
+    if (buffer_starts == 0) begin
+      $display("FAIL tb_core: no decode start was seen at the buffers");
+      errors++;
+    end
+    $display("tb_core: %0d decodes, %0d buffer fills, %0d starts, %0d errors", runs, fills,
+             buffer_starts, errors);
     if (errors != 0) begin
       $display("FAIL tb_core: %0d errors", errors);
       $fatal(1);
