@@ -442,6 +442,26 @@ module tb_core;
     return best;
   endfunction
 
+  // Passing case with the largest mother code, then the largest payload, so
+  // the longest decode in engine cycles
+  function automatic int pick_slowest();
+    int best;
+    int best_n;
+    best   = -1;
+    best_n = 0;
+    foreach (cases[i]) begin
+      int n;
+      n = int'(mother_code_log2(K_W'(cases[i].a + CRC_W), E_W'(cases[i].e)));
+      if (cases[i].ok_mask != 0 && cases[i].kind == 0) begin
+        if (best < 0 || n > best_n || (n == best_n && cases[i].a > cases[best].a)) begin
+          best   = i;
+          best_n = n;
+        end
+      end
+    end
+    return best;
+  endfunction
+
   task automatic abort_context(input logic slot_ctx);
     int busy_cycles;
     abort_valid    = 1'b1;
@@ -485,6 +505,7 @@ module tb_core;
     int level16_worst;
     int level16_count;
     int long_case;
+    int slow_case;
     int short_case;
 
     clear = 1'b0;
@@ -543,6 +564,7 @@ module tb_core;
     end
 
     long_case  = pick_case(1'b1);
+    slow_case  = pick_slowest();
     short_case = pick_case(1'b0);
     if (long_case >= 0) begin
       int first_run;
@@ -577,8 +599,8 @@ module tb_core;
       // The third decode waits full in the spare buffer. The older frame reaches
       // its G first, so the fourth decode is bound to the buffer of the first,
       // and the third must still start before it.
-      send_case(long_case, 1'b1, 1'b0, 0, first_run);
-      send_case(long_case, 1'b0, 1'b1, 0, second_run);
+      send_case(slow_case, 1'b1, 1'b0, 0, first_run);
+      send_case(slow_case, 1'b0, 1'b1, 0, second_run);
       send_case(short_case, 1'b0, 1'b1, 0, third_run);
       send_case(short_case, 1'b0, 1'b1, 0, fourth_run);
       if (run_first[first_run] >= 0) begin
@@ -607,8 +629,8 @@ module tb_core;
       int runs_aborted[3];
       int waited;
       third_waiting = 1'b0;
-      send_case(long_case, 1'b1, 1'b0, 0, runs_aborted[0]);
-      send_case(long_case, 1'b1, 1'b0, 0, runs_aborted[1]);
+      send_case(slow_case, 1'b1, 1'b0, 0, runs_aborted[0]);
+      send_case(slow_case, 1'b1, 1'b0, 0, runs_aborted[1]);
       send_case(short_case, 1'b1, 1'b0, 0, runs_aborted[2]);
       waited = 0;
       while (!third_waiting && waited < DECODE_WATCHDOG) begin
