@@ -7,6 +7,8 @@ module tb_core;
   localparam int RUN_ID_W = $bits(dec_tag_t) - 1;
   localparam int DECODE_WATCHDOG = 30000;
   localparam int ABORT_BUSY_LIMIT = 8;
+  // Cycles between a buffer's release at the end of a first pass and the outcome
+  localparam int HOLD_SLACK = 20;
   // Level-16 budget of 1,500 cycles less the gather and record allowance
   localparam int LEVEL16_LIMIT = 1500 - 140;
   localparam int LEVEL16_A = 140;
@@ -26,6 +28,7 @@ module tb_core;
     int               winner;
     int               et_leaf;
     int               error;
+    int               list_size;
     logic [A_MAX-1:0] payload;
   } case_t;
 
@@ -50,6 +53,7 @@ module tb_core;
   logic                                          outcome_ready;
   dec_outcome_t                                  outcome;
   logic         [     FRAMES-1:0]                frames_busy;
+  logic                                          second_pass;
 
   // Cases and runs
   string                                         cases_path;
@@ -73,10 +77,13 @@ module tb_core;
   int                                            fills = 0;
   int                                            buffer_starts = 0;
   bit                                            third_waiting = 1'b0;
+  int                                            second_passes = 0;
 
   always #1 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) if (rst_n && second_pass) second_passes++;
 
   rsl_dec_core u_dut (
       .i_clk           (clk),
@@ -95,6 +102,7 @@ module tb_core;
       .o_outcome_valid (outcome_valid),
       .i_outcome_ready (outcome_ready),
       .o_outcome       (outcome),
+      .o_second_pass   (second_pass),
       .o_frames_busy   (frames_busy)
   );
 
@@ -152,7 +160,7 @@ module tb_core;
       read_int(item.early_term);
       read_int(item.linked);
       if (item.a < 1 || item.a > A_MAX || item.e < 1 || item.e > E_MAX || item.kind > 1 ||
-          item.rnti_count < 1 || item.rnti_count > RNTI_SLOTS) begin
+          item.rnti_count < 1 || item.rnti_count > RNTI_SLOTS || item.early_term > 7) begin
         $display("FAIL tb_core: %s: case %0d has a bad header", cases_path, n);
         $fatal(1);
       end
@@ -166,6 +174,11 @@ module tb_core;
       read_int(item.winner);
       read_int(item.et_leaf);
       read_int(item.error);
+      read_int(item.list_size);
+      if (item.list_size != LIST_SIZE && item.list_size != FIRST_PASS_LIST) begin
+        $display("FAIL tb_core: %s: case %0d has list size %0d", cases_path, n, item.list_size);
+        $fatal(1);
+      end
       item.payload = '0;
       for (int k = 0; k < item.a; k++) begin
         read_int(value);
@@ -202,9 +215,10 @@ module tb_core;
       header.rnti_valid[s] = (s < item.rnti_count);
       header.rnti[s] = (s < item.rnti_count) ? RNTI_W'(item.rnti[s]) : '0;
     end
-    // Case flags: early termination, fast-node mode
+    // Case flags: early termination, fast-node mode, adaptive list
     header.early_term = item.early_term[0];
     header.fast_nodes = item.early_term[1];
+    header.adaptive_list = item.early_term[2];
     return header;
   endfunction
 
@@ -306,11 +320,13 @@ module tb_core;
     expected_payload = (item.ok_mask != 0) ? item.payload : '0;
     if (outcome.status !== status || outcome.ok_mask !== RNTI_SLOTS'(item.ok_mask) ||
         outcome.metric !== ((item.ok_mask != 0) ? PM_W'(item.metric) : '0) ||
-        outcome.early_stop !== (item.et_leaf >= 0)) begin
+        outcome.early_stop !== (item.et_leaf >= 0) ||
+        outcome.list_size !== LIST_FIELD_W'(item.list_size)) begin
       $display(
-          "FAIL case %0d (decode %0d, A %0d E %0d): status %0d ok %b metric %0d stop %b, expected %0d %b %0d %b",
+          "FAIL case %0d (decode %0d, A %0d E %0d): status %0d ok %b metric %0d stop %b list %0d, expected %0d %b %0d %b %0d",
           run_case[run], run, item.a, item.e, outcome.status, outcome.ok_mask, outcome.metric,
-          outcome.early_stop, status, RNTI_SLOTS'(item.ok_mask), item.metric, item.et_leaf >= 0);
+          outcome.early_stop, outcome.list_size, status, RNTI_SLOTS'(item.ok_mask), item.metric,
+          item.et_leaf >= 0, item.list_size);
       errors++;
     end
     if ((outcome.payload & payload_mask) !== expected_payload) begin
@@ -506,6 +522,7 @@ module tb_core;
     int level16_count;
     int long_case;
     int slow_case;
+    int expected_second;
     int short_case;
 
     clear = 1'b0;
@@ -527,7 +544,14 @@ module tb_core;
     rst_n <= 1'b1;
     @(negedge clk);
 
-    // Every case, with valid gaps and outcome backpressure
+    // Every case, with valid gaps and outcome backpressure. Each adaptive
+    // decode that the first pass does not decide restarts exactly once.
+    expected_second = 0;
+    second_passes   = 0;
+    foreach (cases[i]) begin
+      if (cases[i].early_term[2] && cases[i].list_size == LIST_SIZE && cases[i].error == 0)
+        expected_second++;
+    end
     foreach (cases[i]) begin
       int gap;
       case (i % 3)
@@ -540,12 +564,20 @@ module tb_core;
     end
     drain("all cases");
     ready_percent = 100;
+    $display("second passes = %0d", second_passes);
+    if (second_passes != expected_second) begin
+      $display("FAIL tb_core: %0d second passes, expected %0d", second_passes, expected_second);
+      errors++;
+    end
 
     // Level 16 alone, without gaps or backpressure
     level16_worst = 0;
     level16_count = 0;
     foreach (cases[i]) begin
-      if (cases[i].a == LEVEL16_A && cases[i].e == LEVEL16_E) begin
+      // An adaptive decode that needs its second pass runs about twice as long,
+      // and the budget is set for a candidate that decodes cleanly
+      if (cases[i].a == LEVEL16_A && cases[i].e == LEVEL16_E &&
+          !(cases[i].early_term[2] && cases[i].list_size == LIST_SIZE)) begin
         int cycles;
         send_case(i, 1'b0, 1'b1, 0, run);
         drain("level 16");
@@ -595,28 +627,55 @@ module tb_core;
       send_case(short_case, 1'b0, 1'b1, 0, second_run);
       drain("abort in flight");
 
-      // Abort after the top-stage G, once the next decode holds the freed buffer.
-      // The third decode waits full in the spare buffer. The older frame reaches
-      // its G first, so the fourth decode is bound to the buffer of the first,
-      // and the third must still start before it.
-      send_case(slow_case, 1'b1, 1'b0, 0, first_run);
-      send_case(slow_case, 1'b0, 1'b1, 0, second_run);
-      send_case(short_case, 1'b0, 1'b1, 0, third_run);
-      send_case(short_case, 1'b0, 1'b1, 0, fourth_run);
-      if (run_first[first_run] >= 0) begin
-        $display("FAIL tb_core: decode %0d ended before the re-bound buffer was filled", first_run);
-        errors++;
+      // In adaptive mode a frame holds its buffer through a first pass, so while
+      // two long first passes run and a third decode waits full, no header is
+      // taken until one of the passes has ended.
+      if (cases[slow_case].early_term[2]) begin
+        int outcome_at;
+        third_waiting = 1'b0;
+        send_case(slow_case, 1'b0, 1'b1, 0, first_run);
+        send_case(slow_case, 1'b0, 1'b1, 0, second_run);
+        send_case(short_case, 1'b0, 1'b1, 0, third_run);
+        send_case(short_case, 1'b0, 1'b1, 0, fourth_run);
+        outcome_at = run_first[first_run];
+        if (outcome_at < 0 || (run_first[second_run] >= 0 && run_first[second_run] < outcome_at))
+          outcome_at = run_first[second_run];
+        if (outcome_at < 0) begin
+          repeat (HOLD_SLACK) @(negedge clk);
+          outcome_at = (run_first[first_run] >= 0) ? run_first[first_run] : run_first[second_run];
+        end
+        if (!third_waiting || outcome_at < 0 || run_accepted[fourth_run] < outcome_at - HOLD_SLACK) begin
+          $display(
+              "FAIL tb_core: header taken at %0d, first outcome of the held passes at %0d, third waited %b",
+              run_accepted[fourth_run], outcome_at, third_waiting);
+          errors++;
+        end
+        drain("buffers held through first passes");
+      end else begin
+        // Abort after the top-stage G, once the next decode holds the freed buffer.
+        // The third decode waits full in the spare buffer. The older frame reaches
+        // its G first, so the fourth decode is bound to the buffer of the first,
+        // and the third must still start before it.
+        send_case(slow_case, 1'b1, 1'b0, 0, first_run);
+        send_case(slow_case, 1'b0, 1'b1, 0, second_run);
+        send_case(short_case, 1'b0, 1'b1, 0, third_run);
+        send_case(short_case, 1'b0, 1'b1, 0, fourth_run);
+        if (run_first[first_run] >= 0) begin
+          $display("FAIL tb_core: decode %0d ended before the re-bound buffer was filled",
+                   first_run);
+          errors++;
+        end
+        wait_filled(fourth_run);
+        if (run_buffer[fourth_run] != run_buffer[first_run]) begin
+          $display("FAIL tb_core: decode %0d took buffer %0d, not buffer %0d of the first decode",
+                   fourth_run, run_buffer[fourth_run], run_buffer[first_run]);
+          errors++;
+        end
+        abort_context(1'b1);
+        send_case(short_case, 1'b0, 1'b1, 0, run);
+        send_case(short_case, 1'b0, 1'b1, 10, run);
+        drain("abort with a re-bound buffer");
       end
-      wait_filled(fourth_run);
-      if (run_buffer[fourth_run] != run_buffer[first_run]) begin
-        $display("FAIL tb_core: decode %0d took buffer %0d, not buffer %0d of the first decode",
-                 fourth_run, run_buffer[fourth_run], run_buffer[first_run]);
-        errors++;
-      end
-      abort_context(1'b1);
-      send_case(short_case, 1'b0, 1'b1, 0, run);
-      send_case(short_case, 1'b0, 1'b1, 10, run);
-      drain("abort with a re-bound buffer");
     end else begin
       $display("FAIL tb_core: no passing case for the abort and overlap checks");
       errors++;

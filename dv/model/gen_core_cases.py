@@ -40,9 +40,10 @@ def sweep_points():
     return sorted(set(points))
 
 
-def make_case(llrs, A, E, kind, rntis, et, linked, fast=False):
+def make_case(llrs, A, E, kind, rntis, et, linked, fast=False, adaptive=False):
     return {"A": A, "E": E, "kind": kind, "rntis": list(rntis) if kind == DCI else [0],
-            "et": int(et), "linked": int(linked), "llrs": np.asarray(llrs, dtype=np.int64), "fast": int(fast)}
+            "et": int(et), "linked": int(linked), "llrs": np.asarray(llrs, dtype=np.int64), "fast": int(fast),
+            "adaptive": int(adaptive)}
 
 
 def pick_rntis(rng, true_rnti, count):
@@ -512,30 +513,93 @@ def fast_set(rng):
     return cases
 
 
+def adaptive_passes(rng, A, E, fast, et, want, batch=100, tries=20):
+    """Noisy decodes in adaptive mode, as many as want asks of each kind: "first" (decided by the first
+    pass), "second_ok" (first pass fails, second passes) and "second_fail" (both fail)."""
+    found = {kind: [] for kind in want}
+    for attempt in range(tries):
+        rnti = int(rng.integers(0, 0x10000))
+        bits = np.stack([encode_dci(rng.integers(0, 2, A), rnti, E) for _ in range(batch)])
+        llrs = quantise(qpsk_soft(bits, threshold_db(A, E) - 1.5 + 0.5 * (attempt % 4), rng))
+        _, result = decode_batch(llrs, A, E, DCI, [rnti], et=bool(et), fast=bool(fast), adaptive=True)
+        kinds = {"first": ~result["second_pass"],
+                 "second_ok": result["second_pass"] & (result["ok_mask"] != 0),
+                 "second_fail": result["second_pass"] & (result["ok_mask"] == 0)}
+        for kind, count in want.items():
+            for frame in np.flatnonzero(kinds[kind])[:count - len(found[kind])]:
+                found[kind].append(make_case(llrs[frame], A, E, DCI, [rnti], et, 0, fast, adaptive=True))
+        if all(len(found[kind]) == count for kind, count in want.items()):
+            return [case for kind in want for case in found[kind]]
+    raise RuntimeError(f"adaptive: too few decodes of A={A} E={E} of the kinds {want}")
+
+
+def adaptive_set(rng):
+    """Adaptive decodes: clean ones that the first pass decides, noisy ones that need the second pass,
+    with and without success, and noise alone, in both node modes and with early termination on and
+    off. Long clean codes come first and in pairs, so that two frames hold first passes while the
+    next decode is prepared."""
+    cases = []
+    styles = ("pinned", "random", "linked")
+    clean = ((140, 1728), (140, 1728), (57, 864), (39, 432), (12, 108), (1, 25), (100, 216), (24, 60),
+             (140, 1728), (77, 864), (39, 216), (8, 32))
+    for index, (A, E) in enumerate(clean):
+        style = styles[index % 3]
+        rnti = int(rng.integers(0, 0x10000))
+        bits = encode_dci(rng.integers(0, 2, A), rnti, E)
+        rntis = pick_rntis(rng, rnti, int(rng.integers(1, 5)))
+        cases.append(make_case(noiseless_llrs(rng, bits, style), A, E, DCI, rntis, index % 2,
+                               style == "linked", (index // 2) % 2, adaptive=True))
+    payload = rng.integers(0, 2, PBCH_A)
+    for fast in (0, 1):
+        bits = encode_pbch(payload, PBCH_E)
+        cases.append(make_case(noiseless_llrs(rng, bits, "random"), PBCH_A, PBCH_E, PBCH, [0], fast, 0, fast,
+                               adaptive=True))
+    for A, E in ((39, 216), (57, 432), (140, 1728), (12, 108)):
+        for fast in (0, 1):
+            for et in (0, 1):
+                cases += adaptive_passes(rng, A, E, fast, et, {"first": 1, "second_ok": 1, "second_fail": 1})
+    for A, E in ((39, 108), (140, 1728)):
+        for fast in (0, 1):
+            for et in (0, 1):
+                bits = np.zeros(E, dtype=np.int64)
+                rntis = pick_rntis(rng, int(rng.integers(0, 0x10000)), 2)
+                cases.append(make_case(noisy_llrs(rng, bits, 0.0, False, signal=False), A, E, DCI, rntis, et, 0,
+                                       fast, adaptive=True))
+    for A, E in ((57, 432), (39, 216)):
+        rnti = int(rng.integers(0, 0x10000))
+        bits = encode_dci(rng.integers(0, 2, A), rnti, E)
+        cases.append(make_case(noisy_llrs(rng, bits, threshold_db(A, E) - 3.0, True), A, E, DCI, [rnti], 1, 1, 1,
+                               adaptive=True))
+    return cases
+
+
 SETS = {"noiseless": (noiseless_set, 1), "noisy": (noisy_set, 2), "corner": (corner_set, 3),
         "chain": (chain_set, 4), "fast": (fast_set, 5)}
+# Checked against the model in adaptive mode by their own test
+ADAPTIVE_SETS = {"adaptive": (adaptive_set, 6)}
 
 
 def expected(case):
     return decode(case["llrs"], case["A"], case["E"], case["kind"], case["rntis"], et=bool(case["et"]),
-                  fast=bool(case.get("fast", 0)))
+                  fast=bool(case.get("fast", 0)), adaptive=bool(case.get("adaptive", 0)))
 
 
 def format_case(case, outcome):
     rntis = (case["rntis"] + [0, 0, 0, 0])[:4]
-    flags = case["et"] | case.get("fast", 0) << 1
+    flags = case["et"] | case.get("fast", 0) << 1 | case.get("adaptive", 0) << 2
     lines = [" ".join(str(v) for v in [case["A"], case["E"], case["kind"], len(case["rntis"]), *rntis,
                                         flags, case["linked"]])]
     llrs = case["llrs"]
     for start in range(0, len(llrs), 36):
         lines.append(" ".join(str(int(v)) for v in llrs[start:start + 36]))
-    lines.append(f"{outcome.ok_mask} {outcome.metric} {outcome.winner} {outcome.et_leaf} {int(outcome.error)}")
+    lines.append(f"{outcome.ok_mask} {outcome.metric} {outcome.winner} {outcome.et_leaf} {int(outcome.error)} "
+                 f"{outcome.list_size}")
     lines.append(" ".join(str(int(v)) for v in outcome.payload))
     return "\n".join(lines)
 
 
 def write_set(name, out_dir=OUT_DIR):
-    builder, seed = SETS[name]
+    builder, seed = {**SETS, **ADAPTIVE_SETS}[name]
     cases = builder(np.random.default_rng(seed))
     outcomes = [expected(case) for case in cases]
     out_dir.mkdir(parents=True, exist_ok=True)
@@ -547,8 +611,9 @@ def write_set(name, out_dir=OUT_DIR):
     ok = sum(1 for outcome in outcomes if outcome.ok_mask)
     errors = sum(1 for outcome in outcomes if outcome.error)
     stopped = sum(1 for outcome in outcomes if outcome.et_leaf >= 0)
+    second = sum(1 for outcome in outcomes if outcome.second_pass)
     print(f"{path}: {len(cases)} cases, {ok} ok, {len(cases) - ok - errors} nodci, {errors} error, "
-          f"{stopped} stopped early, {path.stat().st_size} bytes")
+          f"{stopped} stopped early, {second} second passes, {path.stat().st_size} bytes")
     return cases, outcomes
 
 
@@ -563,9 +628,10 @@ def read_set(path):
         flags, linked = next(values), next(values)
         llrs = np.array([next(values) for _ in range(E)], dtype=np.int64)
         record = {"ok_mask": next(values), "metric": next(values), "winner": next(values),
-                  "et_leaf": next(values), "error": next(values),
+                  "et_leaf": next(values), "error": next(values), "list_size": next(values),
                   "payload": np.array([next(values) for _ in range(A)])}
-        cases.append((make_case(llrs, A, E, kind, rntis, flags & 1, linked, flags >> 1 & 1), record))
+        cases.append((make_case(llrs, A, E, kind, rntis, flags & 1, linked, flags >> 1 & 1, flags >> 2 & 1),
+                      record))
     if next(values, None) is not None:
         raise ValueError(f"{path}: trailing tokens")
     return cases
@@ -573,7 +639,7 @@ def read_set(path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("sets", nargs="*", default=list(SETS))
+    parser.add_argument("sets", nargs="*", default=list(SETS) + list(ADAPTIVE_SETS))
     parser.add_argument("--out", type=pathlib.Path, default=OUT_DIR)
     args = parser.parse_args()
     for name in args.sets:
