@@ -1,10 +1,11 @@
 // Rate recovery into the mother-code buffers
 //
 // A job header takes the lowest free buffer, records its tag there and starts
-// the constructor on the same entry. We then work out N and the selection mode, set the whole buffer to
-// 0 with +127 in the shortened positions in one cycle, and stream the LLR
-// beats through three stages: a rotation of the lanes by their y position,
-// the sub-block map to d, and a saturating accumulate into the buffer.
+// the constructor on the same entry. We then work out N and the selection
+// mode, set the whole buffer to 0 with +127 in the shortened positions in one
+// cycle, and stream the LLR beats through three stages: a rotation of the
+// lanes by their y position, the sub-block map to d, and a saturating
+// accumulate into the buffer.
 // Accumulating everywhere covers all three modes, because puncturing and
 // shortening write each position once onto a 0.
 module rsl_rate_recover
@@ -458,7 +459,7 @@ module rsl_rate_recover
 
   a_job_tag_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-                   job_take |=> owned_r[buffer_r] && buffer_job_r[buffer_r] == job_r)
+                   job_take |=> owned_r[buffer_r] && buffer_job_r[buffer_r] === job_r)
   else $error("job header not recorded in its buffer");
 `endif
 

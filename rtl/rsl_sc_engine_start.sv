@@ -3,9 +3,9 @@
 // A decode starts in a free frame context from the oldest full buffer that no
 // frame holds, once that buffer's code tables are valid, and we remember which
 // frame started first, since it wins every conflict. The buffers are kept in
-// the order in which they became full, for any number of buffers. An abort flushes the
-// frames of its slot context and hands back the mother buffers they still
-// own. Outcomes leave the older frame first.
+// the order in which they became full, for any number of buffers. An abort
+// flushes the frames of its slot context and hands back the mother buffers
+// they still own. Outcomes leave the older frame first.
 module rsl_sc_engine_start
   import rsl_pkg::FRAMES, rsl_pkg::FRAME_W, rsl_pkg::MOTHER_BUFFERS;
   import rsl_pkg::dec_job_t, rsl_pkg::dec_outcome_t, rsl_pkg::dec_tag_t;
@@ -233,6 +233,10 @@ module rsl_sc_engine_start
   a_bound_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (bound_r & ~o_mother_release & ~owned) == '0);
+
+  // Exactly one waiting buffer is the oldest
+  a_one_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting != '0 |-> $onehot(oldest));
 
   // A mother buffer is released only while it is full
   a_release_full :
