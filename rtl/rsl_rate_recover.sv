@@ -85,6 +85,9 @@ module rsl_rate_recover
   logic signed  [         LLR_W-1:0] mother_r            [MOTHER_BUFFERS] [N_MAX];
   logic signed  [         LLR_W-1:0] mother_nxt          [MOTHER_BUFFERS] [N_MAX];
   logic         [MOTHER_BUFFERS-1:0] abort_free;
+  logic                              abort_fill;
+  logic                              abort_beat;
+  logic                              abort_write;
   logic         [      BUFFER_W-1:0] free_buffer;
   logic                              construct_start_r;
   logic                              construct_start_nxt;
@@ -183,6 +186,16 @@ module rsl_rate_recover
     end
   end
 
+  // Buffer indices select through masks, because a two-bit index can name a
+  // fourth buffer that does not exist, and a read there is undefined
+  function automatic logic [MOTHER_BUFFERS-1:0] buffer_mask(input logic [BUFFER_W-1:0] buffer);
+    return MOTHER_BUFFERS'(1) << buffer;
+  endfunction
+
+  assign abort_fill  = |(abort_free & buffer_mask(buffer_r));
+  assign abort_beat  = |(abort_free & buffer_mask(beat_buffer_r));
+  assign abort_write = |(abort_free & buffer_mask(map_buffer_r));
+
   // Job control
   always_comb begin
     state_nxt = state_r;
@@ -229,7 +242,7 @@ module rsl_rate_recover
       default: ;
     endcase
 
-    if (state_r != ST_IDLE && abort_free[buffer_r]) state_nxt = ST_IDLE;
+    if (state_r != ST_IDLE && abort_fill) state_nxt = ST_IDLE;
     if (i_clear) begin
       state_nxt = ST_IDLE;
       construct_start_nxt = 1'b0;
@@ -260,7 +273,7 @@ module rsl_rate_recover
   // Map stage: y position to mother-code index
   always_comb begin
     logic [POSITION_W-1:0] position;
-    map_valid_nxt = beat_valid_r && !abort_free[beat_buffer_r] && !i_clear;
+    map_valid_nxt = beat_valid_r && !abort_beat && !i_clear;
     for (int slot = 0; slot < LANES; slot++) begin
       position = {beat_base_r[POSITION_W-1:LANE_W], LANE_W'(slot)};
       if (LANE_W'(slot) < beat_base_r[LANE_W-1:0]) position = position + POSITION_W'(LANES);
@@ -269,13 +282,15 @@ module rsl_rate_recover
   end
 
   // Buffers: initialise, accumulate, release and abort
-  assign write_last = map_valid_r && map_last_r && !abort_free[map_buffer_r] && !i_clear;
+  assign write_last = map_valid_r && map_last_r && !abort_write && !i_clear;
 
   always_comb begin
     logic                        hit;
     logic signed [SUM_LLR_W-1:0] llr;
+    logic signed [    LLR_W-1:0] current;
     hit = 1'b0;
     llr = '0;
+    current = '0;
     mother_nxt = mother_r;
     owned_nxt = owned_r;
     full_nxt = full_r;
@@ -304,7 +319,11 @@ module rsl_rate_recover
             llr = map_llr_r[slot];
           end
         end
-        if (hit) mother_nxt[map_buffer_r][index] = saturate_add(mother_r[map_buffer_r][index], llr);
+        current = '0;
+        for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
+          if (BUFFER_W'(buffer) == map_buffer_r) current = mother_r[buffer][index];
+        end
+        if (hit) mother_nxt[map_buffer_r][index] = saturate_add(current, llr);
       end
     end
 
