@@ -146,8 +146,11 @@ SC tree engine (``rsl_sc_engine``)
    path memory, the sorter and the CRC unit and produces the outcome. It
    pulses ``i_release[b]`` of rate recovery in the cycle after the last row
    of the root's G is fetched, and in the cycle of an abort if the aborted
-   frame still owns buffer b, and ``i_tables_release[b]`` in the cycle the
-   frame starts. Its schedule is described in the SC tree engine page.
+   frame still owns buffer b. In the first pass of an adaptive decode the
+   frame keeps the buffer, because a second pass reads it again, and
+   releases it at the end of a first pass that passed. It pulses
+   ``i_tables_release[b]`` in the cycle the frame starts. Its schedule is
+   described in the SC tree engine page.
 
    .. list-table::
       :header-rows: 1
@@ -212,7 +215,10 @@ fill order for ``o_buffer_older``.
 
 A frame releases its buffer when it no longer reads it, and it may hold it
 for any time after its start. The start logic assumes nothing about when a
-release comes. An abort releases every buffer whose job has the aborted slot
+release comes. In adaptive mode, for example, two level-16 first passes hold
+buffers 0 and 1 to their ends, about 1,250 cycles, while the next decode is
+gathered and built into buffer 2, so it can start as soon as either pass
+ends. An abort releases every buffer whose job has the aborted slot
 context, whether it is filling, waiting or held. Rate recovery frees all of
 them in the cycle of the abort, the constructor clears their table entries
 and queued starts, and the engine releases the held ones with their frames.
