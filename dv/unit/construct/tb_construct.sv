@@ -212,6 +212,8 @@ module tb_construct;
     int latency_min;
     int last_start;
     int dropped_starts;
+    bit hold_starts;
+    int freed_at[MOTHER_BUFFERS];
 
     if (!$value$plusargs("cases=%s", path)) path = "dv/tests/cases/construct/tables.txt";
     load_cases(path);
@@ -231,6 +233,8 @@ module tb_construct;
     latency_min = BUILD_CYCLES_LIMIT;
     last_start = -2;
     dropped_starts = 0;
+    hold_starts = 1'b0;
+    for (int entry = 0; entry < MOTHER_BUFFERS; entry++) freed_at[entry] = 0;
     queued_max = 0;
 
     repeat (4) @(posedge clk);
@@ -265,6 +269,14 @@ module tb_construct;
         end
       end
 
+      // No entry becomes valid without a build of its own
+      for (int entry = 0; entry < MOTHER_BUFFERS; entry++) begin
+        if (!occupied[entry] && cycle - freed_at[entry] > 2 && tables_valid[entry]) begin
+          $error("entry %0d valid with no build started on it", entry);
+          errors++;
+        end
+      end
+
       // Aborted entries must be gone
       if (cycle == abort_check_at) begin
         for (int entry = 0; entry < MOTHER_BUFFERS; entry++) begin
@@ -285,6 +297,7 @@ module tb_construct;
             if (occupied[entry] && !checked[entry]) queue.push_back(in_flight[entry]);
           end
           occupied = '0;
+          for (int entry = 0; entry < MOTHER_BUFFERS; entry++) freed_at[entry] = cycle;
           checked = '0;
           abort_check_at = -1;
           abort_at = -1;
@@ -306,6 +319,7 @@ module tb_construct;
               queue.push_back(in_flight[entry]);
             end
             occupied[entry] = 1'b0;
+            freed_at[entry] = cycle;
             checked[entry] = 1'b0;
             abort_dropped[entry] = 1'b1;
           end
@@ -337,13 +351,17 @@ module tb_construct;
         if (occupied[entry] && checked[entry] && cycle >= release_at[entry]) begin
           release_entry[entry] <= 1'b1;
           occupied[entry] = 1'b0;
+          freed_at[entry] = cycle;
           checked[entry]  = 1'b0;
           released[entry] = 1'b1;
         end
       end
 
       // Next start on a free entry
-      if (queue.size() != 0 && cycle >= next_start && abort_check_at < cycle) begin
+      // Half of the aborts come with no start in the cycles before them, so an
+      // entry is often free for a start in the abort cycle
+      if (queue.size() != 0 && cycle >= next_start && abort_check_at < cycle &&
+          !(abort_at >= 0 && hold_starts)) begin
         for (int entry = 0; entry < MOTHER_BUFFERS; entry++) begin
           if (!occupied[entry] && !released[entry] && !abort_dropped[entry]) begin
             build_t build;
@@ -375,7 +393,8 @@ module tb_construct;
             next_start = cycle + (($urandom_range(0, 1) == 0) ? 1 : $urandom_range(1, 40));
             if (!build.no_abort && abort_at < 0 && $urandom_range(0, 99) < ABORT_PERCENT) begin
               abort_ctx = build.slot_ctx;
-              abort_at  = cycle + $urandom_range(1, 90);
+              abort_at = cycle + $urandom_range(1, 90);
+              hold_starts = ($urandom_range(0, 1) == 0);
             end
             break;
           end
@@ -389,6 +408,10 @@ module tb_construct;
     release_entry <= '0;
     clear <= 1'b0;
     repeat (4) @(posedge clk);
+    if (dropped_starts == 0) begin
+      $error("no start met an abort of its slot context");
+      errors++;
+    end
     if (latency_512 == 0) begin
       $error("no N = 512 build was timed");
       errors++;
