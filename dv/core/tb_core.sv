@@ -7,6 +7,8 @@ module tb_core;
   localparam int RUN_ID_W = $bits(dec_tag_t) - 1;
   localparam int DECODE_WATCHDOG = 30000;
   localparam int ABORT_BUSY_LIMIT = 8;
+  // Cycles between a buffer's release at the end of a first pass and the outcome
+  localparam int HOLD_SLACK = 20;
   // Level-16 budget of 1,500 cycles less the gather and record allowance
   localparam int LEVEL16_LIMIT = 1500 - 140;
   localparam int LEVEL16_A = 140;
@@ -26,6 +28,7 @@ module tb_core;
     int               winner;
     int               et_leaf;
     int               error;
+    int               list_size;
     logic [A_MAX-1:0] payload;
   } case_t;
 
@@ -50,24 +53,37 @@ module tb_core;
   logic                                          outcome_ready;
   dec_outcome_t                                  outcome;
   logic         [     FRAMES-1:0]                frames_busy;
+  logic                                          second_pass;
 
   // Cases and runs
   string                                         cases_path;
   int                                            fd;
-  case_t                                         cases                   [       $];
-  int                                            llr_store               [       $];
-  int                                            run_case                [MAX_RUNS];
-  bit                                            run_expected            [MAX_RUNS];
-  bit                                            run_seen                [MAX_RUNS];
-  int                                            run_accepted            [MAX_RUNS];
-  int                                            run_first               [MAX_RUNS];
+  case_t                                         cases                   [             $];
+  int                                            llr_store               [             $];
+  int                                            run_case                [      MAX_RUNS];
+  bit                                            run_expected            [      MAX_RUNS];
+  bit                                            run_seen                [      MAX_RUNS];
+  int                                            run_accepted            [      MAX_RUNS];
+  int                                            run_first               [      MAX_RUNS];
   int                                            runs = 0;
   int                                            ready_percent = 100;
   bit                                            both_frames_busy = 1'b0;
 
+  // Mother-code buffers as seen at the engine, for the start order
+  int                                            buffer_filled           [MOTHER_BUFFERS];
+  bit                                            buffer_started          [MOTHER_BUFFERS];
+  bit                                            buffer_was_full         [MOTHER_BUFFERS];
+  int                                            run_buffer              [      MAX_RUNS];
+  int                                            fills = 0;
+  int                                            buffer_starts = 0;
+  bit                                            third_waiting = 1'b0;
+  int                                            second_passes = 0;
+
   always #1 clk = ~clk;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) if (rst_n && second_pass) second_passes++;
 
   rsl_dec_core u_dut (
       .i_clk           (clk),
@@ -86,6 +102,7 @@ module tb_core;
       .o_outcome_valid (outcome_valid),
       .i_outcome_ready (outcome_ready),
       .o_outcome       (outcome),
+      .o_second_pass   (second_pass),
       .o_frames_busy   (frames_busy)
   );
 
@@ -143,7 +160,7 @@ module tb_core;
       read_int(item.early_term);
       read_int(item.linked);
       if (item.a < 1 || item.a > A_MAX || item.e < 1 || item.e > E_MAX || item.kind > 1 ||
-          item.rnti_count < 1 || item.rnti_count > RNTI_SLOTS) begin
+          item.rnti_count < 1 || item.rnti_count > RNTI_SLOTS || item.early_term > 7) begin
         $display("FAIL tb_core: %s: case %0d has a bad header", cases_path, n);
         $fatal(1);
       end
@@ -157,6 +174,11 @@ module tb_core;
       read_int(item.winner);
       read_int(item.et_leaf);
       read_int(item.error);
+      read_int(item.list_size);
+      if (item.list_size != LIST_SIZE && item.list_size != FIRST_PASS_LIST) begin
+        $display("FAIL tb_core: %s: case %0d has list size %0d", cases_path, n, item.list_size);
+        $fatal(1);
+      end
       item.payload = '0;
       for (int k = 0; k < item.a; k++) begin
         read_int(value);
@@ -193,9 +215,10 @@ module tb_core;
       header.rnti_valid[s] = (s < item.rnti_count);
       header.rnti[s] = (s < item.rnti_count) ? RNTI_W'(item.rnti[s]) : '0;
     end
-    // Case flags: early termination, fast-node mode
+    // Case flags: early termination, fast-node mode, adaptive list
     header.early_term = item.early_term[0];
     header.fast_nodes = item.early_term[1];
+    header.adaptive_list = item.early_term[2];
     return header;
   endfunction
 
@@ -214,6 +237,7 @@ module tb_core;
     run_expected[run] = expect_outcome;
     run_seen[run]     = 1'b0;
     run_first[run]    = -1;
+    run_buffer[run]   = -1;
 
     while ($urandom_range(99) < gap_percent) @(negedge clk);
     job       = make_job(index, run, slot_ctx);
@@ -296,11 +320,13 @@ module tb_core;
     expected_payload = (item.ok_mask != 0) ? item.payload : '0;
     if (outcome.status !== status || outcome.ok_mask !== RNTI_SLOTS'(item.ok_mask) ||
         outcome.metric !== ((item.ok_mask != 0) ? PM_W'(item.metric) : '0) ||
-        outcome.early_stop !== (item.et_leaf >= 0)) begin
+        outcome.early_stop !== (item.et_leaf >= 0) ||
+        outcome.list_size !== LIST_FIELD_W'(item.list_size)) begin
       $display(
-          "FAIL case %0d (decode %0d, A %0d E %0d): status %0d ok %b metric %0d stop %b, expected %0d %b %0d %b",
+          "FAIL case %0d (decode %0d, A %0d E %0d): status %0d ok %b metric %0d stop %b list %0d, expected %0d %b %0d %b %0d",
           run_case[run], run, item.a, item.e, outcome.status, outcome.ok_mask, outcome.metric,
-          outcome.early_stop, status, RNTI_SLOTS'(item.ok_mask), item.metric, item.et_leaf >= 0);
+          outcome.early_stop, outcome.list_size, status, RNTI_SLOTS'(item.ok_mask), item.metric,
+          item.et_leaf >= 0, item.list_size);
       errors++;
     end
     if ((outcome.payload & payload_mask) !== expected_payload) begin
@@ -311,6 +337,57 @@ module tb_core;
     $display("case %0d (decode %0d): A %0d E %0d %s, %0d engine cycles", run_case[run], run,
              item.a, item.e, status.name(), run_first[run] - run_accepted[run]);
   endtask
+
+  // Start order. A decode must start from the oldest full buffer that no frame
+  // has taken, whatever the buffer's index.
+  always @(posedge clk) begin
+    int held;
+    int waiting;
+    if (!rst_n || clear) begin
+      for (int b = 0; b < MOTHER_BUFFERS; b++) begin
+        buffer_was_full[b] = 1'b0;
+        buffer_started[b]  = 1'b0;
+      end
+    end else begin
+      for (int b = 0; b < MOTHER_BUFFERS; b++) begin
+        if (u_dut.mother_full[b] && !buffer_was_full[b]) begin
+          int run;
+          buffer_filled[b] = fills++;
+          buffer_started[b] = 1'b0;
+          run = int'(u_dut.mother_job[b].tag) & ((1 << RUN_ID_W) - 1);
+          if (run < MAX_RUNS) run_buffer[run] = b;
+        end
+        if (!u_dut.mother_full[b]) buffer_started[b] = 1'b0;
+        buffer_was_full[b] = u_dut.mother_full[b];
+      end
+      for (int b = 0; b < MOTHER_BUFFERS; b++) begin
+        if (u_dut.tables_release[b]) begin
+          buffer_starts++;
+          if (!u_dut.mother_full[b] || buffer_started[b]) begin
+            $display("FAIL cycle %0d: start from buffer %0d, which is not waiting full", cycle, b);
+            errors++;
+          end
+          for (int other = 0; other < MOTHER_BUFFERS; other++) begin
+            if (other != b && buffer_was_full[other] && !buffer_started[other] &&
+                buffer_filled[other] < buffer_filled[b]) begin
+              $display(
+                  "FAIL cycle %0d: start from buffer %0d while buffer %0d, full earlier, waits",
+                  cycle, b, other);
+              errors++;
+            end
+          end
+          buffer_started[b] = 1'b1;
+        end
+      end
+      held = 0;
+      waiting = 0;
+      for (int b = 0; b < MOTHER_BUFFERS; b++) begin
+        if (u_dut.mother_full[b] && buffer_started[b]) held++;
+        if (u_dut.mother_full[b] && !buffer_started[b]) waiting++;
+      end
+      if (held == FRAMES && waiting != 0) third_waiting = 1'b1;
+    end
+  end
 
   // Outcome held while stalled, except across an abort or a clear
   logic         held_valid = 1'b0;
@@ -330,6 +407,20 @@ module tb_core;
   always @(negedge clk) begin
     outcome_ready <= ($urandom_range(99) < ready_percent);
   end
+
+  // Wait until the buffer of a decode is full
+  task automatic wait_filled(input int run);
+    int waited;
+    waited = 0;
+    while (run_buffer[run] < 0 && waited < DECODE_WATCHDOG) begin
+      waited++;
+      @(negedge clk);
+    end
+    if (run_buffer[run] < 0) begin
+      $display("FAIL tb_core: the buffer of decode %0d never became full", run);
+      $fatal(1);
+    end
+  endtask
 
   // Wait until every decode sent so far has answered
   task automatic drain(input string phase);
@@ -362,6 +453,26 @@ module tb_core;
       if (cases[i].ok_mask != 0) begin
         if (best < 0 || (longest ? cases[i].e > cases[best].e : cases[i].e < cases[best].e))
           best = i;
+      end
+    end
+    return best;
+  endfunction
+
+  // Passing case with the largest mother code, then the largest payload, so
+  // the longest decode in engine cycles
+  function automatic int pick_slowest();
+    int best;
+    int best_n;
+    best   = -1;
+    best_n = 0;
+    foreach (cases[i]) begin
+      int n;
+      n = int'(mother_code_log2(K_W'(cases[i].a + CRC_W), E_W'(cases[i].e)));
+      if (cases[i].ok_mask != 0 && cases[i].kind == 0) begin
+        if (best < 0 || n > best_n || (n == best_n && cases[i].a > cases[best].a)) begin
+          best   = i;
+          best_n = n;
+        end
       end
     end
     return best;
@@ -410,6 +521,8 @@ module tb_core;
     int level16_worst;
     int level16_count;
     int long_case;
+    int slow_case;
+    int expected_second;
     int short_case;
 
     clear = 1'b0;
@@ -431,7 +544,14 @@ module tb_core;
     rst_n <= 1'b1;
     @(negedge clk);
 
-    // Every case, with valid gaps and outcome backpressure
+    // Every case, with valid gaps and outcome backpressure. Each adaptive
+    // decode that the first pass does not decide restarts exactly once.
+    expected_second = 0;
+    second_passes   = 0;
+    foreach (cases[i]) begin
+      if (cases[i].early_term[2] && cases[i].list_size == LIST_SIZE && cases[i].error == 0)
+        expected_second++;
+    end
     foreach (cases[i]) begin
       int gap;
       case (i % 3)
@@ -444,12 +564,20 @@ module tb_core;
     end
     drain("all cases");
     ready_percent = 100;
+    $display("second passes = %0d", second_passes);
+    if (second_passes != expected_second) begin
+      $display("FAIL tb_core: %0d second passes, expected %0d", second_passes, expected_second);
+      errors++;
+    end
 
     // Level 16 alone, without gaps or backpressure
     level16_worst = 0;
     level16_count = 0;
     foreach (cases[i]) begin
-      if (cases[i].a == LEVEL16_A && cases[i].e == LEVEL16_E) begin
+      // An adaptive decode that needs its second pass runs about twice as long,
+      // and the budget is set for a candidate that decodes cleanly
+      if (cases[i].a == LEVEL16_A && cases[i].e == LEVEL16_E &&
+          !(cases[i].early_term[2] && cases[i].list_size == LIST_SIZE)) begin
         int cycles;
         send_case(i, 1'b0, 1'b1, 0, run);
         drain("level 16");
@@ -468,11 +596,13 @@ module tb_core;
     end
 
     long_case  = pick_case(1'b1);
+    slow_case  = pick_slowest();
     short_case = pick_case(1'b0);
     if (long_case >= 0) begin
       int first_run;
       int second_run;
       int third_run;
+      int fourth_run;
       int abort_wait;
 
       // Two long decodes back to back share the engine
@@ -497,23 +627,110 @@ module tb_core;
       send_case(short_case, 1'b0, 1'b1, 0, second_run);
       drain("abort in flight");
 
-      // Abort after the top-stage G, once the next decode holds the freed buffer.
-      // The older frame reaches its G first, so the third decode is bound to the
-      // buffer of the first.
-      send_case(long_case, 1'b1, 1'b0, 0, first_run);
-      send_case(long_case, 1'b0, 1'b1, 0, second_run);
-      send_case(short_case, 1'b0, 1'b1, 0, third_run);
-      if (run_first[first_run] >= 0) begin
-        $display("FAIL tb_core: decode %0d ended before the re-bound buffer was filled", first_run);
-        errors++;
+      // In adaptive mode a frame holds its buffer through a first pass, so while
+      // two long first passes run and a third decode waits full, no header is
+      // taken until one of the passes has ended.
+      if (cases[slow_case].early_term[2]) begin
+        int outcome_at;
+        third_waiting = 1'b0;
+        send_case(slow_case, 1'b0, 1'b1, 0, first_run);
+        send_case(slow_case, 1'b0, 1'b1, 0, second_run);
+        send_case(short_case, 1'b0, 1'b1, 0, third_run);
+        send_case(short_case, 1'b0, 1'b1, 0, fourth_run);
+        outcome_at = run_first[first_run];
+        if (outcome_at < 0 || (run_first[second_run] >= 0 && run_first[second_run] < outcome_at))
+          outcome_at = run_first[second_run];
+        if (outcome_at < 0) begin
+          repeat (HOLD_SLACK) @(negedge clk);
+          outcome_at = (run_first[first_run] >= 0) ? run_first[first_run] : run_first[second_run];
+        end
+        if (!third_waiting || outcome_at < 0 || run_accepted[fourth_run] < outcome_at - HOLD_SLACK) begin
+          $display(
+              "FAIL tb_core: header taken at %0d, first outcome of the held passes at %0d, third waited %b",
+              run_accepted[fourth_run], outcome_at, third_waiting);
+          errors++;
+        end
+        drain("buffers held through first passes");
+      end else begin
+        // Abort after the top-stage G, once the next decode holds the freed buffer.
+        // The third decode waits full in the spare buffer. The older frame reaches
+        // its G first, so the fourth decode is bound to the buffer of the first,
+        // and the third must still start before it.
+        send_case(slow_case, 1'b1, 1'b0, 0, first_run);
+        send_case(slow_case, 1'b0, 1'b1, 0, second_run);
+        send_case(short_case, 1'b0, 1'b1, 0, third_run);
+        send_case(short_case, 1'b0, 1'b1, 0, fourth_run);
+        if (run_first[first_run] >= 0) begin
+          $display("FAIL tb_core: decode %0d ended before the re-bound buffer was filled",
+                   first_run);
+          errors++;
+        end
+        wait_filled(fourth_run);
+        if (run_buffer[fourth_run] != run_buffer[first_run]) begin
+          $display("FAIL tb_core: decode %0d took buffer %0d, not buffer %0d of the first decode",
+                   fourth_run, run_buffer[fourth_run], run_buffer[first_run]);
+          errors++;
+        end
+        abort_context(1'b1);
+        send_case(short_case, 1'b0, 1'b1, 0, run);
+        send_case(short_case, 1'b0, 1'b1, 10, run);
+        drain("abort with a re-bound buffer");
       end
-      abort_context(1'b1);
-      send_case(short_case, 1'b0, 1'b1, 0, run);
-      send_case(short_case, 1'b0, 1'b1, 10, run);
-      drain("abort with a re-bound buffer");
     end else begin
       $display("FAIL tb_core: no passing case for the abort and overlap checks");
       errors++;
+    end
+
+    // Three decodes in flight: both frames hold their buffers while the third
+    // decode waits full. An abort of their slot context hands back all three
+    // buffers and table entries, and the next decodes are correct.
+    if (long_case >= 0) begin
+      int runs_aborted[3];
+      int waited;
+      third_waiting = 1'b0;
+      send_case(slow_case, 1'b1, 1'b0, 0, runs_aborted[0]);
+      send_case(slow_case, 1'b1, 1'b0, 0, runs_aborted[1]);
+      send_case(short_case, 1'b1, 1'b0, 0, runs_aborted[2]);
+      waited = 0;
+      while (!third_waiting && waited < DECODE_WATCHDOG) begin
+        waited++;
+        @(negedge clk);
+      end
+      if (!third_waiting) begin
+        $display("FAIL tb_core: no third decode waited full while both frames held buffers");
+        errors++;
+      end
+      wait_filled(runs_aborted[2]);
+      waited = 0;
+      while (u_dut.tables_valid[run_buffer[runs_aborted[2]]] !== 1'b1 && waited < DECODE_WATCHDOG) begin
+        waited++;
+        @(negedge clk);
+      end
+      repeat (20) @(negedge clk);
+      for (int r = 0; r < 3; r++) begin
+        if (run_first[runs_aborted[r]] >= 0) begin
+          $display("FAIL tb_core: decode %0d ended before the abort of three", runs_aborted[r]);
+          errors++;
+        end
+      end
+      if (u_dut.mother_full !== '1 || u_dut.tables_valid[run_buffer[runs_aborted[2]]] !== 1'b1) begin
+        $display("FAIL tb_core: buffers full %b, tables valid %b before the abort of three",
+                 u_dut.mother_full, u_dut.tables_valid);
+        errors++;
+      end
+      abort_context(1'b1);
+      @(posedge clk);
+      if (u_dut.mother_full !== '0 || u_dut.tables_valid !== '0 ||
+          u_dut.u_rate_recover.owned_r !== '0 || frames_busy !== '0) begin
+        $display("FAIL tb_core: after the abort of three, full %b, owned %b, tables %b, frames %b",
+                 u_dut.mother_full, u_dut.u_rate_recover.owned_r, u_dut.tables_valid, frames_busy);
+        errors++;
+      end
+      @(negedge clk);
+      send_case(short_case, 1'b0, 1'b1, 0, run);
+      send_case(long_case, 1'b0, 1'b1, 0, run);
+      send_case(short_case, 1'b1, 1'b1, 10, run);
+      drain("after the abort of three");
     end
 
     // A younger short decode finishes first and waits at the port until the
@@ -525,7 +742,9 @@ module tb_core;
       send_case(short_case, 1'b0, 1'b1, 0, second_run);
       ready_percent = 0;
       while (!outcome_valid && cycle - run_accepted[first_run] < DECODE_WATCHDOG) @(negedge clk);
-      if ($isunknown(outcome.tag) || (int'(outcome.tag) & ((1 << RUN_ID_W) - 1)) != second_run) begin
+      if ($isunknown(
+              outcome.tag
+          ) || (int'(outcome.tag) & ((1 << RUN_ID_W) - 1)) != second_run) begin
         $display("FAIL tb_core: the short decode was not presented first");
         errors++;
       end
@@ -580,7 +799,8 @@ module tb_core;
         send_case(long_case, 1'b0, 1'b0, 0, second_run);
         repeat (delay) @(negedge clk);
         if (run_first[first_run] >= 0 || run_first[second_run] >= 0) begin
-          $display("FAIL tb_core: a decode ended before the clear %0d cycles after its LLRs", delay);
+          $display("FAIL tb_core: a decode ended before the clear %0d cycles after its LLRs",
+                   delay);
           errors++;
         end
         clear_core(16);
@@ -595,7 +815,12 @@ module tb_core;
         errors++;
       end
     end
-    $display("tb_core: %0d decodes, %0d errors", runs, errors);
+    if (buffer_starts == 0) begin
+      $display("FAIL tb_core: no decode start was seen at the buffers");
+      errors++;
+    end
+    $display("tb_core: %0d decodes, %0d buffer fills, %0d starts, %0d errors", runs, fills,
+             buffer_starts, errors);
     if (errors != 0) begin
       $display("FAIL tb_core: %0d errors", errors);
       $fatal(1);

@@ -7,6 +7,8 @@ module tb_construct;
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int ABORT_PERCENT = 6;
   localparam int BUILD_CYCLES_LIMIT = 200;
+  // Each build queued ahead beyond the first adds one build time
+  localparam int BUILD_CYCLES_STEP = 100;
 
   typedef struct {
     int           line;
@@ -18,25 +20,25 @@ module tb_construct;
     code_tables_t tables;
   } build_t;
 
-  logic                              clk = 1'b0;
-  logic                              rst_n = 1'b0;
-  logic                              clear = 1'b0;
-  logic                              start = 1'b0;
-  logic                              start_entry = 1'b0;
-  logic         [           A_W-1:0] start_a = '0;
-  logic         [           E_W-1:0] start_e = '0;
-  dec_kind_e                         start_kind = DEC_DCI;
-  logic                              start_slot_ctx = 1'b0;
-  logic                              abort_valid = 1'b0;
-  logic                              abort_slot_ctx = 1'b0;
-  logic         [MOTHER_BUFFERS-1:0] release_entry = '0;
-  code_tables_t                      tables                [MOTHER_BUFFERS];
-  logic         [MOTHER_BUFFERS-1:0] tables_valid;
-  logic                              busy;
+  logic                                      clk = 1'b0;
+  logic                                      rst_n = 1'b0;
+  logic                                      clear = 1'b0;
+  logic                                      start = 1'b0;
+  logic         [$clog2(MOTHER_BUFFERS)-1:0] start_entry = '0;
+  logic         [                   A_W-1:0] start_a = '0;
+  logic         [                   E_W-1:0] start_e = '0;
+  dec_kind_e                                 start_kind = DEC_DCI;
+  logic                                      start_slot_ctx = 1'b0;
+  logic                                      abort_valid = 1'b0;
+  logic                                      abort_slot_ctx = 1'b0;
+  logic         [        MOTHER_BUFFERS-1:0] release_entry = '0;
+  code_tables_t                              tables                [MOTHER_BUFFERS];
+  logic         [        MOTHER_BUFFERS-1:0] tables_valid;
+  logic                                      busy;
 
-  build_t                            queue                 [             $];
-  int                                cycle = 0;
-  int                                errors = 0;
+  build_t                                    queue                 [             $];
+  int                                        cycle = 0;
+  int                                        errors = 0;
 
   always #1 clk = ~clk;
 
@@ -194,6 +196,8 @@ module tb_construct;
     logic [MOTHER_BUFFERS-1:0] timed;
     int release_at[MOTHER_BUFFERS];
     int start_cycle[MOTHER_BUFFERS];
+    int build_limit[MOTHER_BUFFERS];
+    int queued_max;
     int total;
     int passed;
     int aborts;
@@ -208,6 +212,8 @@ module tb_construct;
     int latency_min;
     int last_start;
     int dropped_starts;
+    bit hold_starts;
+    int freed_at[MOTHER_BUFFERS];
 
     if (!$value$plusargs("cases=%s", path)) path = "dv/tests/cases/construct/tables.txt";
     load_cases(path);
@@ -227,6 +233,9 @@ module tb_construct;
     latency_min = BUILD_CYCLES_LIMIT;
     last_start = -2;
     dropped_starts = 0;
+    hold_starts = 1'b0;
+    for (int entry = 0; entry < MOTHER_BUFFERS; entry++) freed_at[entry] = 0;
+    queued_max = 0;
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -252,11 +261,19 @@ module tb_construct;
               if (latency > latency_512) latency_512 = latency;
               if (latency < latency_min) latency_min = latency;
             end
-          end else if (cycle - start_cycle[entry] > BUILD_CYCLES_LIMIT) begin
+          end else if (cycle - start_cycle[entry] > build_limit[entry]) begin
             $error("line %0d: entry %0d not valid %0d cycles after its start",
-                   in_flight[entry].line, entry, BUILD_CYCLES_LIMIT);
+                   in_flight[entry].line, entry, build_limit[entry]);
             $fatal(1);
           end
+        end
+      end
+
+      // No entry becomes valid without a build of its own
+      for (int entry = 0; entry < MOTHER_BUFFERS; entry++) begin
+        if (!occupied[entry] && cycle - freed_at[entry] > 2 && tables_valid[entry]) begin
+          $error("entry %0d valid with no build started on it", entry);
+          errors++;
         end
       end
 
@@ -280,6 +297,7 @@ module tb_construct;
             if (occupied[entry] && !checked[entry]) queue.push_back(in_flight[entry]);
           end
           occupied = '0;
+          for (int entry = 0; entry < MOTHER_BUFFERS; entry++) freed_at[entry] = cycle;
           checked = '0;
           abort_check_at = -1;
           abort_at = -1;
@@ -301,6 +319,7 @@ module tb_construct;
               queue.push_back(in_flight[entry]);
             end
             occupied[entry] = 1'b0;
+            freed_at[entry] = cycle;
             checked[entry] = 1'b0;
             abort_dropped[entry] = 1'b1;
           end
@@ -313,7 +332,7 @@ module tb_construct;
           for (int entry = 0; entry < MOTHER_BUFFERS; entry++) begin
             if (!occupied[entry] && !abort_dropped[entry]) begin
               start <= 1'b1;
-              start_entry <= 1'(entry);
+              start_entry <= $clog2(MOTHER_BUFFERS)'(entry);
               start_a <= A_W'(queue[0].a);
               start_e <= E_W'(queue[0].e);
               start_kind <= queue[0].kind;
@@ -332,13 +351,17 @@ module tb_construct;
         if (occupied[entry] && checked[entry] && cycle >= release_at[entry]) begin
           release_entry[entry] <= 1'b1;
           occupied[entry] = 1'b0;
+          freed_at[entry] = cycle;
           checked[entry]  = 1'b0;
           released[entry] = 1'b1;
         end
       end
 
       // Next start on a free entry
-      if (queue.size() != 0 && cycle >= next_start && abort_check_at < cycle) begin
+      // Half of the aborts come with no start in the cycles before them, so an
+      // entry is often free for a start in the abort cycle
+      if (queue.size() != 0 && cycle >= next_start && abort_check_at < cycle &&
+          !(abort_at >= 0 && hold_starts)) begin
         for (int entry = 0; entry < MOTHER_BUFFERS; entry++) begin
           if (!occupied[entry] && !released[entry] && !abort_dropped[entry]) begin
             build_t build;
@@ -351,8 +374,18 @@ module tb_construct;
             timed[entry] = !busy && (cycle - last_start > 1);
             last_start = cycle;
             start_cycle[entry] = cycle;
+            build_limit[entry] = BUILD_CYCLES_LIMIT;
+            begin
+              int ahead;
+              ahead = 0;
+              for (int other = 0; other < MOTHER_BUFFERS; other++) begin
+                if (other != entry && occupied[other] && !checked[other]) ahead++;
+              end
+              if (ahead > 1) build_limit[entry] += BUILD_CYCLES_STEP * (ahead - 1);
+              if (ahead > queued_max) queued_max = ahead;
+            end
             start <= 1'b1;
-            start_entry <= 1'(entry);
+            start_entry <= $clog2(MOTHER_BUFFERS)'(entry);
             start_a <= A_W'(build.a);
             start_e <= E_W'(build.e);
             start_kind <= build.kind;
@@ -360,7 +393,8 @@ module tb_construct;
             next_start = cycle + (($urandom_range(0, 1) == 0) ? 1 : $urandom_range(1, 40));
             if (!build.no_abort && abort_at < 0 && $urandom_range(0, 99) < ABORT_PERCENT) begin
               abort_ctx = build.slot_ctx;
-              abort_at  = cycle + $urandom_range(1, 90);
+              abort_at = cycle + $urandom_range(1, 90);
+              hold_starts = ($urandom_range(0, 1) == 0);
             end
             break;
           end
@@ -374,6 +408,10 @@ module tb_construct;
     release_entry <= '0;
     clear <= 1'b0;
     repeat (4) @(posedge clk);
+    if (dropped_starts == 0) begin
+      $error("no start met an abort of its slot context");
+      errors++;
+    end
     if (latency_512 == 0) begin
       $error("no N = 512 build was timed");
       errors++;
@@ -382,6 +420,11 @@ module tb_construct;
         "tb_construct: %0d cases, %0d aborts with %0d starts in the same cycle, %0d soft resets",
         total, aborts, dropped_starts, clears);
     $display("tb_construct: N = 512 build takes %0d to %0d cycles", latency_min, latency_512);
+    $display("tb_construct: up to %0d builds ahead of a start", queued_max);
+    if (queued_max < MOTHER_BUFFERS - 1) begin
+      $error("no start found every other entry in construction");
+      errors++;
+    end
     if (errors != 0) begin
       $display("FAIL tb_construct: %0d errors", errors);
       $fatal(1);
