@@ -66,6 +66,7 @@ module rsl_host
     output logic                    o_job_halted,
     output logic                    o_early_term,
     output logic                    o_fast_nodes,
+    output logic                    o_adaptive_list,
     output logic                    o_clear,
     input  logic                    i_seq_busy,
     input  logic [       ENTRY_W:0] i_table_used,
@@ -73,6 +74,9 @@ module rsl_host
     input  logic                    i_bad_desc,
     input  logic                    i_decode_start,
     input  logic                    i_decode_shared,
+
+    // Decoder core
+    input logic i_second_pass,
 
     // Region registers
     output logic [REGIONS-1:0][UNIT_W-1:0] o_region_base,
@@ -238,6 +242,7 @@ module rsl_host
       .o_enable(enable),
       .o_early_term(o_early_term),
       .o_fast_nodes(o_fast_nodes),
+      .o_adaptive_list(o_adaptive_list),
       .o_soft_reset_start(soft_reset_start),
       .i_soft_reset_busy(clear),
       .i_soft_reset_done(clear_done),
@@ -261,6 +266,7 @@ module rsl_host
       .i_cnt_decode(i_decode_start),
       .i_cnt_shared(i_decode_shared),
       .i_cnt_late(written && (written_kind == REC_RESULT) && (written_status == STATUS_LATE)),
+      .i_cnt_second(i_second_pass),
       .i_cnt_dropped(i_drop),
       .o_irq(o_irq)
   );

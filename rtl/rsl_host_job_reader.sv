@@ -267,11 +267,11 @@ module rsl_host_job_reader
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat |-> outstanding_r != '0)
   else $error("rsl_host_job_reader: read data with no burst outstanding");
 
-  // A reset of one edge is seen released by the disable, so these checks
-  // start only in a cycle sampled out of reset
+  // A reset, halt or soft reset of one edge is seen released by the disable,
+  // so these checks start only in a cycle sampled out of all three
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || halted_r || i_clear)
-      i_rst_n && ar_valid_r && !i_ar_ready |=> ar_valid_r && $stable(
+      i_rst_n && !halted_r && !i_clear && ar_valid_r && !i_ar_ready |=> ar_valid_r && $stable(
       {ar_addr_r, ar_len_r}
   ))
   else $error("rsl_host_job_reader: request changed while waiting");

@@ -19,6 +19,7 @@ module rsl_host_regs
     output logic o_enable,
     output logic o_early_term,
     output logic o_fast_nodes,
+    output logic o_adaptive_list,
     output logic o_soft_reset_start,
     input  logic i_soft_reset_busy,
     input  logic i_soft_reset_done,
@@ -50,6 +51,7 @@ module rsl_host_regs
     input logic                i_cnt_decode,
     input logic                i_cnt_shared,
     input logic                i_cnt_late,
+    input logic                i_cnt_second,
     input logic [         1:0] i_cnt_dropped,
 
     output logic o_irq
@@ -84,6 +86,8 @@ module rsl_host_regs
   logic                                              early_term_nxt;
   logic                                              fast_nodes_r;
   logic                                              fast_nodes_nxt;
+  logic                                              adaptive_list_r;
+  logic                                              adaptive_list_nxt;
   logic                                              soft_reset_start;
   logic [              IRQ_BITS-1:0]                 irq_status_r;
   logic [              IRQ_BITS-1:0]                 irq_status_nxt;
@@ -111,8 +115,10 @@ module rsl_host_regs
   logic [            APB_DATA_W-1:0]                 cnt_shared_r;
   logic [            APB_DATA_W-1:0]                 cnt_late_r;
   logic [            APB_DATA_W-1:0]                 cnt_dropped_r;
+  logic [            APB_DATA_W-1:0]                 cnt_second_r;
   logic                                              decode_event_r;
   logic                                              shared_event_r;
+  logic                                              second_event_r;
   logic [            APB_DATA_W-1:0]                 ctrl_value;
   logic [            APB_DATA_W-1:0]                 status_value;
 
@@ -173,7 +179,9 @@ module rsl_host_regs
 
   assign config_open = !enable_r && !busy_r;
 
-  assign ctrl_value = {28'd0, fast_nodes_r, i_soft_reset_busy, early_term_r, enable_r};
+  assign ctrl_value = {
+    27'd0, adaptive_list_r, fast_nodes_r, i_soft_reset_busy, early_term_r, enable_r
+  };
   assign status_value = {
     14'd0,
     i_open_slots,
@@ -227,6 +235,7 @@ module rsl_host_regs
       REG_CNT_SHARED:  read_value = cnt_shared_r;
       REG_CNT_LATE:    read_value = cnt_late_r;
       REG_CNT_DROPPED: read_value = cnt_dropped_r;
+      REG_CNT_SECOND:  read_value = cnt_second_r;
       default: begin
         if (addr[APB_ADDR_W-1:5] == REG_REGION0[APB_ADDR_W-1:5]) begin
           read_value = region_value[addr[4:2]];
@@ -272,27 +281,29 @@ module rsl_host_regs
 
   // Register writes
   always_comb begin
-    enable_nxt       = enable_r;
-    early_term_nxt   = early_term_r;
-    fast_nodes_nxt   = fast_nodes_r;
-    soft_reset_start = 1'b0;
-    irq_enable_nxt   = irq_enable_r;
-    job_base_nxt     = job_base_r;
-    job_size_nxt     = job_size_r;
-    job_prod_nxt     = job_prod_r;
-    res_base_nxt     = res_base_r;
-    res_size_nxt     = res_size_r;
-    res_cons_nxt     = res_cons_r;
-    region_base_nxt  = region_base_r;
-    region_count_nxt = region_count_r;
+    enable_nxt        = enable_r;
+    early_term_nxt    = early_term_r;
+    fast_nodes_nxt    = fast_nodes_r;
+    adaptive_list_nxt = adaptive_list_r;
+    soft_reset_start  = 1'b0;
+    irq_enable_nxt    = irq_enable_r;
+    job_base_nxt      = job_base_r;
+    job_size_nxt      = job_size_r;
+    job_prod_nxt      = job_prod_r;
+    res_base_nxt      = res_base_r;
+    res_size_nxt      = res_size_r;
+    res_cons_nxt      = res_cons_r;
+    region_base_nxt   = region_base_r;
+    region_count_nxt  = region_count_r;
 
     if (write) begin
       unique case (addr)
         REG_CTRL: begin
-          enable_nxt       = ctrl_written[CTRL_ENABLE];
-          early_term_nxt   = ctrl_written[CTRL_EARLY_TERM];
-          fast_nodes_nxt   = ctrl_written[CTRL_FAST_NODES];
-          soft_reset_start = ctrl_written[CTRL_SOFT_RESET] && !i_soft_reset_busy;
+          enable_nxt        = ctrl_written[CTRL_ENABLE];
+          early_term_nxt    = ctrl_written[CTRL_EARLY_TERM];
+          fast_nodes_nxt    = ctrl_written[CTRL_FAST_NODES];
+          adaptive_list_nxt = ctrl_written[CTRL_ADAPTIVE_LIST];
+          soft_reset_start  = ctrl_written[CTRL_SOFT_RESET] && !i_soft_reset_busy;
         end
         REG_IRQ_ENABLE: irq_enable_nxt = irq_enable_written[IRQ_BITS-1:0];
         REG_JOB_BASE_LO: begin
@@ -356,61 +367,68 @@ module rsl_host_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      enable_r       <= 1'b0;
-      early_term_r   <= 1'b0;
-      fast_nodes_r   <= 1'b1;
-      irq_status_r   <= '0;
-      irq_enable_r   <= '0;
-      err_cause_r    <= '0;
-      job_base_r     <= '0;
-      job_size_r     <= '0;
-      job_prod_r     <= '0;
-      res_base_r     <= '0;
-      res_size_r     <= '0;
-      res_cons_r     <= '0;
-      region_base_r  <= '0;
-      region_count_r <= '0;
+      enable_r        <= 1'b0;
+      early_term_r    <= 1'b0;
+      fast_nodes_r    <= 1'b1;
+      adaptive_list_r <= 1'b0;
+      irq_status_r    <= '0;
+      irq_enable_r    <= '0;
+      err_cause_r     <= '0;
+      job_base_r      <= '0;
+      job_size_r      <= '0;
+      job_prod_r      <= '0;
+      res_base_r      <= '0;
+      res_size_r      <= '0;
+      res_cons_r      <= '0;
+      region_base_r   <= '0;
+      region_count_r  <= '0;
     end else begin
-      enable_r       <= enable_nxt;
-      early_term_r   <= early_term_nxt;
-      fast_nodes_r   <= fast_nodes_nxt;
-      irq_status_r   <= irq_status_nxt;
-      irq_enable_r   <= irq_enable_nxt;
-      err_cause_r    <= err_cause_nxt;
-      job_base_r     <= job_base_nxt;
-      job_size_r     <= job_size_nxt;
-      job_prod_r     <= job_prod_nxt;
-      res_base_r     <= res_base_nxt;
-      res_size_r     <= res_size_nxt;
-      res_cons_r     <= res_cons_nxt;
-      region_base_r  <= region_base_nxt;
-      region_count_r <= region_count_nxt;
+      enable_r        <= enable_nxt;
+      early_term_r    <= early_term_nxt;
+      fast_nodes_r    <= fast_nodes_nxt;
+      adaptive_list_r <= adaptive_list_nxt;
+      irq_status_r    <= irq_status_nxt;
+      irq_enable_r    <= irq_enable_nxt;
+      err_cause_r     <= err_cause_nxt;
+      job_base_r      <= job_base_nxt;
+      job_size_r      <= job_size_nxt;
+      job_prod_r      <= job_prod_nxt;
+      res_base_r      <= res_base_nxt;
+      res_size_r      <= res_size_nxt;
+      res_cons_r      <= res_cons_nxt;
+      region_base_r   <= region_base_nxt;
+      region_count_r  <= region_count_nxt;
     end
   end
 
-  // Counters. The sequencer's events come late in the cycle, so they are
-  // counted one cycle after they happen.
+  // Counters. The events of the sequencer and the decoder core come late in
+  // the cycle, so they are counted one cycle after they happen.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_soft_reset_done) begin
       decode_event_r <= 1'b0;
       shared_event_r <= 1'b0;
+      second_event_r <= 1'b0;
       cnt_decodes_r  <= '0;
       cnt_shared_r   <= '0;
       cnt_late_r     <= '0;
       cnt_dropped_r  <= '0;
+      cnt_second_r   <= '0;
     end else begin
       decode_event_r <= i_cnt_decode;
       shared_event_r <= i_cnt_shared;
+      second_event_r <= i_cnt_second;
       cnt_decodes_r  <= cnt_decodes_r + 32'(decode_event_r);
       cnt_shared_r   <= cnt_shared_r + 32'(shared_event_r);
       cnt_late_r     <= cnt_late_r + 32'(i_cnt_late);
       cnt_dropped_r  <= cnt_dropped_r + 32'(i_cnt_dropped[0]) + 32'(i_cnt_dropped[1]);
+      cnt_second_r   <= cnt_second_r + 32'(second_event_r);
     end
   end
 
   assign o_enable           = enable_r;
   assign o_early_term       = early_term_r;
   assign o_fast_nodes       = fast_nodes_r;
+  assign o_adaptive_list    = adaptive_list_r;
   assign o_soft_reset_start = soft_reset_start;
   assign o_job_base         = {job_base_r, 5'd0};
   assign o_job_size         = job_size_r;

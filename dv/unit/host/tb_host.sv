@@ -79,6 +79,8 @@ module tb_host;
   logic job_halted;
   logic early_term;
   logic fast_nodes;
+  logic adaptive_list;
+  logic second_pass = 1'b0;
   logic clear;
   logic seq_busy = 1'b0;
   logic [ENTRY_W:0] table_used = '0;
@@ -153,6 +155,7 @@ module tb_host;
       .o_job_halted   (job_halted),
       .o_early_term   (early_term),
       .o_fast_nodes   (fast_nodes),
+      .o_adaptive_list(adaptive_list),
       .o_clear        (clear),
       .i_seq_busy     (seq_busy),
       .i_table_used   (table_used),
@@ -160,6 +163,7 @@ module tb_host;
       .i_bad_desc     (pulses[0]),
       .i_decode_start (pulses[1]),
       .i_decode_shared(pulses[2]),
+      .i_second_pass  (second_pass),
       .o_region_base  (region_base),
       .o_region_count (region_count),
       .i_rec_valid    (rec_valid),
@@ -542,7 +546,8 @@ module tb_host;
       '{REG_CNT_DECODES, 0},
       '{REG_CNT_SHARED, 0},
       '{REG_CNT_LATE, 0},
-      '{REG_CNT_DROPPED, 0}
+      '{REG_CNT_DROPPED, 0},
+      '{REG_CNT_SECOND, 0}
   };
 
   logic [APB_ADDR_W-1:0] unmapped[] = '{
@@ -555,7 +560,7 @@ module tb_host;
       12'h07c,
       12'h0a0,
       12'h0fc,
-      12'h110,
+      12'h114,
       12'h200,
       12'h800,
       12'hffc
@@ -620,6 +625,7 @@ module tb_host;
     // Reset values and unmapped addresses
     foreach (registers[i]) reg_expect(registers[i].addr, registers[i].reset_value, "reset");
     if (fast_nodes !== 1'b1) fail("fast_nodes output low after reset");
+    if (adaptive_list !== 1'b0) fail("adaptive_list output high after reset");
     foreach (unmapped[i]) begin
       apb(1'b0, unmapped[i], '0, '0, data, error);
       if (error !== 1'b1 || data !== 0) fail($sformatf("read of unmapped %03h", unmapped[i]));
@@ -636,6 +642,7 @@ module tb_host;
     reg_write(REG_RES_PROD, 5);
     reg_write(REG_CNT_DECODES, 7);
     reg_write(REG_CNT_DROPPED, 7);
+    reg_write(REG_CNT_SECOND, 7);
     foreach (registers[i]) reg_expect(registers[i].addr, registers[i].reset_value, "read-only");
 
     // Field widths and byte strobes
@@ -679,14 +686,19 @@ module tb_host;
     reg_write(REG_REGION0 + 12'h8, 32'(300), 4'b0011);
     reg_write(REG_JOB_PROD, 0);
     reg_write(REG_CTRL, 32'hffff_fff3);
-    reg_expect(REG_CTRL, 32'h3);
+    reg_expect(REG_CTRL, 32'h13);
     if (fast_nodes !== 1'b0) fail("fast_nodes output high with CTRL.FAST_NODES clear");
-    reg_write(REG_CTRL, 32'hffff_fffb);
+    if (adaptive_list !== 1'b1) fail("adaptive_list output low with CTRL.ADAPTIVE_LIST set");
+    reg_write(REG_CTRL, 32'hffff_ffeb);
     reg_expect(REG_CTRL, 32'hb);
+    if (adaptive_list !== 1'b0) fail("adaptive_list output high with CTRL.ADAPTIVE_LIST clear");
+    reg_write(REG_CTRL, 32'hffff_fffb);
+    reg_expect(REG_CTRL, 32'h1b);
     reg_write(REG_CTRL, 0, 4'b0000);
-    reg_expect(REG_CTRL, 32'hb, "strobes off");
+    reg_expect(REG_CTRL, 32'h1b, "strobes off");
     if (early_term !== 1'b1) fail("early_term output low with CTRL.EARLY_TERM set");
     if (fast_nodes !== 1'b1) fail("fast_nodes output low with CTRL.FAST_NODES set");
+    if (adaptive_list !== 1'b1) fail("adaptive_list output low with CTRL.ADAPTIVE_LIST set");
 
     // Configuration is frozen while enabled, producer indices are not
     reg_write(REG_JOB_BASE_LO, 0);
@@ -778,6 +790,21 @@ module tb_host;
     reg_expect(REG_CNT_SHARED, 1);
     reg_expect(REG_CNT_DROPPED, 4);
     reg_expect(REG_ERR_CAUSE, 32'h18);
+
+    // Second passes: lone pulses, then one in each of four cycles in a row
+    for (int i = 0; i < 3; i++) begin
+      @(negedge clk);
+      second_pass = 1'b1;
+      @(negedge clk);
+      second_pass = 1'b0;
+      wait_cycles(i);
+    end
+    @(negedge clk);
+    second_pass = 1'b1;
+    wait_cycles(4);
+    second_pass = 1'b0;
+    reg_expect(REG_CNT_SECOND, 7);
+    reg_expect(REG_CNT_DECODES, 2, "after second passes");
     reg_write(REG_ERR_CAUSE, 32'h18);
     reg_write(REG_IRQ_STATUS, 32'hf);
 
@@ -1019,6 +1046,32 @@ module tb_host;
       desc_ready_percent  = 100;
     end
 
+    $display("step: burst waiting after a halt");
+    // A read error halts the ring and a soft reset ends the halt. The first
+    // burst after it waits with ARREADY low from the cycle it is requested.
+    begin
+      logic [APB_DATA_W-1:0] status;
+      u_mem.ready_percent = 100;
+      u_mem.read_error[(JOB_BASE+AXI_ADDR_W'(32*fw_prod))>>4] = 1'b1;
+      post_descriptors(2);
+      wait_cycles(60);
+      reg_read(REG_STATUS, status);
+      if (status[2] !== 1'b1) fail("setup: JOB_HALTED low after the read error");
+      u_mem.read_error.delete();
+      u_mem.stall = 1'b1;
+      soft_reset(1 << CTRL_ENABLE);
+      post_descriptors(3);
+      wait_cycles(30);
+      if (arvalid !== 1'b1 || araddr !== JOB_BASE || arlen !== 8'd5) begin
+        fail("setup: the first burst after the halt does not wait at the ring's start");
+      end
+      u_mem.stall = 1'b0;
+      wait_cycles(100);
+      check_taken();
+      reg_expect(REG_JOB_CONS, 3, "after the burst that waited");
+      u_mem.ready_percent = 70;
+    end
+
     $display("step: soft reset");
     // Soft reset in mid-traffic waits for AXI and for the uplink packet
     reg_write(REG_CTRL, 0);
@@ -1029,6 +1082,11 @@ module tb_host;
     u_mem.ready_percent = 30;
     desc_ready_percent  = 30;
     fire(5'b00110);
+    @(negedge clk);
+    second_pass = 1'b1;
+    @(negedge clk);
+    second_pass = 1'b0;
+    reg_expect(REG_CNT_SECOND, 1, "before soft reset");
     post_descriptors(30);
     for (int i = 0; i < 10; i++) send_record(REC_RESULT, STATUS_OK);
     fork
@@ -1054,10 +1112,10 @@ module tb_host;
       int writes_before;
       int clear_cycles;
       reg_write(REG_CTRL, (1 << CTRL_ENABLE) | (1 << CTRL_EARLY_TERM) | (1 << CTRL_FAST_NODES) |
-                (1 << CTRL_SOFT_RESET));
+                (1 << CTRL_ADAPTIVE_LIST) | (1 << CTRL_SOFT_RESET));
       reads_before  = u_mem.ar_count[0] + u_mem.ar_count[1];
       writes_before = u_mem.aw_count;
-      reg_expect(REG_CTRL, 32'hf, "during soft reset");
+      reg_expect(REG_CTRL, 32'h1f, "during soft reset");
       reg_expect(REG_STATUS, 32'h3, "during soft reset");
       if (clear !== 1'b1) fail("clear low during soft reset");
       clear_cycles = 0;
@@ -1083,12 +1141,14 @@ module tb_host;
     taken_desc.delete();
     taken_expected.delete();
     taken_index.delete();
-    reg_expect(REG_CTRL, 32'hb, "after soft reset");
+    reg_expect(REG_CTRL, 32'h1b, "after soft reset");
     if (fast_nodes !== 1'b1) fail("fast_nodes output low after a soft reset that kept it");
+    if (adaptive_list !== 1'b1) fail("adaptive_list output low after a soft reset that kept it");
     foreach (registers[i]) begin
       if (registers[i].addr inside {REG_JOB_PROD, REG_JOB_CONS, REG_RES_PROD, REG_RES_CONS,
                                     REG_IRQ_STATUS, REG_ERR_CAUSE, REG_CNT_DECODES,
-                                    REG_CNT_SHARED, REG_CNT_LATE, REG_CNT_DROPPED, REG_STATUS}) begin
+                                    REG_CNT_SHARED, REG_CNT_LATE, REG_CNT_DROPPED, REG_CNT_SECOND,
+                                    REG_STATUS}) begin
         reg_expect(registers[i].addr, 0, "cleared by soft reset");
       end
     end
