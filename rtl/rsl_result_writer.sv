@@ -54,6 +54,7 @@ module rsl_result_writer
     logic [RNTI_W-1:0]       rnti;
     logic [A_W-1:0]          a;
     logic [PM_W-1:0]         metric;
+    logic [LIST_FIELD_W-1:0] list_size;
     logic                    size_index;
     logic [RNTI_SLOT_W-1:0]  rnti_slot;
     logic [A_MAX-1:0]        payload;
@@ -67,6 +68,7 @@ module rsl_result_writer
     logic [INDEX_W-1:0] entry;
     logic               slot_ctx;
     logic               fast_nodes;
+    logic               adaptive_list;
     logic               late_unless_ok;
   } token_t;
 
@@ -77,6 +79,7 @@ module rsl_result_writer
     logic                    counted;
     logic                    slot_ctx;
     logic                    fast_nodes;
+    logic                    adaptive_list;
     logic [TAG_W-1:0]        tag;
     logic [SLOT_W-1:0]       slot;
     logic [RING_INDEX_W-1:0] ring_index;
@@ -249,6 +252,7 @@ module rsl_result_writer
       merged.rnti = command_r.rnti;
       merged.a = command_r.a;
       merged.metric = command_r.metric;
+      merged.list_size = command_r.list_size;
       merged.size_index = command_r.size_index;
       merged.rnti_slot = command_r.rnti_slot;
       merged.payload = command_r.payload;
@@ -282,6 +286,7 @@ module rsl_result_writer
       direct_in.counted = i_stage.counted;
       direct_in.slot_ctx = i_stage.slot_ctx;
       direct_in.fast_nodes = i_stage.fast_nodes;
+      direct_in.adaptive_list = i_stage.adaptive_list;
       direct_in.tag = i_stage.tag;
       direct_in.slot = i_stage.slot;
       direct_in.ring_index = i_stage.ring_index;
@@ -331,6 +336,7 @@ module rsl_result_writer
       token_in.entry = INDEX_W'(command_r.entry);
       token_in.slot_ctx = command_r.slot_ctx;
       token_in.fast_nodes = command_r.fast_nodes;
+      token_in.adaptive_list = command_r.adaptive_list;
       token_in.late_unless_ok = (command_r.rule == RULE_LATE_UNLESS_OK);
     end
 
@@ -418,6 +424,8 @@ module rsl_result_writer
       result.a = rd_data.a;
       result.metric = rd_data.ok ? rd_data.metric : '0;
       result.fast_nodes = format_token_r.fast_nodes;
+      result.adaptive_list = format_token_r.adaptive_list;
+      result.list_size = rd_data.ok ? rd_data.list_size : LIST_FIELD_W'(LIST_SIZE);
       result.cycles = rd_data.started ? elapsed_cycles(time_r, rd_data.start_time) : '0;
       result.payload = rd_data.ok ? PAYLOAD_FIELD_W'(rd_data.payload & payload_mask(rd_data.a)) :
           '0;
@@ -442,6 +450,7 @@ module rsl_result_writer
           slot_done.slot = direct_head.slot;
           slot_done.ring_index = direct_head.ring_index;
           slot_done.fast_nodes = direct_head.fast_nodes;
+          slot_done.adaptive_list = direct_head.adaptive_list;
           slot_done.ok_count = counts_r[direct_head.slot_ctx].ok;
           slot_done.nodci_count = counts_r[direct_head.slot_ctx].nodci;
           slot_done.late_count = counts_r[direct_head.slot_ctx].late;
@@ -467,6 +476,8 @@ module rsl_result_writer
           result.rnti = direct_head.rnti;
           result.a = direct_head.a;
           result.fast_nodes = direct_head.fast_nodes;
+          result.adaptive_list = direct_head.adaptive_list;
+          result.list_size = LIST_FIELD_W'(LIST_SIZE);
           rec_nxt = DESC_W'(result);
           if (direct_head.counted) begin
             counts_nxt[direct_head.slot_ctx] =

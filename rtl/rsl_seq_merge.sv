@@ -155,6 +155,7 @@ module rsl_seq_merge
     o_merge.status = STATUS_OK;
     o_merge.a = held_a_r;
     o_merge.metric = held_r.metric;
+    o_merge.list_size = held_r.list_size;
     o_merge.payload = held_r.payload;
     o_merge.size_index = merge_size_r;
     found = 1'b0;

@@ -26,6 +26,7 @@ module rsl_seq_table
     input logic i_dispatch_hold,
     input logic i_early_term,
     input logic [rsl_pkg::SLOT_CONTEXTS-1:0] i_slot_fast_nodes,
+    input logic [rsl_pkg::SLOT_CONTEXTS-1:0] i_slot_adaptive_list,
     // Deduplication and allocation
     input logic i_dedup_start,
     input candidate_t i_dedup_candidate,
@@ -444,6 +445,7 @@ module rsl_seq_table
       job_nxt.rnti = dec_rnti_r[load_entry][load_size];
       job_nxt.early_term = i_early_term;
       job_nxt.fast_nodes = i_slot_fast_nodes[ctx_r[load_entry]];
+      job_nxt.adaptive_list = i_slot_adaptive_list[ctx_r[load_entry]];
       in_flight_nxt[ctx_r[load_entry]] = in_flight_r[ctx_r[load_entry]] + 1'b1;
 
       // first decode start of every candidate answered by this decode

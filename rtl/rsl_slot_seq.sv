@@ -24,6 +24,7 @@ module rsl_slot_seq
     input logic i_job_halted,
     input logic i_early_term,
     input logic i_fast_nodes,
+    input logic i_adaptive_list,
     input logic [rsl_pkg::REGIONS-1:0][rsl_pkg::UNIT_W-1:0] i_region_base,
     input logic [rsl_pkg::REGIONS-1:0][rsl_pkg::UNIT_W-1:0] i_region_count,
     // Gather
@@ -111,6 +112,8 @@ module rsl_slot_seq
   logic             [SLOT_CONTEXTS-1:0][       TAG_W-1:0] close_tag_nxt;
   logic             [SLOT_CONTEXTS-1:0]                   fast_nodes_r;
   logic             [SLOT_CONTEXTS-1:0]                   fast_nodes_nxt;
+  logic             [SLOT_CONTEXTS-1:0]                   adaptive_list_r;
+  logic             [SLOT_CONTEXTS-1:0]                   adaptive_list_nxt;
   logic             [SLOT_CONTEXTS-1:0][  SLOT_TAG_W-1:0] slot_tag;
   logic                                                   current_valid_r;
   logic                                                   current_valid_nxt;
@@ -260,6 +263,7 @@ module rsl_slot_seq
     admit_cmd.slot_ctx = current_r;
     admit_cmd.slot = record_counted_r ? slot_r[current_r] : '0;
     admit_cmd.fast_nodes = record_counted_r && fast_nodes_r[current_r];
+    admit_cmd.adaptive_list = record_counted_r && adaptive_list_r[current_r];
     admit_cmd.counted = record_counted_r;
     admit_cmd.entry = free_entry;
     admit_cmd.rnti = candidate_r.rnti[0];
@@ -276,6 +280,7 @@ module rsl_slot_seq
         admit_cmd.status = STATUS_ERROR;
         admit_cmd.slot = '0;
         admit_cmd.fast_nodes = 1'b0;
+        admit_cmd.adaptive_list = 1'b0;
         admit_cmd.counted = 1'b0;
       end
     end
@@ -305,16 +310,18 @@ module rsl_slot_seq
     slot_done_cmd.slot_ctx = slot_done_ctx;
     slot_done_cmd.slot = slot_r[slot_done_ctx];
     slot_done_cmd.fast_nodes = fast_nodes_r[slot_done_ctx];
+    slot_done_cmd.adaptive_list = adaptive_list_r[slot_done_ctx];
     slot_done_cmd.ring_index = close_index_r[slot_done_ctx];
     slot_done_cmd.tag = close_tag_r[slot_done_ctx];
     slot_done_cmd.status = STATUS_OK;
     slot_done_cmd.counted = 1'b1;
   end
 
-  // Every record of a slot carries the mode latched at its slot_open
+  // Every record of a slot carries the modes latched at its slot_open
   always_comb begin
     complete_stage = complete_cmd;
     complete_stage.fast_nodes = fast_nodes_r[complete_cmd.slot_ctx];
+    complete_stage.adaptive_list = adaptive_list_r[complete_cmd.slot_ctx];
   end
 
   assign stage_load = !stage_valid_r || i_stage_ready;
@@ -418,6 +425,7 @@ module rsl_slot_seq
     close_index_nxt = close_index_r;
     close_tag_nxt = close_tag_r;
     fast_nodes_nxt = fast_nodes_r;
+    adaptive_list_nxt = adaptive_list_r;
     current_valid_nxt = current_valid_r;
     current_nxt = current_r;
     abort_request_nxt = abort_request_r;
@@ -462,7 +470,14 @@ module rsl_slot_seq
       deadline_nxt[open_ctx] = open_desc.deadline;
       regions_nxt[open_ctx] = open_desc.region_mask;
       slot_nxt[open_ctx] = open_desc.slot;
-      fast_nodes_nxt[open_ctx] = i_fast_nodes;
+      // The descriptor's modes win over CTRL when it gives them
+      if (open_desc.mode_valid) begin
+        fast_nodes_nxt[open_ctx]    = open_desc.fast_nodes;
+        adaptive_list_nxt[open_ctx] = open_desc.adaptive_list;
+      end else begin
+        fast_nodes_nxt[open_ctx]    = i_fast_nodes;
+        adaptive_list_nxt[open_ctx] = i_adaptive_list;
+      end
       current_valid_nxt = 1'b1;
       current_nxt = open_ctx;
       o_claim_valid = !i_clear;
@@ -521,48 +536,49 @@ module rsl_slot_seq
   rsl_seq_table #(
       .TABLE_ENTRIES(TABLE_ENTRIES)
   ) u_table (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_clear          (i_clear),
-      .i_time           (time_r),
-      .i_region_base    (i_region_base),
-      .i_slot_tag       (slot_tag),
-      .i_slot_eligible  (slot_eligible_r),
-      .i_expire         (expire_now),
-      .i_abort_fire     (abort_fire),
-      .i_dispatch_hold  (dispatch_hold),
-      .i_early_term     (i_early_term),
-      .i_slot_fast_nodes(fast_nodes_r),
-      .i_dedup_start    (dedup_start),
-      .i_dedup_candidate(candidate_r),
-      .o_dedup_done     (dedup_done),
-      .i_commit         (commit),
-      .o_commit_shared  (commit_shared),
-      .o_full           (table_full),
-      .o_free_entry     (free_entry),
-      .o_used           (table_used),
-      .o_slot_busy      (slot_busy),
-      .o_range_valid    (o_range_valid),
-      .o_range_base     (o_range_base),
-      .o_range_count    (o_range_count),
-      .o_range_tag      (o_range_tag),
-      .i_range_ok       (i_range_ok),
-      .o_job_valid      (o_job_valid),
-      .i_job_ready      (i_job_ready),
-      .o_job            (o_job),
-      .o_decode_started (decode_started),
-      .i_outcome_valid  (i_outcome_valid),
-      .o_outcome_ready  (o_outcome_ready),
-      .i_outcome        (i_outcome),
-      .o_merge_valid    (merge_valid),
-      .o_merge          (merge_cmd),
-      .i_merge_grant    (merge_grant),
-      .o_complete_valid (complete_valid),
-      .o_complete       (complete_cmd),
-      .o_complete_late  (complete_late),
-      .i_complete_grant (complete_grant),
-      .i_free_valid     (i_handoff_valid && i_handoff.frees_entry),
-      .i_free_entry     (i_handoff.entry)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_clear             (i_clear),
+      .i_time              (time_r),
+      .i_region_base       (i_region_base),
+      .i_slot_tag          (slot_tag),
+      .i_slot_eligible     (slot_eligible_r),
+      .i_expire            (expire_now),
+      .i_abort_fire        (abort_fire),
+      .i_dispatch_hold     (dispatch_hold),
+      .i_early_term        (i_early_term),
+      .i_slot_fast_nodes   (fast_nodes_r),
+      .i_slot_adaptive_list(adaptive_list_r),
+      .i_dedup_start       (dedup_start),
+      .i_dedup_candidate   (candidate_r),
+      .o_dedup_done        (dedup_done),
+      .i_commit            (commit),
+      .o_commit_shared     (commit_shared),
+      .o_full              (table_full),
+      .o_free_entry        (free_entry),
+      .o_used              (table_used),
+      .o_slot_busy         (slot_busy),
+      .o_range_valid       (o_range_valid),
+      .o_range_base        (o_range_base),
+      .o_range_count       (o_range_count),
+      .o_range_tag         (o_range_tag),
+      .i_range_ok          (i_range_ok),
+      .o_job_valid         (o_job_valid),
+      .i_job_ready         (i_job_ready),
+      .o_job               (o_job),
+      .o_decode_started    (decode_started),
+      .i_outcome_valid     (i_outcome_valid),
+      .o_outcome_ready     (o_outcome_ready),
+      .i_outcome           (i_outcome),
+      .o_merge_valid       (merge_valid),
+      .o_merge             (merge_cmd),
+      .i_merge_grant       (merge_grant),
+      .o_complete_valid    (complete_valid),
+      .o_complete          (complete_cmd),
+      .o_complete_late     (complete_late),
+      .i_complete_grant    (complete_grant),
+      .i_free_valid        (i_handoff_valid && i_handoff.frees_entry),
+      .i_free_entry        (i_handoff.entry)
   );
 
   // Registers
@@ -584,6 +600,7 @@ module rsl_slot_seq
       slot_eligible_r <= '0;
       deadline_r      <= '0;
       fast_nodes_r    <= '0;
+      adaptive_list_r <= '0;
     end else begin
       admit_state_r   <= admit_state_nxt;
       open_r          <= open_nxt;
@@ -601,6 +618,7 @@ module rsl_slot_seq
       slot_eligible_r <= slot_eligible_nxt;
       deadline_r      <= deadline_nxt;
       fast_nodes_r    <= fast_nodes_nxt;
+      adaptive_list_r <= adaptive_list_nxt;
     end
   end
 

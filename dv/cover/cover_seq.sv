@@ -1,16 +1,20 @@
-// Cover points of the slot sequencer: dispatch, sharing, table and expiry
+// Cover points of the slot sequencer: dispatch, sharing, table, expiry and modes
 module cover_seq
   import rsl_pkg::*;
 (
-    input logic                         i_clk,
-    input logic                         i_rst_n,
-    input logic                         job_take,
-    input dec_job_t                     job,
-    input logic                         shared,
-    input logic     [        ENTRY_W:0] entries_used,
-    input logic                         outcome_take,
-    input logic                         outcome_ctx,
-    input logic     [SLOT_CONTEXTS-1:0] expire
+    input logic                                i_clk,
+    input logic                                i_rst_n,
+    input logic                                job_take,
+    input dec_job_t                            job,
+    input logic                                shared,
+    input logic            [        ENTRY_W:0] entries_used,
+    input logic                                outcome_take,
+    input logic                                outcome_ctx,
+    input logic            [SLOT_CONTEXTS-1:0] expire,
+    input logic                                open_admit,
+    input slot_open_desc_t                     open_desc,
+    input logic                                ctrl_fast_nodes,
+    input logic                                ctrl_adaptive_list
 );
 
   // A decode carrying both RNTIs of the pair
@@ -52,17 +56,25 @@ module cover_seq
   cover property (@(posedge i_clk) disable iff (!i_rst_n) outcome_take && expire[outcome_ctx]);
   outcome_after_expiry :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) outcome_take && expire_r[outcome_ctx]);
+  descriptor_mode_over_ctrl :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_admit && open_desc.mode_valid &&
+      ({open_desc.adaptive_list, open_desc.fast_nodes} != {ctrl_adaptive_list, ctrl_fast_nodes}));
 
 endmodule
 
 bind rsl_slot_seq cover_seq u_cover (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .job_take    (o_job_valid && i_job_ready),
-    .job         (o_job),
-    .shared      (o_count_shared),
-    .entries_used(o_entries_used),
-    .outcome_take(i_outcome_valid && o_outcome_ready),
-    .outcome_ctx (i_outcome.tag.slot_ctx),
-    .expire      (i_clear ? '0 : expire_now)
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .job_take          (o_job_valid && i_job_ready),
+    .job               (o_job),
+    .shared            (o_count_shared),
+    .entries_used      (o_entries_used),
+    .outcome_take      (i_outcome_valid && o_outcome_ready),
+    .outcome_ctx       (i_outcome.tag.slot_ctx),
+    .expire            (i_clear ? '0 : expire_now),
+    .open_admit        (admit_take && (action_r == rsl_seq_pkg::ACTION_OPEN) && !i_clear),
+    .open_desc         (open_desc),
+    .ctrl_fast_nodes   (i_fast_nodes),
+    .ctrl_adaptive_list(i_adaptive_list)
 );

@@ -38,6 +38,9 @@ module tb_seq #(
   int close_gap;
   int big_slot_percent;
   int uci_stall;
+  int mode_valid_percent;
+  int glitch_per_mille;
+  int mode_seed = 1;
   bit plain_slots;
   bit gather_stalls;
   int gather_stall_until = 0;
@@ -60,6 +63,7 @@ module tb_seq #(
   logic         [RING_INDEX_W-1:0]             desc_index;
   logic                                        job_halted;
   logic                                        fast_nodes;
+  logic                                        adaptive_list;
   logic         [     REGIONS-1:0][UNIT_W-1:0] region_base;
   logic         [     REGIONS-1:0][UNIT_W-1:0] region_count;
   logic                                        claim_valid;
@@ -118,6 +122,7 @@ module tb_seq #(
       .i_job_halted     (job_halted),
       .i_early_term     (1'b0),
       .i_fast_nodes     (fast_nodes),
+      .i_adaptive_list  (adaptive_list),
       .i_region_base    (region_base),
       .i_region_count   (region_count),
       .o_claim_valid    (claim_valid),
@@ -193,6 +198,7 @@ module tb_seq #(
     logic [15:0]      rnti_b;
     logic [PM_W-1:0]  metric;
     logic [A_MAX-1:0] payload;
+    bit               first_pass;
   } truth_t;
 
   truth_t truth[string];
@@ -226,6 +232,7 @@ module tb_seq #(
     int                 open_cycle;
     longint             expiry_cycle;
     bit                 fast;
+    bit                 adaptive;
     bit                 closed;
     int                 close_ring;
     logic [TAG_W-1:0]   close_tag;
@@ -273,6 +280,17 @@ module tb_seq #(
   int glitch_until = -1;
   bit base_mode = 1;
   int slot_modes[2] = '{0, 0};
+  bit adaptive_base = 0;
+  int adaptive_glitch_until = -1;
+  int adaptive_modes[2] = '{0, 0};
+
+  // Mode rules seen at slot_open admission, each with another slot still open
+  logic [1:0] head_ctrl;
+  int descriptor_over_ctrl[2] = '{0, 0};
+  int write_while_waiting = 0;
+  int write_ignored_while_waiting = 0;
+  int write_after_admission = 0;
+  int first_pass_ok = 0;
 
   // UCI model
   typedef struct {
@@ -326,6 +344,13 @@ module tb_seq #(
   endtask
 
   // Descriptor builders
+  // The mode draws have a generator of their own, so the other draws of a
+  // seed stay those of the tests written before the adaptive mode
+  function automatic int mode_random(int range);
+    return int'($unsigned($random(mode_seed)) % range);
+  endfunction
+
+  // Some slot_opens give their own modes, which CTRL must not override
   function automatic logic [DESC_W-1:0] make_open(int slot_number, longint deadline,
                                                   logic [REGIONS-1:0] regions);
     slot_open_desc_t d;
@@ -335,6 +360,9 @@ module tb_seq #(
     d.slot = 16'(slot_number);
     d.deadline = 32'(deadline);
     d.region_mask = regions;
+    d.fast_nodes = 1'(mode_random(2));
+    d.adaptive_list = 1'(mode_random(2));
+    d.mode_valid = (mode_random(100) < mode_valid_percent);
     return DESC_W'(d);
   endfunction
 
@@ -479,6 +507,7 @@ module tb_seq #(
           t.rnti_b = d.rnti0;
           t.metric = PM_W'($urandom_range(0, 1023));
           t.payload = {$urandom, $urandom, $urandom, $urandom, $urandom};
+          t.first_pass = 1'(mode_random(2));
           truth[key_of(s, geometry_of(p.bits), z==0?int'(d.a0) : int'(d.a1))] = t;
         end
       end
@@ -518,7 +547,7 @@ module tb_seq #(
       longint deadline;
       dci_desc_t pool[8];
       regions = masks[$urandom_range(0, 2)];
-      if (mode == "order" || mode == "reverse") regions = masks[s%2];
+      if (mode == "order" || mode == "reverse" || mode == "modes") regions = masks[s%2];
       if (mode == "reverse") begin
         add_reverse_slot(s, slot_number, regions);
         slot_number++;
@@ -576,6 +605,7 @@ module tb_seq #(
             t.rnti_b = 16'h0;
             t.metric = PM_W'($urandom_range(0, 1023));
             t.payload = {$urandom, $urandom, $urandom, $urandom, $urandom};
+            t.first_pass = 1'(mode_random(2));
             truth[key_of(s, geometry_of(p.bits), PBCH_A)] = t;
           end
         end else if (!plain_slots && (pick < 18)) begin
@@ -604,8 +634,10 @@ module tb_seq #(
         t.rnti_b = 16'h4321;
         t.metric = 10'd200;
         t.payload = {$urandom, $urandom, $urandom, $urandom, $urandom};
+        t.first_pass = 1'(mode_random(2));
         truth[key_of(s, geometry_of(DESC_W'(pool[0])), 57)] = t;
         t.payload = {$urandom, $urandom, $urandom, $urandom, $urandom};
+        t.first_pass = 1'(mode_random(2));
         truth[key_of(s, geometry_of(DESC_W'(pool[0])), 39)] = t;
         t.rnti_a = 16'hFFFF;
         t.rnti_b = 16'hFFFE;
@@ -621,6 +653,7 @@ module tb_seq #(
             t.rnti_b = ($urandom_range(0, 3) == 0) ? 16'hFFFE : t.rnti_a;
             t.metric = PM_W'($urandom_range(0, 3) == 0 ? 100 : $urandom_range(0, 1023));
             t.payload = {$urandom, $urandom, $urandom, $urandom, $urandom};
+            t.first_pass = 1'(mode_random(2));
             truth[key_of(s, g, SIZES[z])] = t;
           end
         end
@@ -708,6 +741,29 @@ module tb_seq #(
     return 0;
   endfunction
 
+  function automatic int open_count();
+    int count;
+    count = 0;
+    foreach (slots[k]) if (!slots[k].released) count++;
+    return count;
+  endfunction
+
+  // Which mode rule decided a slot admitted while another slot is open
+  task automatic note_modes(input slot_open_desc_t o, input bit other_open);
+    logic [1:0] ctrl;
+    ctrl = {adaptive_list, fast_nodes};
+    if (!other_open) return;
+    if (o.mode_valid) begin
+      if (o.fast_nodes != fast_nodes) descriptor_over_ctrl[0]++;
+      if (o.adaptive_list != adaptive_list) descriptor_over_ctrl[1]++;
+      if (ctrl != head_ctrl) write_ignored_while_waiting++;
+    end else begin
+      if (ctrl != head_ctrl) write_while_waiting++;
+      // CTRL.FAST_NODES turns over in the next cycle, which this slot must not take
+      write_after_admission++;
+    end
+  endtask
+
   // Admission bookkeeping on the descriptor handshake
   task automatic on_admit(input logic [DESC_W-1:0] bits, input int ring);
     slot_open_desc_t o;
@@ -735,9 +791,13 @@ module tb_seq #(
         s.deadline = longint'(o.deadline);
         s.open_cycle = cycle;
         s.expiry_cycle = longint'(cycle) + longint'(o.deadline) + 1;
-        s.fast = fast_nodes;
-        slot_modes[fast_nodes]++;
+        s.fast = o.mode_valid ? o.fast_nodes : fast_nodes;
+        s.adaptive = o.mode_valid ? o.adaptive_list : adaptive_list;
+        slot_modes[s.fast]++;
+        adaptive_modes[s.adaptive]++;
+        note_modes(o, open_count() > 0);
         base_mode = !base_mode;
+        if (mode_random(2) == 0) adaptive_base = !adaptive_base;
         s.closed = 0;
         s.done = 0;
         s.released = 0;
@@ -908,6 +968,9 @@ module tb_seq #(
         if (r.fast_nodes !== 1'((a.slot_id >= 0) && slots[a.slot_id].fast)) begin
           fail($sformatf("ring %0d mode flag %0b", a.ring, r.fast_nodes));
         end
+        if (r.adaptive_list !== 1'((a.slot_id >= 0) && slots[a.slot_id].adaptive)) begin
+          fail($sformatf("ring %0d adaptive flag %0b", a.ring, r.adaptive_list));
+        end
         if (a.slot_id >= 0) begin
           if (slots[a.slot_id].done)
             fail($sformatf("ring %0d recorded after its slot_done", a.ring));
@@ -944,8 +1007,15 @@ module tb_seq #(
                ));
         end else if (expected_status == STATUS_OK) begin
           logic [A_MAX-1:0] mask;
+          int list_size;
           mask = '0;
           for (int k = 0; k < a.a[size]; k++) mask[k] = 1'b1;
+          list_size = (slots[a.slot_id].adaptive && best.first_pass) ? 2 : 8;
+          if (list_size == 2) first_pass_ok++;
+          if (r.list_size !== 4'(list_size)) begin
+            fail($sformatf("ring %0d ok record list size %0d, expected %0d", a.ring, r.list_size,
+                           list_size));
+          end
           if ((r.rnti !== a.rnti[slot]) || (r.a !== 8'(a.a[size])) || (r.metric !== best.metric) ||
               (r.payload !== PAYLOAD_FIELD_W'(best.payload & mask))) begin
             fail($sformatf(
@@ -970,6 +1040,11 @@ module tb_seq #(
                  r.metric
                  ));
           end
+        end
+
+        if ((r.status == expected_status) && (expected_status != STATUS_OK) &&
+            (r.list_size !== 4'd8)) begin
+          fail($sformatf("ring %0d status %0d list size %0d", a.ring, r.status, r.list_size));
         end
 
         if ((expected_status == STATUS_OK || expected_status == STATUS_NODCI) &&
@@ -1004,6 +1079,9 @@ module tb_seq #(
         end
         if (sd.fast_nodes !== slots[id].fast) begin
           fail($sformatf("slot_done of slot %0d mode flag %0b", sd.slot, sd.fast_nodes));
+        end
+        if (sd.adaptive_list !== slots[id].adaptive) begin
+          fail($sformatf("slot_done of slot %0d adaptive flag %0b", sd.slot, sd.adaptive_list));
         end
         if ((sd.ring_index !== 16'(slots[id].close_ring)) || (sd.tag !== slots[id].close_tag)) begin
           fail($sformatf("slot_done of slot %0d ring %0d tag %0h", sd.slot, sd.ring_index, sd.tag));
@@ -1094,6 +1172,12 @@ module tb_seq #(
         o.metric  = t.metric;
         o.payload = t.payload;
       end
+    end
+    // An adaptive decode that passes in its first pass reports list two
+    o.list_size = 4'd8;
+    if ((o.status == OUTCOME_OK) && (slot_id >= 0) && slots[slot_id].adaptive &&
+        truth[key].first_pass) begin
+      o.list_size = 4'd2;
     end
     return o;
   endfunction
@@ -1232,6 +1316,7 @@ module tb_seq #(
     void'($value$plusargs("mode=%s", mode));
     slots_to_run = 12;
     void'($value$plusargs("slots=%d", slots_to_run));
+    void'($value$plusargs("mode_seed=%d", mode_seed));
     deadline_min = 2000000;
     deadline_span = 0;
     unit_delay = 300;
@@ -1241,6 +1326,13 @@ module tb_seq #(
     close_gap = 0;
     big_slot_percent = 15;
     uci_stall = 0;
+    mode_valid_percent = 30;
+    glitch_per_mille = 1;
+    if (mode == "modes") begin
+      mode_valid_percent = 50;
+      glitch_per_mille = 20;
+      slots_to_run = 40;
+    end
     if (mode == "expiry") begin
       deadline_min  = 300;
       deadline_span = 3000;
@@ -1285,6 +1377,7 @@ module tb_seq #(
     desc_index = '0;
     job_halted = 0;
     fast_nodes = 1;
+    adaptive_list = 0;
     range_ok = 0;
     job_ready = 0;
     abort_busy = 0;
@@ -1350,11 +1443,16 @@ module tb_seq #(
 
       // Firmware turns the mode over after every slot_open, and inverts it for
       // short stretches in the middle of slots
-      if (cycle > glitch_until && $urandom_range(0, 999) == 0) begin
+      if (cycle > glitch_until && $urandom_range(0, 999) < glitch_per_mille) begin
         glitch_until = cycle + $urandom_range(1, 300);
         mode_flips++;
       end
       fast_nodes = base_mode ^ (cycle <= glitch_until);
+      if (cycle > adaptive_glitch_until && mode_random(1000) < glitch_per_mille) begin
+        adaptive_glitch_until = cycle + 1 + mode_random(300);
+        mode_flips++;
+      end
+      adaptive_list = adaptive_base ^ (cycle <= adaptive_glitch_until);
 
       // A halted ring brings nothing more once the program is out
       job_halted = (mode == "halted") && (program_index >= program_q.size()) && !desc_valid;
@@ -1374,6 +1472,7 @@ module tb_seq #(
           desc_index = 16'(ring_next);
           desc_valid = 1;
           desc_live = 1;
+          head_ctrl = {adaptive_list, fast_nodes};
         end
       end
 
@@ -1552,6 +1651,11 @@ module tb_seq #(
           fail($sformatf(
                "job A %0d unit %0d of slot %0d has mode %0b", job.a, job.base_unit, slot_id,
                job.fast_nodes));
+        end
+        if (slot_id >= 0 && job.adaptive_list !== slots[slot_id].adaptive) begin
+          fail($sformatf(
+               "job A %0d unit %0d of slot %0d has adaptive flag %0b", job.a, job.base_unit,
+               slot_id, job.adaptive_list));
         end
         if (slot_id >= 0 && longint'(cycle) > slots[slot_id].expiry_cycle) begin
           fail($sformatf(
@@ -1737,6 +1841,24 @@ module tb_seq #(
             fail("no ok or no error record");
           if (slots.num() >= 4 && (slot_modes[0] == 0 || slot_modes[1] == 0))
             fail($sformatf("slots of one mode only (%0d off, %0d on)", slot_modes[0], slot_modes[1]));
+          if (slots.num() >= 4 && (adaptive_modes[0] == 0 || adaptive_modes[1] == 0)) begin
+            fail($sformatf("slots of one adaptive mode only (%0d off, %0d on)", adaptive_modes[0],
+                           adaptive_modes[1]));
+          end
+          if (mode == "modes") begin
+            if (descriptor_over_ctrl[0] == 0 || descriptor_over_ctrl[1] == 0 ||
+                write_while_waiting == 0 || write_ignored_while_waiting == 0 ||
+                write_after_admission == 0 || first_pass_ok == 0) begin
+              fail($sformatf(
+                   "mode rules not all seen with two slots open: descriptor over CTRL %0d %0d, write while waiting %0d (ignored %0d), after admission %0d, first-pass ok %0d",
+                   descriptor_over_ctrl[0], descriptor_over_ctrl[1], write_while_waiting,
+                   write_ignored_while_waiting, write_after_admission, first_pass_ok));
+            end
+            $display(
+                "tb_seq modes: descriptor over CTRL %0d fast, %0d adaptive; write while waiting %0d, ignored %0d; write after admission %0d; first-pass ok records %0d",
+                descriptor_over_ctrl[0], descriptor_over_ctrl[1], write_while_waiting,
+                write_ignored_while_waiting, write_after_admission, first_pass_ok);
+          end
           if (errors == 0) begin
             $display(
                 "PASS tb_seq mode %s: %0d descriptors, %0d slots (%0d fast), %0d records (ok %0d, nodci %0d, late %0d, error %0d), %0d decodes, %0d shared, %0d aborted outcomes taken, %0d implicit closes, %0d mode inversions",

@@ -67,6 +67,7 @@ module tb_writer;
     logic [15:0]      rnti;
     logic [7:0]       a;
     logic [PM_W-1:0]  metric;
+    int               list_size;
     bit               size_index;
     logic [1:0]       rnti_slot;
     logic [A_MAX-1:0] payload;
@@ -92,6 +93,8 @@ module tb_writer;
   expect_t handoff_expected;
   int merges = 0;
   int replaced = 0;
+  int first_pass_ok = 0;
+  int first_pass_beaten = 0;
   int records = 0;
 
   task automatic fail(input string message);
@@ -148,6 +151,7 @@ module tb_writer;
         c.status = ($urandom_range(0, 1) == 0) ? STATUS_ERROR : STATUS_LATE;
         c.counted = 1'($urandom);
         c.fast_nodes = 1'($urandom);
+        c.adaptive_list = 1'($urandom);
         c.tag = 8'($urandom);
         c.slot = 16'($urandom);
         c.ring_index = 16'($urandom);
@@ -156,6 +160,7 @@ module tb_writer;
       end else if (pick < 92) begin
         c.op = STAGE_SLOT_DONE;
         c.fast_nodes = 1'($urandom);
+        c.adaptive_list = 1'($urandom);
         c.tag = 8'($urandom);
         c.slot = 16'($urandom);
         c.ring_index = 16'($urandom);
@@ -171,6 +176,8 @@ module tb_writer;
       c.rnti = 16'($urandom);
       c.a = 8'($urandom_range(1, 140));
       c.metric = PM_W'(($urandom_range(0, 1) == 0) ? 300 : $urandom_range(0, 1023));
+      c.list_size = ($urandom_range(0, 1) == 0) ? LIST_FIELD_W'(FIRST_PASS_LIST) :
+          LIST_FIELD_W'(LIST_SIZE);
       c.size_index = 1'($urandom);
       c.rnti_slot = 2'($urandom);
       c.payload = {$urandom, $urandom, $urandom, $urandom, $urandom};
@@ -178,6 +185,7 @@ module tb_writer;
       c.op = STAGE_COMPLETE;
       c.rule = ($urandom_range(0, 1) == 0) ? RULE_BEST : RULE_LATE_UNLESS_OK;
       c.fast_nodes = 1'($urandom);
+      c.adaptive_list = 1'($urandom);
       c.started = ($urandom_range(0, 3) != 0);
       c.start_time = time_now -
           TIME_W'(($urandom_range(0, 3) == 0) ? $urandom : $urandom_range(0, 5000));
@@ -218,12 +226,16 @@ module tb_writer;
         better = !s.ok || (c.metric < s.metric) ||
             ((c.metric == s.metric) && (c.size_index < s.size_index)) ||
             ((c.metric == s.metric) && (c.size_index == s.size_index) && (c.rnti_slot < s.rnti_slot));
+        if (s.ok && (s.list_size != int'(c.list_size))) begin
+          if (better) first_pass_beaten++;
+        end
         if (better) begin
           replaced++;
           staged[entry].ok = 1;
           staged[entry].rnti = c.rnti;
           staged[entry].a = c.a;
           staged[entry].metric = c.metric;
+          staged[entry].list_size = int'(c.list_size);
           staged[entry].size_index = c.size_index;
           staged[entry].rnti_slot = c.rnti_slot;
           staged[entry].payload = c.payload;
@@ -242,6 +254,9 @@ module tb_writer;
         r.metric = s.ok ? s.metric : '0;
         r.payload = s.ok ? PAYLOAD_FIELD_W'(s.payload & low_bits(int'(s.a))) : '0;
         r.fast_nodes = c.fast_nodes;
+        r.adaptive_list = c.adaptive_list;
+        r.list_size = s.ok ? LIST_FIELD_W'(s.list_size) : 4'd8;
+        if (s.ok && s.list_size == 2) first_pass_ok++;
         counts[s.ctx][r.status]++;
         e.bits = DESC_W'(r);
         e.timed = 1;
@@ -264,6 +279,8 @@ module tb_writer;
         r.rnti = c.rnti;
         r.a = c.a;
         r.fast_nodes = c.fast_nodes;
+        r.adaptive_list = c.adaptive_list;
+        r.list_size = 4'd8;
         if (c.counted) counts[c.slot_ctx][c.status]++;
         expected_q.push_back(plain(DESC_W'(r)));
       end
@@ -274,6 +291,7 @@ module tb_writer;
         sd.slot = c.slot;
         sd.ring_index = c.ring_index;
         sd.fast_nodes = c.fast_nodes;
+        sd.adaptive_list = c.adaptive_list;
         sd.ok_count = count_field(counts[c.slot_ctx][0]);
         sd.nodci_count = count_field(counts[c.slot_ctx][1]);
         sd.late_count = count_field(counts[c.slot_ctx][2]);
@@ -484,6 +502,7 @@ module tb_writer;
           c.rnti = 16'(16'h4000 + k);
           c.a = 8'd40;
           c.metric = PM_W'(100 + k);
+          c.list_size = (k % 2 == 0) ? 4'd2 : 4'd8;
           c.payload = {$urandom, $urandom};
           plan.push_back(c);
         end
@@ -744,6 +763,8 @@ module tb_writer;
     end
 
     if (merges == 0 || replaced == merges) fail("merges never kept an earlier outcome");
+    if (first_pass_ok == 0) fail("no ok record decided by a first pass");
+    if (first_pass_beaten == 0) fail("no merge of one list size ever replaced the other");
     if (errors == 0) begin
       $display(
           "PASS tb_writer: %0d commands, %0d records, %0d merges of which %0d replaced the best",
