@@ -24,6 +24,7 @@
 #define RSL_REG_CNT_SHARED      0x104u
 #define RSL_REG_CNT_LATE        0x108u
 #define RSL_REG_CNT_DROPPED     0x10Cu
+#define RSL_REG_CNT_SECOND      0x110u
 
 #define RSL_REGIONS             8u
 #define RSL_ID_VALUE            0x52534C01u
@@ -33,6 +34,7 @@
 #define RSL_CTRL_EARLY_TERM     (1u << 1)
 #define RSL_CTRL_SOFT_RESET     (1u << 2)
 #define RSL_CTRL_FAST_NODES     (1u << 3)
+#define RSL_CTRL_ADAPTIVE_LIST  (1u << 4)
 #define RSL_CTRL_RESET_VALUE    RSL_CTRL_FAST_NODES
 
 /* STATUS */

@@ -116,3 +116,20 @@ def test_ctrl_reset_matches_interface(header):
     assert match, "CTRL row not found"
     assert int(match.group(1).replace("_", ""), 0) == header["RSL_CTRL_RESET_VALUE"]
     assert header["RSL_CTRL_RESET_VALUE"] == header["RSL_CTRL_FAST_NODES"]
+    assert not header["RSL_CTRL_RESET_VALUE"] & header["RSL_CTRL_ADAPTIVE_LIST"]
+
+
+def test_ctrl_bits_in_interface(header):
+    """Every CTRL bit of the header is named at its position in the CTRL row."""
+    table = INTERFACE.read_text()
+    table = table[table.index("Registers\n---------"):]
+    row = re.search(r"\* - 0x004\n((?:\s+- [^\n]*\n(?:\s{7}[^\n*-][^\n]*\n)*){4})", table)
+    assert row, "CTRL row not found"
+    fields = " ".join(row.group(1).split())
+    ctrl = {name[9:]: value for name, value in header.items()
+            if name.startswith("RSL_CTRL_") and name != "RSL_CTRL_RESET_VALUE"}
+    assert len(ctrl) >= 5
+    for name, value in ctrl.items():
+        bit = value.bit_length() - 1
+        assert value == 1 << bit
+        assert re.search(rf"\b{bit} ``{name}``", fields), f"CTRL bit {bit} {name}"
