@@ -150,6 +150,16 @@ and are ignored.
    * - 71:64
      - region mask
      - regions the slot holds
+   * - 72
+     - mode valid
+     - 1 if bits 73 and 74 give the slot's modes, 0 if the slot takes them
+       from ``CTRL``
+   * - 73
+     - fast nodes
+     - fast node decoding, read only with mode valid set
+   * - 74
+     - adaptive list
+     - adaptive list decoding, read only with mode valid set
 
 .. list-table:: ``dci`` (kind 2)
    :header-rows: 1
@@ -302,18 +312,33 @@ cycles before their slot became eligible start in admission order, which is
 the normal case because the units arrive before ``slot_close``. Early
 termination (``CTRL.EARLY_TERM``) is sampled when a decode starts.
 
-The decoding mode belongs to the slot. ``CTRL.FAST_NODES`` is latched when
-the slot's ``slot_open`` is admitted, every decode of the slot runs in that
-mode (fast nodes, see the Decoding rules page, or the standard decoder),
-and every ``result`` and ``slot_done`` record of the slot carries it,
-``late`` and ``error`` records included. A decode is shared only within its
-slot, so a shared decode has one mode. A write to ``CTRL.FAST_NODES`` in the
-middle of a slot therefore takes effect with the next ``slot_open``. For
-example, if firmware clears the bit after ``slot_open`` A has been admitted
-and before A's ``slot_close``, every record of A still carries mode 1, and a
-``slot_open`` B admitted after the write gives mode 0 to B, even while A is
-still open. A record with no slot (slot 0) carries mode 0. With the bit
-clear, every record is bit for bit that of the standard decoder.
+The two decoding modes, fast nodes and adaptive list (see the Decoding
+rules page), belong to the slot, so there are four combinations. Both are
+latched when the slot's ``slot_open`` is admitted. A ``slot_open`` with
+mode valid set gives both modes itself, and ``CTRL.FAST_NODES`` and
+``CTRL.ADAPTIVE_LIST`` are ignored for that slot. With mode valid clear,
+the slot takes the two ``CTRL`` bits as they are in the cycle its
+``slot_open`` is admitted. Every decode of the slot runs in the slot's
+modes, and every ``result`` and ``slot_done`` record of the slot carries
+both, ``late`` and ``error`` records included. A decode is shared only
+within its slot, so a shared decode has one pair of modes. A record with no
+slot (slot 0) carries 0 for both.
+
+A ``CTRL`` write therefore applies to the slots with mode valid clear whose
+``slot_open`` is admitted after the write, and never to a slot that is
+already open. Firmware cannot see when a ``slot_open`` waiting in the ring
+is admitted, because it waits while two slots are open or while the other
+slot holds one of its regions. It sets mode valid when the slot's modes
+must not depend on that timing. For example, slots A and B are open with
+fast nodes on, ``slot_open`` C waits in the ring, and firmware clears
+``CTRL.FAST_NODES``. A and B keep fast nodes in all their records. If C
+has mode valid clear, C decodes without fast nodes when it is admitted
+after the write, and with them when it was admitted before. If C has mode
+valid set, C takes its own bits 73 and 74 whenever it is admitted.
+
+With both modes off, every decode's metric and outcome are those of the
+standard list-8 decoder. With adaptive list off, every outcome's list size
+is 8.
 
 The deadline counter of a slot starts at its ``slot_open`` admission and
 counts down every cycle. The slot expires D + 1 cycles after the admission
@@ -333,6 +358,48 @@ Records are written in the order their candidates complete. The
 ``slot_done`` record of a slot follows the last record of its candidates
 and comes only after its ``slot_close`` has been admitted. Both slots'
 records may interleave.
+
+Adaptive list decoding
+----------------------
+
+In a slot with adaptive list on, each decode first runs with a list of two.
+When that first pass ends with a winner that is alive for at least one of
+the decode's RNTI slots, its outcome is the decode's outcome, with list
+size 2. Otherwise the decode runs again from the same LLRs with the full
+list of eight, and that second pass decides the outcome (``ok`` or
+``nodci``) with list size 8. The Decoding rules page, Adaptive list, gives
+both passes bit for bit. Each decode still hands exactly one outcome to
+the sequencer, so deduplication, RNTI sets, merging and the choice of a
+candidate's best outcome are those of the sections above. At the ports the
+mode shows as follows:
+
+- The ``result`` record's list size is that of the pass that decided the
+  reported ``ok`` outcome: 2 for a first pass, 8 for a second pass or a
+  slot without the mode. ``nodci``, ``late`` and ``error`` records carry 8.
+  A candidate with two sizes reports the list size of the outcome it
+  reports, so its two decodes may have used different passes.
+- The cycles field counts from the first decode start to the record, so it
+  includes both passes of every decode that took two.
+- A first pass stops as soon as no active path is alive, whatever
+  ``CTRL.EARLY_TERM`` says. This changes cycles only. ``CTRL.EARLY_TERM``
+  governs second passes as it governs every decode outside the mode.
+- A decode is finished only when the pass that decides it has handed over
+  its outcome. When the deadline expires in either pass, the decode has no
+  outcome, and a candidate with no other finished ``ok`` reports ``late``.
+- ``CNT_SECOND`` counts second passes. ``CNT_DECODES`` counts each decode
+  once, whichever pass decides it.
+
+The decoder prepares the next decode while both of its frames are busy, in
+one of three mother-code buffers, and a frame keeps its buffer through a
+first pass because the second pass reads it again. A decode is dispatched
+once a buffer is free. Because there are three, decodes can be dispatched
+earlier than with two buffers in every mode, adaptive or not. This matters
+only where sharing already depends on dispatch timing, that is for a
+decode dispatched before its slot's ``slot_close`` because the reader
+cannot admit its next descriptor. An identical candidate admitted after
+that dispatch gets a decode of its own. It may then get one where a
+decoder with two buffers would have let it share, and the two decodes name
+their winners over their own RNTI sets.
 
 Records
 -------
@@ -365,8 +432,15 @@ Records are 32 bytes with the kind in bits 3:0 and the status in bits 7:4
      - metric
      - winner's path metric for ``ok``, otherwise 0
    * - 82
-     - mode
-     - 1 if the slot latched ``CTRL.FAST_NODES`` set
+     - fast nodes
+     - 1 if the slot decodes with fast nodes
+   * - 83
+     - adaptive list
+     - 1 if the slot decodes with adaptive list
+   * - 87:84
+     - list size
+     - list size of the pass that decided the reported ``ok`` (2 or 8),
+       8 for ``nodci``, ``late`` and ``error``
    * - 111:88
      - cycles
      - from the candidate's first decode start to the cycle its record is
@@ -386,8 +460,8 @@ Records are 32 bytes with the kind in bits 3:0 and the status in bits 7:4
      - 15:8, 31:16, 47:32
      - tag, slot and ring index of its ``slot_close``, status 0
    * - ``slot_done``
-     - 48
-     - mode of the slot, as in its result records
+     - 48, 49
+     - fast nodes and adaptive list of the slot, as in its result records
    * - ``slot_done``
      - 71:64, 79:72, 87:80, 95:88
      - counts of ``ok``, ``nodci``, ``late`` and ``error`` records,
@@ -490,7 +564,8 @@ sets a bit in the cycle firmware clears it, the bit stays set.
      - 0x8
      - 0 ``ENABLE``: the job ring is read; 1 ``EARLY_TERM``; 2
        ``SOFT_RESET``: write 1 to start, reads 1 until it completes; 3
-       ``FAST_NODES``: mode of the slots opened from now on
+       ``FAST_NODES`` and 4 ``ADAPTIVE_LIST``: modes of the slots admitted
+       from now on with mode valid clear
    * - 0x008
      - ``STATUS``
      - RO
@@ -552,6 +627,11 @@ sets a bit in the cycle firmware clears it, the bit stays set.
      - 0
      - decodes started, candidates attached to an existing decode,
        ``late`` records, dropped packets; each wraps
+   * - 0x110
+     - ``CNT_SECOND``
+     - RO
+     - 0
+     - second passes of adaptive decodes; wraps
 
 Ring bases, sizes and region registers are written while ``CTRL.ENABLE`` is
 0 and ``STATUS.BUSY`` is 0, and writes to them at other times are ignored.
@@ -613,6 +693,14 @@ Where requests meet
        candidates not yet admitted can become late
    * - A ``slot_open`` naming a region of the other open slot
      - waits for that slot's ``slot_done``
+   * - A ``CTRL`` mode write and the admission of a ``slot_open`` with mode
+       valid clear
+     - the slot takes the ``CTRL`` bits held in its admission cycle, so a
+       write whose access phase ends in that cycle applies to later slots only
+   * - A candidate identical to one whose decode was dispatched before
+       ``slot_close``
+     - it gets a decode of its own; whether the first decode had been
+       dispatched depends on a free mother-code buffer
    * - Firmware writes ``JOB_PROD`` while the reader compares it
      - the new value is seen one cycle later
    * - A W1C write in the cycle hardware sets the bit

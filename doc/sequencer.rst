@@ -131,15 +131,20 @@ decodes start in admission order.
 
 The job's ``base_unit`` and ``link_base_unit`` are the region's base unit
 plus the first unit. ``early_term`` is ``CTRL.EARLY_TERM`` in the cycle the
-job is loaded. ``fast_nodes`` is the mode of the job's slot context.
+job is loaded. ``fast_nodes`` and ``adaptive_list`` are the modes of the
+job's slot context.
 
-Each slot context latches ``CTRL.FAST_NODES`` (``i_fast_nodes``) in the
-cycle its ``slot_open`` is taken and keeps it until the context is free
-again. Deduplication compares decodes of one slot context only, so every
-decode of the slot, shared or not, is dispatched in that mode, and a write
-to the register reaches only slots opened after it. The bit costs one
-register per context and a select by the job's context, next to the one that
-counts decodes in flight.
+Each slot context latches its two modes in the cycle its ``slot_open`` is
+taken and keeps them until the context is free again. They come from the
+descriptor's bits 73 and 74 when its mode-valid bit 72 is set, and from
+``CTRL.FAST_NODES`` and ``CTRL.ADAPTIVE_LIST`` (``i_fast_nodes``,
+``i_adaptive_list``) otherwise. The select is on the descriptor register,
+which holds still through the decide step, so it adds nothing to the
+admission path. Deduplication compares decodes of one slot context only, so
+every decode of the slot, shared or not, is dispatched in the slot's modes,
+and a register write reaches only slots taken after it. The modes cost two
+registers per context and a select by the job's context, next to the one
+that counts decodes in flight.
 
 Outcomes and records
 --------------------
@@ -178,9 +183,14 @@ as the one before it has been taken and then waits in the record register,
 so the count misses the time that this one record waits for the host.
 
 Every complete, record and ``slot_done`` command of a slot carries its
-context's mode in ``fast_nodes``, so the records of the slot carry it too,
-also those written after the register changed. A record of admission with
-no current slot (slot 0) carries 0.
+context's modes in ``fast_nodes`` and ``adaptive_list``, so the records of
+the slot carry them too, also those written after the register changed. A
+record of admission with no current slot (slot 0) carries 0 for both.
+
+A merge command carries the outcome's ``list_size`` beside its metric and
+payload. The outcome of an adaptive decode gives 2 when its first pass
+decided it and 8 otherwise, and the sequencer passes it on without looking
+at it, so the table and its timing are unchanged.
 
 The ``slot_done`` command of a slot is sent once its ``slot_close`` has been
 admitted and every candidate of the slot has completed. Because every
@@ -261,10 +271,12 @@ Ports
      - in/out/in/in
      - 1, 1, 256, 16
      - head descriptor of the job ring and its ring index
-   * - ``i_job_halted``, ``i_early_term``, ``i_fast_nodes``
+   * - ``i_job_halted``, ``i_early_term``, ``i_fast_nodes``,
+       ``i_adaptive_list``
      - in
      - 1
-     - ring halted, ``CTRL.EARLY_TERM``, ``CTRL.FAST_NODES``
+     - ring halted, ``CTRL.EARLY_TERM``, ``CTRL.FAST_NODES``,
+       ``CTRL.ADAPTIVE_LIST``
    * - ``i_region_base``, ``i_region_count``
      - in
      - 8 x 9
@@ -371,9 +383,9 @@ Result writer
 -------------
 
 The staging store has one word per table entry behind ``rsl_ram_1r1w``
-(218 bits, so it maps to register-file macros): the open fields (tag, slot,
-ring index, RNTI 0, A0) and the best ``ok`` so far (RNTI, A, metric, size
-index, RNTI slot, payload). An open writes the word. A merge reads it and
+(255 bits, so it maps to four columns of register-file macros): the open
+fields (tag, slot, ring index, RNTI 0, A0), the best ``ok`` so far (RNTI, A,
+metric, list size, size index, RNTI slot, payload) and the start time. An open writes the word. A merge reads it and
 writes it back one cycle later if the new outcome is better: an ``ok`` with
 a smaller metric, then the smaller size index, then the smaller RNTI slot.
 The writer takes no command in the write-back cycle, so a following command
@@ -385,7 +397,7 @@ cost two cycles and every other command one.
 The writer takes commands whether or not the host takes records. Every
 command that makes a record puts a token into the record queue, in the
 order the commands arrive. A complete's token holds the entry number, the
-rule, the slot context and the mode, and the staging word stays in place until the
+rule, the slot context and the modes, and the staging word stays in place until the
 record leaves. The token is queued in the write-back cycle, so the word it
 points at is already complete when it is read. The other records (``error`` and ``late``
 at admission, ``slot_done``, ``uci_done``) have no staging word, so their
