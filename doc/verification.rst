@@ -452,6 +452,7 @@ each of these points:
 - repetition, puncturing and shortening, on both sides of K/E = 7/16
 - a linked repetition pair, PBCH, two payload sizes, four RNTIs
 - two candidates sharing a decode, with RNTI pairs 0xFFFF and 0xFFFE
+- a slot whose ``slot_open`` gives modes that differ from ``CTRL``
 - early termination stopping a decode, and all paths failing at the first
   CRC bit
 - LLRs pinned at saturation on input and after linked summing
@@ -573,6 +574,10 @@ reads, which gives three error points.
      - ``rsl_llr_gather``
      - a region claimed under a new tag, a packet stored into a free region, and a first beat refused because its tag is older than the region's or the unit's
      - ``top_region_reuse``, ``gather_unit``
+   * - ``descriptor_mode_over_ctrl``
+     - ``rsl_slot_seq``
+     - a ``slot_open`` with mode valid set admitted while its fast-node or adaptive bit differs from ``CTRL``
+     - ``seq_modes``, whose own count of the event must be nonzero
    * - ``table_full``
      - ``rsl_slot_seq``
      - all 64 entries in use
