@@ -86,6 +86,8 @@ module rsl_top
   logic                                                             job_halted;
   logic                                                             early_term;
   logic                                                             fast_nodes;
+  logic                                                             adaptive_list;
+  logic                                                             second_pass;
   logic                    [            REGIONS-1:0][   UNIT_W-1:0] region_base;
   logic                    [            REGIONS-1:0][   UNIT_W-1:0] region_count;
   logic                                                             seq_busy;
@@ -211,6 +213,7 @@ module rsl_top
       .o_job_halted   (job_halted),
       .o_early_term   (early_term),
       .o_fast_nodes   (fast_nodes),
+      .o_adaptive_list(adaptive_list),
       .o_clear        (clear),
       .i_seq_busy     (seq_busy),
       .i_table_used   (entries_used),
@@ -218,6 +221,7 @@ module rsl_top
       .i_bad_desc     (bad_desc),
       .i_decode_start (count_decode),
       .i_decode_shared(count_shared),
+      .i_second_pass  (second_pass),
       .o_region_base  (region_base),
       .o_region_count (region_count),
       .i_rec_valid    (rec_valid),
@@ -249,6 +253,7 @@ module rsl_top
       .i_job_halted     (job_halted),
       .i_early_term     (early_term),
       .i_fast_nodes     (fast_nodes),
+      .i_adaptive_list  (adaptive_list),
       .i_region_base    (region_base),
       .i_region_count   (region_count),
       .o_claim_valid    (claim_valid),
@@ -344,7 +349,8 @@ module rsl_top
       .o_outcome_valid (outcome_valid),
       .i_outcome_ready (outcome_ready),
       .o_outcome       (outcome),
-      .o_frames_busy   (unused_frames_busy)
+      .o_frames_busy   (unused_frames_busy),
+      .o_second_pass   (second_pass)
   );
 
   // Result writer
