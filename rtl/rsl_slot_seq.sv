@@ -715,6 +715,13 @@ module rsl_slot_seq
       (i_handoff_valid && i_handoff.ends_slot) |-> !abort_request_r[i_handoff.slot_ctx])
   else $error("rsl_slot_seq: regions released before the abort of their slot");
 
+  a_modes_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      (i_rst_n && !i_clear && !(admit_take && (action_r == ACTION_OPEN))) |=> $stable(
+      {fast_nodes_r, adaptive_list_r}
+  ))
+  else $error("rsl_slot_seq: slot modes changed outside a slot_open");
+
   a_handoff_done_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       (i_handoff_valid && i_handoff.ends_slot) |-> done_sent_r[i_handoff.slot_ctx])
