@@ -380,14 +380,15 @@ mode shows as follows:
   reports, so its two decodes may have used different passes.
 - The cycles field counts from the first decode start to the record, so it
   includes both passes of every decode that took two.
-- A first pass stops as soon as no active path is alive, whatever
-  ``CTRL.EARLY_TERM`` says. This changes cycles only. ``CTRL.EARLY_TERM``
+- A first pass stops as soon as no active path is alive for any RNTI slot,
+  whatever ``CTRL.EARLY_TERM`` says. This changes cycles only. ``CTRL.EARLY_TERM``
   governs second passes as it governs every decode outside the mode.
 - A decode is finished only when the pass that decides it has handed over
   its outcome. When the deadline expires in either pass, the decode has no
   outcome, and a candidate with no other finished ``ok`` reports ``late``.
-- ``CNT_SECOND`` counts second passes. ``CNT_DECODES`` counts each decode
-  once, whichever pass decides it.
+- ``CNT_SECOND`` counts second passes as they start, including those that a
+  deadline later cuts short. ``CNT_DECODES`` counts each decode once,
+  whichever pass decides it.
 
 The decoder prepares the next decode while both of its frames are busy, in
 one of three mother-code buffers, and a frame keeps its buffer through a
@@ -631,7 +632,7 @@ sets a bit in the cycle firmware clears it, the bit stays set.
      - ``CNT_SECOND``
      - RO
      - 0
-     - second passes of adaptive decodes; wraps
+     - second passes started by adaptive decodes; wraps
 
 Ring bases, sizes and region registers are written while ``CTRL.ENABLE`` is
 0 and ``STATUS.BUSY`` is 0, and writes to them at other times are ignored.
