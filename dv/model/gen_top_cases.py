@@ -1967,78 +1967,6 @@ def review_region_move(moved=True):
     return case
 
 
-def review_expiry_job(fast_nodes=True):
-    # Each slot expires while level-16 decodes fill the engine, gather and
-    # the job register, and the next slot reuses its region at once
-    name = "review_expiry_job" if fast_nodes else "review_expiry_job_standard"
-    case = Case(name, 62, fast_nodes=fast_nodes)
-    case.setup([(0, 96), (96, 96)])
-    case.knob("step_limit", 100000)
-    number = 0x0240
-    for deadline in (1200, 1800, 2400):
-        tag = number & 0xFF
-        descriptors = [sm.slot_open_desc(number, deadline, 1)]
-        for unit in range(0, 64, 16):
-            rnti = case.rnti()
-            case.units(0, unit, tag, case.dci_units(140, rnti, 16)[1])
-            descriptors.append(sm.dci_desc(unit, 0, unit, 16, [140], [rnti]))
-        descriptors.append(sm.slot_close_desc(number))
-        indices = case.ring(*descriptors)
-        case.publish(wait_admission=False)
-        case.wait_record(indices[-1])
-        number += 1
-    # A slot without a deadline after the last expiry
-    tag = number & 0xFF
-    rnti = case.rnti()
-    case.units(0, 0, tag, case.dci_units(140, rnti, 16)[1])
-    indices = case.ring(sm.slot_open_desc(number, NEVER, 1), sm.dci_desc(1, 0, 0, 16, [140], [rnti]),
-                        sm.slot_close_desc(number))
-    case.publish(wait_admission=False)
-    case.wait_record(indices[-1])
-    case.step("cntlate")
-    case.finish()
-    return case
-
-
-def review_expiry_outcome(fast_nodes=True):
-    # X and Y are the same dci and share a decode, Z has its own, and the
-    # deadline sweeps across the outcomes cycle by cycle
-    name = "review_expiry_outcome" if fast_nodes else "review_expiry_outcome_standard"
-    case = Case(name, 63, fast_nodes=fast_nodes)
-    case.setup([(0, 16), (16, 16)])
-    case.knob("step_limit", 100000)
-
-    def slot(number, region, deadline_offset=None):
-        tag = number & 0xFF
-        shared, own = case.rnti(), case.rnti()
-        case.units(region, 0, tag, case.dci_units(20, shared, 1)[1])
-        case.units(region, 1, tag, case.dci_units(20, own, 1)[1])
-        deadline = NEVER if deadline_offset is None else 5000
-        descriptors = [sm.slot_open_desc(number, deadline, 1 << region),
-                       sm.dci_desc(1, region, 0, 1, [20], [shared]),
-                       sm.dci_desc(2, region, 0, 1, [20], [shared]),
-                       sm.dci_desc(3, region, 1, 1, [20], [own]),
-                       sm.slot_close_desc(number)]
-        indices = case.ring(*descriptors)
-        if deadline_offset is not None:
-            case.steps = [line for line in case.steps if not line.startswith(f"desc {indices[0]} ")]
-            case.step("descd", case.entry(indices[0]), deadline_offset, hex_of(descriptors[0], 256))
-        case.publish(wait_admission=False)
-        case.wait_record(indices[-1])
-        case.wait(16)
-        return indices
-
-    calibration = slot(0x0330, 0)
-    case.step("calib", calibration[3])
-    number = 0x0331
-    for offset in range(-30, 6, 3):
-        slot(number, number % 2, offset)
-        number += 1
-    case.step("cntlate")
-    case.finish()
-    return case
-
-
 def keep_status(case, indices, status):
     """Narrows the model's expected records of indices to one status.
 
@@ -2055,17 +1983,15 @@ def keep_status(case, indices, status):
         expect.alternatives = kept
 
 
-def review_expiry_job_fast():
-    # review_expiry_job with deadlines for the fast decoder, which takes
-    # about 910 cycles for each of these decodes. The first slot expires
-    # before any outcome and before the fourth decode starts, the second
-    # early in the third and fourth decodes and the third late in them. Each
-    # deadline is at least 100 cycles from one where the sweep saw a change.
-    case = Case("review_expiry_job_fast", 85)
+def expiry_job_case(name, seed, number, deadlines, fast_nodes=True, started_late=None):
+    # Each slot expires while level-16 decodes fill the engine, gather and
+    # the job register, and the next slot reuses its region at once. A
+    # deadline given with a count of finished decodes narrows the records to
+    # ok for those and late for the rest.
+    case = Case(name, seed, fast_nodes=fast_nodes)
     case.setup([(0, 96), (96, 96)])
     case.knob("step_limit", 100000)
-    number = 0x0250
-    for deadline, finished in ((800, 0), (1250, 2), (1600, 2)):
+    for deadline, finished in deadlines:
         tag = number & 0xFF
         descriptors = [sm.slot_open_desc(number, deadline, 1)]
         for unit in range(0, 64, 16):
@@ -2076,8 +2002,9 @@ def review_expiry_job_fast():
         indices = case.ring(*descriptors)
         case.publish(wait_admission=False)
         case.wait_record(indices[-1])
-        keep_status(case, indices[1:1 + finished], sm.OK)
-        keep_status(case, indices[1 + finished:-1], sm.LATE)
+        if finished is not None:
+            keep_status(case, indices[1:1 + finished], sm.OK)
+            keep_status(case, indices[1 + finished:-1], sm.LATE)
         number += 1
 
     # A slot without a deadline after the last expiry
@@ -2088,33 +2015,49 @@ def review_expiry_job_fast():
                         sm.slot_close_desc(number))
     case.publish(wait_admission=False)
     case.wait_record(indices[-1])
-    # Only the fourth decode of the first slot never starts
-    case.step("latestarted", 7)
+    if started_late is not None:
+        case.step("latestarted", started_late)
     case.step("cntlate")
     case.finish()
     return case
 
 
-def review_expiry_outcome_fast():
-    # X and Y share a decode of A = 60, Z has one of A = 21, and in fast
-    # mode the outcome of Z is accepted about five cycles after that of X
-    # and Y. Deadlines are offsets from the calibrated record of Z. Far from
-    # both outcomes each record has one expected status, and across them
-    # the sweep goes cycle by cycle with ok and late both allowed.
-    case = Case("review_expiry_outcome_fast", 86)
+def review_expiry_job(fast_nodes=True):
+    name = "review_expiry_job" if fast_nodes else "review_expiry_job_standard"
+    return expiry_job_case(name, 62, 0x0240, [(1200, None), (1800, None), (2400, None)], fast_nodes)
+
+
+def review_expiry_job_fast():
+    # Deadlines for the fast decoder, which takes about 910 cycles for each
+    # of these decodes. The first slot expires before any outcome and before
+    # the fourth decode starts, the second early in the third and fourth
+    # decodes and the third late in them. Each deadline is at least 100
+    # cycles from one where the sweep saw a change. Only the fourth decode
+    # of the first slot never starts.
+    return expiry_job_case("review_expiry_job_fast", 85, 0x0250, [(800, 0), (1250, 2), (1600, 2)],
+                           started_late=7)
+
+
+def expiry_outcome_case(name, seed, number, sizes, sweep, fast_nodes=True, same_status=False,
+                        started_late=None):
+    # X and Y are the same dci and share a decode, Z has its own, and the
+    # deadline is an offset from the calibrated record of Z. A sweep entry
+    # with a status narrows the records to it.
+    case = Case(name, seed, fast_nodes=fast_nodes)
     case.setup([(0, 16), (16, 16)])
     case.knob("step_limit", 100000)
+    shared_size, own_size = sizes
 
     def slot(number, region, offset=None, status=None):
         tag = number & 0xFF
         shared, own = case.rnti(), case.rnti()
-        case.units(region, 0, tag, case.dci_units(60, shared, 1)[1])
-        case.units(region, 1, tag, case.dci_units(21, own, 1)[1])
+        case.units(region, 0, tag, case.dci_units(shared_size, shared, 1)[1])
+        case.units(region, 1, tag, case.dci_units(own_size, own, 1)[1])
         deadline = NEVER if offset is None else 5000
         descriptors = [sm.slot_open_desc(number, deadline, 1 << region),
-                       sm.dci_desc(1, region, 0, 1, [60], [shared]),
-                       sm.dci_desc(2, region, 0, 1, [60], [shared]),
-                       sm.dci_desc(3, region, 1, 1, [21], [own]),
+                       sm.dci_desc(1, region, 0, 1, [shared_size], [shared]),
+                       sm.dci_desc(2, region, 0, 1, [shared_size], [shared]),
+                       sm.dci_desc(3, region, 1, 1, [own_size], [own]),
                        sm.slot_close_desc(number)]
         indices = case.ring(*descriptors)
         if offset is not None:
@@ -2122,29 +2065,44 @@ def review_expiry_outcome_fast():
             case.step("descd", case.entry(indices[0]), offset, hex_of(descriptors[0], 256))
         case.publish(wait_admission=False)
         case.wait_record(indices[-1])
-        case.step("samestatus", indices[1], indices[2])
+        if same_status:
+            case.step("samestatus", indices[1], indices[2])
         if status is not None:
             keep_status(case, indices[1:-1], status)
         case.wait(16)
         return indices
 
-    calibration = slot(0x0340, 0)
+    calibration = slot(number, 0)
     case.step("calib", calibration[3])
-
-    # Both decodes start about 430 cycles before the calibrated record, and
-    # the outcomes count from offsets of about -39 and -34
-    sweep = [(offset, sm.LATE) for offset in (-400, -300, -200, -150, -100, -75)]
-    sweep += [(offset, None) for offset in range(-55, -19)]
-    sweep += [(offset, sm.OK) for offset in (-5, 10, 50, 200)]
-    number = 0x0341
     for offset, status in sweep:
-        slot(number, number % 2, offset, status)
         number += 1
-    # Every late record of the first six slots comes from a started decode
-    case.step("latestarted", 18)
+        slot(number, number % 2, offset, status)
+    if started_late is not None:
+        case.step("latestarted", started_late)
     case.step("cntlate")
     case.finish()
     return case
+
+
+def review_expiry_outcome(fast_nodes=True):
+    name = "review_expiry_outcome" if fast_nodes else "review_expiry_outcome_standard"
+    sweep = [(offset, None) for offset in range(-30, 6, 3)]
+    return expiry_outcome_case(name, 63, 0x0330, (20, 20), sweep, fast_nodes)
+
+
+def review_expiry_outcome_fast():
+    # In fast mode the outcome of Z (A = 21) is accepted about five cycles
+    # after that of X and Y (A = 60). Both decodes start about 430 cycles
+    # before the calibrated record, and the outcomes count from offsets of
+    # about -39 and -34. Far from both outcomes each record has one expected
+    # status, and across them the sweep goes cycle by cycle with ok and late
+    # both allowed. Every late record of the first six slots comes from a
+    # started decode.
+    sweep = [(offset, sm.LATE) for offset in (-400, -300, -200, -150, -100, -75)]
+    sweep += [(offset, None) for offset in range(-55, -19)]
+    sweep += [(offset, sm.OK) for offset in (-5, 10, 50, 200)]
+    return expiry_outcome_case("review_expiry_outcome_fast", 86, 0x0340, (60, 21), sweep,
+                               same_status=True, started_late=18)
 
 
 def review_table_entries():
