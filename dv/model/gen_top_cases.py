@@ -41,11 +41,13 @@ REG_CNT_DECODES = 0x100
 REG_CNT_SHARED = 0x104
 REG_CNT_LATE = 0x108
 REG_CNT_DROPPED = 0x10C
+REG_CNT_SECOND = 0x110
 ID_VALUE = 0x5253_4C01
 
 CTRL_ENABLE = 1
 CTRL_EARLY_TERM = 2
 CTRL_FAST_NODES = 8
+CTRL_ADAPTIVE_LIST = 16
 ERR_JOB_READ = 1 << 0
 ERR_RES_WRITE = 1 << 1
 ERR_PAYLOAD_READ = 1 << 2
@@ -77,11 +79,13 @@ def pack_llrs(llrs):
 class Case:
     """A case file under construction, with the model following every step."""
 
-    def __init__(self, name, seed, early_term=False, deadline_never=NEVER, fast_nodes=True):
+    def __init__(self, name, seed, early_term=False, deadline_never=NEVER, fast_nodes=True,
+                 adaptive_list=False):
         self.name = name
         self.rng = np.random.default_rng(seed)
         self.early_term = early_term
         self.fast_nodes = fast_nodes
+        self.adaptive_list = adaptive_list
         self.deadline_never = deadline_never
         self.model = sm.SlotModel(early_term=early_term, deadline_never=deadline_never)
         self.head = []
@@ -105,26 +109,32 @@ class Case:
 
     def write(self, address, data):
         if address == REG_CTRL:
-            self.mode_write(bool(data & CTRL_FAST_NODES))
+            self.mode_write(bool(data & CTRL_FAST_NODES), bool(data & CTRL_ADAPTIVE_LIST))
         self.step("write", hex_of(address, 12), hex_of(data & 0xFFFFFFFF, 32))
 
     def ctrl(self, bits):
-        """A CTRL write that keeps the case's mode."""
-        self.write(REG_CTRL, bits | (CTRL_FAST_NODES if self.fast_nodes else 0))
+        """A CTRL write that keeps the case's modes."""
+        self.write(REG_CTRL, bits | (CTRL_FAST_NODES if self.fast_nodes else 0)
+                   | (CTRL_ADAPTIVE_LIST if self.adaptive_list else 0))
 
-    def set_mode(self, fast_nodes):
-        """Enables the ring in the given mode, with the case's early termination."""
+    def set_mode(self, fast_nodes, adaptive_list=None):
+        """Enables the ring in the given modes, with the case's early termination."""
         self.fast_nodes = fast_nodes
+        if adaptive_list is not None:
+            self.adaptive_list = adaptive_list
         self.ctrl(CTRL_ENABLE | (CTRL_EARLY_TERM if self.early_term else 0))
 
-    def mode_write(self, fast_nodes):
-        """A slot takes the mode at its admission, so a change must not race a slot_open."""
+    def mode_write(self, fast_nodes, adaptive_list=False):
+        """A slot without mode-valid takes the CTRL modes at its admission, so a change must not race it."""
         model = self.model
-        if fast_nodes != model.fast_nodes:
+        if (fast_nodes, adaptive_list) != (model.fast_nodes, model.adaptive_list):
             unconfirmed = range(self.confirmed_cons, max(model.job_prod, model.job_cons))
-            if any(sm.get(model.ring[index], 0, 4) == sm.DESC_SLOT_OPEN for index in unconfirmed):
-                raise RuntimeError(f"{self.name}: CTRL.FAST_NODES changes before a slot_open is seen admitted")
+            for index in unconfirmed:
+                value = model.ring[index]
+                if sm.get(value, 0, 4) == sm.DESC_SLOT_OPEN and not sm.get(value, *sm.F_OPEN_MODE_VALID):
+                    raise RuntimeError(f"{self.name}: a CTRL mode changes before a slot_open is seen admitted")
         model.set_fast_nodes(fast_nodes)
+        model.set_adaptive_list(adaptive_list)
 
     def read(self, address, value, mask=0xFFFFFFFF):
         self.step("read", hex_of(address, 12), hex_of(value & 0xFFFFFFFF, 32), hex_of(mask, 32))
@@ -282,6 +292,9 @@ class Case:
         self.read(REG_CNT_SHARED, counters["shared"])
         self.read(REG_CNT_LATE, counters["late"])
         self.read(REG_CNT_DROPPED, counters["dropped"])
+        # Only adaptive cases read the second-pass counter, so older cases stay as they were
+        if any(slot.adaptive_list for slot in self.model.slots):
+            self.read(REG_CNT_SECOND, counters["second"])
         drop_bits = sum(bit for bit, count in zip(ERR_STREAM_DROP, self.drops) if count)
         self.read(REG_ERR_CAUSE, drop_bits, ERR_STREAM_DROP[0] | ERR_STREAM_DROP[1])
 
@@ -353,9 +366,9 @@ def slot48_mix(rng):
 
 # Cases
 
-def dci_levels(name="dci_levels", seed=1, uci=((), ()), fast_nodes=True):
+def dci_levels(name="dci_levels", seed=1, uci=((), ()), fast_nodes=True, adaptive_list=False):
     """uci gives each slot's (A, E) jobs, placed one after each level's candidates."""
-    case = Case(name, seed, fast_nodes=fast_nodes)
+    case = Case(name, seed, fast_nodes=fast_nodes, adaptive_list=adaptive_list)
     regions = [(0, 128), (128, 64), (192, 16)]
     case.setup(regions)
     if any(uci):
@@ -897,37 +910,55 @@ GROUP_SLOT48_ET = 1
 GROUP_STANDARD_REPEAT = 2
 
 
-def modes_of(fast_nodes):
-    """A fast-mode target case runs its slot again with the mode cleared, for the comparison."""
-    return (True, False) if fast_nodes else (False,)
+def modes_of(fast_nodes, adaptive_list=False):
+    """(fast nodes, adaptive list) of each run of a target case, the mode under test first.
+
+    A fast-mode target case runs its slot again with the mode cleared, and an
+    adaptive fast one again in fast mode alone, for the comparison.
+    """
+    if adaptive_list:
+        return ((True, True), (True, False)) if fast_nodes else ((False, True),)
+    return ((True, False), (False, False)) if fast_nodes else ((False, False),)
 
 
-def level16(fast_nodes=True):
-    case = Case("level16" if fast_nodes else "level16_standard", 14, fast_nodes=fast_nodes)
+def mode_suffix(fast_nodes, adaptive_list=False):
+    return ("_adaptive" if adaptive_list else "") + ("" if fast_nodes else "_standard")
+
+
+def mode_label(fast_nodes, adaptive_list=False):
+    return ("adaptive-" if adaptive_list else "") + ("fast" if fast_nodes else "standard")
+
+
+def level16(fast_nodes=True, adaptive_list=False):
+    case = Case("level16" + mode_suffix(fast_nodes, adaptive_list), 14, fast_nodes=fast_nodes,
+                adaptive_list=adaptive_list)
     case.setup([(0, 16)])
     rnti = case.rnti()
     _, units = case.dci_units(140, rnti, 16)
-    for number, fast in zip((0x1010, 0x1011), modes_of(fast_nodes)):
-        if fast != case.fast_nodes:
-            case.set_mode(fast)
+    modes = modes_of(fast_nodes, adaptive_list)
+    for repeat, (number, mode) in enumerate(zip((0x1010, 0x1011), modes)):
+        if mode != (case.fast_nodes, case.adaptive_list):
+            case.set_mode(*mode)
         case.units(0, 0, number & 0xFF, units)
         indices = case.ring(sm.slot_open_desc(number, NEVER, 1), sm.dci_desc(1, 0, 0, 16, [140], [rnti]),
                             sm.slot_close_desc(number))
         case.publish(wait_admission=False)
         case.wait_record(indices[1])
-        if fast == fast_nodes:
+        if repeat == 0:
             case.step("level16", indices[1], 1500)
-        case.step("measure", indices[1], GROUP_FAST if fast else GROUP_STANDARD)
+        case.step("measure", indices[1], GROUP_FAST if repeat == 0 and fast_nodes else GROUP_STANDARD)
         case.wait_record(indices[-1])
-    if fast_nodes:
-        case.step("faster", GROUP_FAST, GROUP_STANDARD, "level16-record-cycles-fast-against-standard")
+    if len(modes) > 1:
+        case.step("faster", GROUP_FAST, GROUP_STANDARD,
+                  f"level16-record-cycles-{mode_label(*modes[0])}-against-{mode_label(*modes[1])}")
     case.finish()
     return case
 
 
-def slot48(seeds=1, early_term=False, noisy=0, fast_nodes=True):
-    name = ("slot48_et" if early_term else "slot48") + ("" if fast_nodes else "_standard")
-    case = Case(name, 15 + int(early_term), early_term=early_term, fast_nodes=fast_nodes)
+def slot48(seeds=1, early_term=False, noisy=0, fast_nodes=True, adaptive_list=False):
+    name = ("slot48_et" if early_term else "slot48") + mode_suffix(fast_nodes, adaptive_list)
+    case = Case(name, 15 + int(early_term), early_term=early_term, fast_nodes=fast_nodes,
+                adaptive_list=adaptive_list)
     case.setup([(0, 168)])
     case.knob("step_limit", 400000)
     group = GROUP_SLOT48_ET if early_term else GROUP_SLOT48
@@ -946,10 +977,11 @@ def slot48(seeds=1, early_term=False, noisy=0, fast_nodes=True):
             packets.append((region, unit, units))
             body.append(sm.dci_desc(position, region, unit, al, [A], [rnti]))
 
-        # The same slot in each mode, the standard one under its own slot number
-        for repeat, fast in enumerate(modes_of(fast_nodes)):
-            if fast != case.fast_nodes:
-                case.set_mode(fast)
+        # The same slot in each mode, the second under its own slot number
+        modes = modes_of(fast_nodes, adaptive_list)
+        for repeat, mode in enumerate(modes):
+            if mode != (case.fast_nodes, case.adaptive_list):
+                case.set_mode(*mode)
             number = 0x4800 + 0x80 * repeat + seed
             for region, unit, units in packets:
                 case.units(region, unit, number & 0xFF, units)
@@ -962,9 +994,14 @@ def slot48(seeds=1, early_term=False, noisy=0, fast_nodes=True):
         case.step("target", group, 12000, "slot48-early-termination-mean")
     else:
         case.step("target", group, 24000, "slot48-last-LLR-to-slot_done")
-    if fast_nodes:
-        label = "slot48-early-termination-mean" if early_term else "slot48-last-LLR-to-slot_done"
-        case.step("faster", group, group + GROUP_STANDARD_REPEAT, f"{label}-fast-against-standard")
+    label = "slot48-early-termination-mean" if early_term else "slot48-last-LLR-to-slot_done"
+    if adaptive_list and early_term and fast_nodes:
+        # Every noise decode takes both passes here, so the fast mode alone is
+        # measured beside it but need not be slower
+        case.step("target", group + GROUP_STANDARD_REPEAT, 12000, f"{label}-fast")
+    elif len(modes) > 1:
+        case.step("faster", group, group + GROUP_STANDARD_REPEAT,
+                  f"{label}-{mode_label(*modes[0])}-against-{mode_label(*modes[1])}")
     case.finish()
     return case
 
@@ -1172,9 +1209,9 @@ class Soak:
     depends on timing is kept out of the checks or given every allowed outcome.
     """
 
-    def __init__(self, seed, fast_nodes=True):
-        suffix = "" if fast_nodes else "_standard"
-        self.case = Case(f"soak_{seed}{suffix}", 7000 + seed, fast_nodes=fast_nodes)
+    def __init__(self, seed, fast_nodes=True, adaptive_list=False):
+        suffix = mode_suffix(fast_nodes, adaptive_list)
+        self.case = Case(f"soak_{seed}{suffix}", 7000 + seed, fast_nodes=fast_nodes, adaptive_list=adaptive_list)
         self.rng = self.case.rng
         self.number = 0x1000 * seed + 0x40
         self.payload_next = PAYLOAD_BASE + 0x4000
@@ -1771,8 +1808,8 @@ class Soak:
         self.close_epoch("end")
 
 
-def soak(seed, fast_nodes=True):
-    run = Soak(seed, fast_nodes)
+def soak(seed, fast_nodes=True, adaptive_list=False):
+    run = Soak(seed, fast_nodes, adaptive_list)
     endings = list(SOAK_ENDINGS)
     run.rng.shuffle(endings)
     flood_epoch = run.pick(0, len(endings))
@@ -1983,12 +2020,12 @@ def keep_status(case, indices, status):
         expect.alternatives = kept
 
 
-def expiry_job_case(name, seed, number, deadlines, fast_nodes=True, started_late=None):
+def expiry_job_case(name, seed, number, deadlines, fast_nodes=True, started_late=None, adaptive_list=False):
     # Each slot expires while level-16 decodes fill the engine, gather and
     # the job register, and the next slot reuses its region at once. A
     # deadline given with a count of finished decodes narrows the records to
     # ok for those and late for the rest.
-    case = Case(name, seed, fast_nodes=fast_nodes)
+    case = Case(name, seed, fast_nodes=fast_nodes, adaptive_list=adaptive_list)
     case.setup([(0, 96), (96, 96)])
     case.knob("step_limit", 100000)
     for deadline, finished in deadlines:
@@ -2844,6 +2881,456 @@ def fast_differ(fast_nodes=True):
     return case
 
 
+# Adaptive list decoding at the top level
+
+RETRY_NOISE = {1: (-1.0, 3.0), 2: (-3.0, 1.0), 4: (-5.0, 0.0), 8: (-7.0, -2.0), 16: (-9.0, -4.0)}
+
+
+def needs_second_pass(llrs, A, E, kind, rntis, fast_nodes):
+    outcome = decode(llrs, A, E, kind, rntis, fast=fast_nodes, adaptive=True)
+    return bool(outcome.ok_mask) and outcome.second_pass
+
+
+def second_pass_units(case, al, A, rntis, fast_nodes=True, kind=DCI, linked=False, tries=60):
+    """Units of a candidate whose first pass finds no path passing and whose second pass does.
+
+    The search sends the coded bits through noise drawn over a range of
+    Es/N0 and keeps the first batch member that the adaptive decode passes
+    at the full list only. A linked candidate gets two weaker copies.
+    """
+    if kind == PBCH:
+        A, E, al, rntis = sm.PBCH_A, sm.PBCH_E, sm.PBCH_UNITS, [0]
+        low, high = -10.0, -5.0
+    else:
+        E = sm.UNIT_LLRS * al
+        low, high = RETRY_NOISE[al]
+    if linked:
+        low, high = low - 3.0, high - 3.0
+    for _ in range(tries):
+        if kind == PBCH:
+            bits = encode_pbch(case.rng.integers(0, 2, A))
+        else:
+            bits = encode_dci(case.rng.integers(0, 2, A), rntis[0], E)
+        batch = []
+        for _ in range(16):
+            noise = float(case.rng.uniform(low, high))
+            copies = [case.coded_units(bits, al, noise) for _ in range(2 if linked else 1)]
+            batch.append(copies)
+        received = np.stack([sum(clamp_input(units.reshape(-1)[:E]) for units in copies)
+                             for copies in batch])
+        _, result = decode_batch(received, A, E, kind, rntis, fast=fast_nodes, adaptive=True)
+        for frame in np.flatnonzero(result["second_pass"] & (result["ok_mask"] != 0)):
+            if needs_second_pass(received[frame], A, E, kind, rntis, fast_nodes):
+                return batch[frame] if linked else batch[frame][0]
+    raise RuntimeError(f"{case.name}: no AL {al} A = {A} candidate needs the second pass")
+
+
+def adaptive_retry():
+    """Decodes whose first pass fails and whose second pass passes, with early termination off
+    and on: a level-16 candidate alone for its cycles, then a level-4 one shared by two
+    candidates, noise that fails both passes and a clean candidate beside them, and a
+    standard-mode retry in a slot whose descriptor sets the modes."""
+    case = Case("adaptive_retry", 91, adaptive_list=True)
+    case.setup([(0, 64), (64, 64)])
+    level16_rnti, level4_rnti, clean_rnti, noise_rnti, standard_rnti = (case.rnti() for _ in range(5))
+    level16_units = second_pass_units(case, 16, 140, [level16_rnti])
+    level4_units = second_pass_units(case, 4, 57, [level4_rnti])
+    standard_units = second_pass_units(case, 4, 57, [standard_rnti], fast_nodes=False)
+    clean_units = case.dci_units(39, clean_rnti, 2)[1]
+    noise_units = case.noise_units(2)
+
+    number = 0x0E80
+    case.units(0, 0, number & 0xFF, level16_units)
+    indices = case.ring(sm.slot_open_desc(number, NEVER, 1), sm.dci_desc(1, 0, 0, 16, [140], [level16_rnti]),
+                        sm.slot_close_desc(number))
+    case.publish(wait_admission=False)
+    case.wait_record(indices[1])
+    case.step("level16", indices[1], 1500)
+    case.wait_record(indices[-1])
+
+    for number, early_term, mode in ((0x0E81, False, None), (0x0E82, True, None), (0x0E83, True, (False, True))):
+        if early_term != case.early_term:
+            case.early_term = early_term
+            case.ctrl(CTRL_ENABLE | CTRL_EARLY_TERM)
+        tag = number & 0xFF
+        region = number % 2
+        case.units(region, 0, tag, level4_units)
+        case.units(region, 4, tag, noise_units)
+        case.units(region, 6, tag, clean_units)
+        case.units(region, 8, tag, standard_units)
+        descriptors = [sm.slot_open_desc(number, NEVER, 1 << region, mode=mode),
+                       sm.dci_desc(0x10, region, 0, 4, [57], [level4_rnti]),
+                       sm.dci_desc(0x11, region, 4, 2, [39], [noise_rnti]),
+                       sm.dci_desc(0x12, region, 0, 4, [57], [level4_rnti]),
+                       sm.dci_desc(0x13, region, 6, 2, [39], [clean_rnti]),
+                       sm.dci_desc(0x14, region, 8, 4, [57], [standard_rnti]),
+                       sm.slot_close_desc(number)]
+        indices = case.ring(*descriptors)
+        case.publish(wait_admission=False)
+        case.wait_record(indices[-1])
+        case.step("samestatus", indices[1], indices[3])
+        case.wait(16)
+    case.check_counters()
+    case.finish()
+    return case
+
+
+def adaptive_pbch():
+    """PBCH in adaptive fast mode: clean, one that needs the second pass, swamped, and a second
+    descriptor sharing the clean decode; then the same data in adaptive standard mode."""
+    case = Case("adaptive_pbch", 92, adaptive_list=True)
+    case.setup([(0, 64), (64, 40)])
+    pbch = {"clean": case.pbch_units()[1], "retry": second_pass_units(case, 8, 32, [0], kind=PBCH),
+            "swamped": case.pbch_units(-14.0)[1]}
+    places = {name: 8 * position for position, name in enumerate(pbch)}
+    rnti = case.rnti()
+    dci_units = case.dci_units(57, rnti, 4)[1]
+    for number, mode in ((0x0F80, None), (0x0F81, (False, True))):
+        tag = number & 0xFF
+        descriptors = [sm.slot_open_desc(number, NEVER, 0b11, mode=mode)]
+        for position, name in enumerate(pbch):
+            case.units(1, places[name], tag, pbch[name])
+            descriptors.append(sm.pbch_desc(0x10 + position, 1, places[name]))
+        case.units(0, 0, tag, dci_units)
+        descriptors.append(sm.dci_desc(0x20, 0, 0, 4, [57], [rnti]))
+        descriptors.append(sm.pbch_desc(0x1F, 1, places["clean"]))
+        descriptors.append(sm.slot_close_desc(number, tag=0x2F))
+        indices = case.ring(*descriptors)
+        case.publish(wait_admission=False)
+        case.wait_record(indices[-1])
+        case.wait(16)
+    case.check_counters()
+    case.finish()
+    return case
+
+
+def adaptive_rnti_pair():
+    """Identical candidates under 0xFFFF and 0xFFFE, and under two C-RNTIs that differ in bit 0,
+    share one adaptive decode: noiseless, noisy, and sent so that the first pass fails, with
+    each RNTI sent and listed first."""
+    case = Case("adaptive_rnti_pair", 93, adaptive_list=True)
+    case.setup([(0, 128)])
+    number = 0x0C90
+    tag = number & 0xFF
+    allocator = Allocator({0: 128})
+    descriptors = [sm.slot_open_desc(number, NEVER, 1)]
+    position = 0
+    for pair in ((0xFFFF, 0xFFFE), (0x4601, 0x4600)):
+        for first, second in (pair, pair[::-1]):
+            for sent in (first, second):
+                other = second if sent == first else first
+                for kind in ("clean", "noisy", "retry"):
+                    if kind == "retry":
+                        units = second_pass_units(case, 4, 57, [sent, other])
+                    else:
+                        units = case.dci_units(57, sent, 4, noise=None if kind == "clean" else -2.0)[1]
+                    region, unit = allocator.take(4)
+                    case.units(region, unit, tag, units)
+                    descriptors.append(sm.dci_desc(position, region, unit, 4, [57], [first]))
+                    descriptors.append(sm.dci_desc(position + 1, region, unit, 4, [57], [second]))
+                    position += 2
+    descriptors.append(sm.slot_close_desc(number))
+    indices = case.ring(*descriptors)
+    case.publish(wait_admission=False)
+    case.wait_record(indices[-1])
+    for index in range(1, len(indices) - 1, 2):
+        case.step("samestatus", indices[index], indices[index + 1])
+    case.check_counters()
+    case.finish()
+    return case
+
+
+def first_pass_crc_failures(case, al, A, rnti, count):
+    """Noise-only units whose first pass, at a list of two, loses both paths at the first CRC bit."""
+    E = sm.UNIT_LLRS * al
+    code = downlink_code(A, E)
+    leaf, stage, first, _ = first_crc_node(code, A)
+    found = []
+
+    class Watch(ListDecoder):
+        def apply_bit(self, position, bits, stop_leaf=None):
+            original = super().apply_bit(position, bits, stop_leaf)
+            if position == leaf:
+                self.dead = ~self.alive[:, :self.active, :].any(axis=(1, 2))
+                self.full = self.active == self.list_size
+            return original
+
+    for _ in range(50):
+        batch = [case.noise_units(al) for _ in range(32)]
+        e = np.stack([units.reshape(-1)[:E] for units in batch])
+        watch = Watch(code, A, DCI, [rnti], list_size=2, fast=True)
+        watch.run(recover_fixed(clamp_input(e), code))
+        for frame in np.flatnonzero(watch.dead & watch.full):
+            outcome = decode(e[frame], A, E, DCI, [rnti], et=True, fast=True, adaptive=True)
+            assert outcome.second_pass and outcome.first_pass.et_leaf in (leaf, first + (1 << stage) - 1)
+            found.append(batch[frame])
+            if len(found) == count:
+                return found
+    raise RuntimeError(f"{case.name}: too few first-pass CRC failures for A = {A}, AL {al}")
+
+
+def adaptive_crc_fail():
+    """First passes in which both paths fail at the first CRC bit, so the pass stops there and
+    the decode restarts at the full list, in a slot with early termination on and one with it
+    off; and a clean candidate beside them."""
+    case = Case("adaptive_crc_fail", 94, early_term=True, adaptive_list=True)
+    case.setup([(0, 64)])
+    sites = []
+    for al, A in CRC_FAIL_CODES:
+        rnti = case.rnti()
+        for units in first_pass_crc_failures(case, al, A, rnti, 2):
+            sites.append((al, A, rnti, units))
+    rnti = case.rnti()
+    sites.append((2, 39, rnti, case.dci_units(39, rnti, 2)[1]))
+    for number, early_term in ((0x0D90, True), (0x0D91, False)):
+        if early_term != case.early_term:
+            case.early_term = early_term
+            case.ctrl(CTRL_ENABLE)
+        tag = number & 0xFF
+        allocator = Allocator({0: 64})
+        descriptors = [sm.slot_open_desc(number, NEVER, 1)]
+        for position, (al, A, rnti, units) in enumerate(sites):
+            region, unit = allocator.take(al)
+            case.units(region, unit, tag, units)
+            descriptors.append(sm.dci_desc(position, region, unit, al, [A], [rnti]))
+        descriptors.append(sm.slot_close_desc(number))
+        indices = case.ring(*descriptors)
+        case.publish(wait_admission=False)
+        case.wait_record(indices[-1])
+        case.wait(16)
+    case.check_counters()
+    case.finish()
+    return case
+
+
+def pinned_units(case, al, A, rnti, flip=0.0):
+    """Two copies of a candidate at LLR 31, which the link sums to 62 and repetition pins at 127,
+    with a share of the signs flipped in each copy."""
+    E = sm.UNIT_LLRS * al
+    bits = encode_dci(case.rng.integers(0, 2, A), rnti, E)
+    copies = []
+    for _ in range(2):
+        units = case.coded_units(bits, al, magnitude=np.full(E, 31))
+        copies.append(np.where(case.rng.random(units.shape) < flip, -units, units))
+    return copies
+
+
+def adaptive_saturate():
+    """Linked level-16 candidates with LLRs pinned at +-127 by the link sum and repetition, clean
+    and with flipped signs that the first pass cannot resolve, and linked level-4 repetition
+    candidates, weak and needing the second pass; in adaptive fast and adaptive standard mode."""
+    case = Case("adaptive_saturate", 96, adaptive_list=True)
+    case.setup([(0, 96), (96, 96)])
+    sites = []
+    rnti = case.rnti()
+    sites.append((16, 20, rnti, pinned_units(case, 16, 20, rnti)))
+    rnti = case.rnti()
+    for _ in range(200):
+        copies = pinned_units(case, 16, 20, rnti, flip=float(case.rng.uniform(0.3, 0.45)))
+        received = sum(clamp_input(units.reshape(-1)[:1728]) for units in copies)
+        if needs_second_pass(received, 20, 1728, DCI, [rnti], True):
+            sites.append((16, 20, rnti, copies))
+            break
+    else:
+        raise RuntimeError(f"{case.name}: no pinned candidate needs the second pass")
+    rnti = case.rnti()
+    payload = case.rng.integers(0, 2, 57)
+    bits = encode_dci(payload, rnti, 432)
+    sites.append((4, 57, rnti, [case.coded_units(bits, 4, noise=-4.0) for _ in range(2)]))
+    rnti = case.rnti()
+    sites.append((4, 57, rnti, second_pass_units(case, 4, 57, [rnti], linked=True)))
+    for number, mode in ((0x0A90, None), (0x0A91, (False, True))):
+        tag = number & 0xFF
+        region = number % 2
+        allocator = Allocator({region: 96})
+        descriptors = [sm.slot_open_desc(number, NEVER, 1 << region, mode=mode)]
+        for position, (al, A, rnti, (own, partner)) in enumerate(sites):
+            place = allocator.take(al)
+            link = allocator.take(al)
+            case.units(*place, tag, own)
+            case.units(*link, tag, partner)
+            descriptors.append(sm.dci_desc(position, *place, al, [A], [rnti], link=link))
+        descriptors.append(sm.slot_close_desc(number))
+        indices = case.ring(*descriptors)
+        case.publish(wait_admission=False)
+        case.wait_record(indices[-1])
+        case.wait(16)
+    case.check_counters()
+    case.finish()
+    return case
+
+
+def adaptive_expiry_passes():
+    """Expiry with two decodes in different passes, and in the restart cycle.
+
+    X and Y share a level-2 decode whose first pass fails, and Z has a clean
+    level-8 decode of its own that starts next and passes in its first pass.
+    The calibration slot gives the cycles from the ring write to the moment
+    the second-pass counter steps, which is the restart of the X and Y
+    decode, while Z's first pass runs in the other frame. Every slot repeats
+    the same data, so the deadline of each later slot is set from that
+    moment: coarse steps before it, cycle by cycle across it and coarse
+    steps through the second pass. Up to just after the restart X and Y must
+    be late, because their second pass still has all its work ahead. The
+    expiry counts from the slot_open admission, a few tens of cycles after
+    the ring write, so the cycle-by-cycle steps start 60 cycles early.
+    """
+    case = Case("adaptive_expiry_passes", 97, adaptive_list=True)
+    case.setup([(0, 16), (16, 16)])
+    case.knob("step_limit", 100000)
+    shared, own = case.rnti(), case.rnti()
+    shared_units = second_pass_units(case, 2, 39, [shared])
+    own_units = case.dci_units(57, own, 8)[1]
+
+    def slot(number, region, offset=None, status=None):
+        tag = number & 0xFF
+        case.units(region, 0, tag, shared_units)
+        case.units(region, 2, tag, own_units)
+        deadline = NEVER if offset is None else 5000
+        descriptors = [sm.slot_open_desc(number, deadline, 1 << region),
+                       sm.dci_desc(1, region, 0, 2, [39], [shared]),
+                       sm.dci_desc(2, region, 0, 2, [39], [shared]),
+                       sm.dci_desc(3, region, 2, 8, [57], [own]),
+                       sm.slot_close_desc(number)]
+        indices = case.ring(*descriptors)
+        if offset is not None:
+            case.steps = [line for line in case.steps if not line.startswith(f"desc {indices[0]} ")]
+            case.step("descd", case.entry(indices[0]), offset, hex_of(descriptors[0], 256))
+        case.publish(wait_admission=False)
+        if offset is None:
+            case.step("calibreg", hex_of(REG_CNT_SECOND, 12), hex_of(1, 32), hex_of(0xFFFFFFFF, 32))
+        case.wait_record(indices[-1])
+        case.step("samestatus", indices[1], indices[2])
+        if status is not None:
+            keep_status(case, indices[1:3], status)
+        case.wait(16)
+        return indices
+
+    slot(0x0390, 0)
+    sweep = [(offset, sm.LATE) for offset in range(-300, -60, 40)]
+    sweep += [(offset, sm.LATE) for offset in range(-60, 21)]
+    sweep += [(offset, None) for offset in range(40, 600, 40)]
+    number = 0x0390
+    for offset, status in sweep:
+        number += 1
+        slot(number, number % 2, offset, status)
+    case.step("cntlate")
+    case.finish()
+    return case
+
+
+def adaptive_expiry_buffers():
+    # Four clean level-16 decodes per slot in adaptive fast mode: two
+    # frames in first passes while the third decode waits full in the
+    # third buffer, then expiry at deadlines swept across that window. Each
+    # next slot reuses the region and must decode, so a buffer that the
+    # expiry did not release shows there.
+    deadlines = [(deadline, None) for deadline in range(300, 1200, 60)]
+    return expiry_job_case("adaptive_expiry_buffers", 98, 0x0290, deadlines, adaptive_list=True)
+
+
+def adaptive_modes():
+    """Slot modes from the slot_open descriptor against the CTRL bits, in both orders, with two
+    slots open and a third slot_open waiting in the ring while CTRL changes. Each slot holds a
+    candidate that needs the second pass, a shared pair, a clean one and noise, so that every
+    record's mode fields and list size tell the modes apart."""
+    case = Case("adaptive_modes", 99, fast_nodes=True, adaptive_list=False)
+    case.setup([(0, 24), (24, 24), (48, 24), (72, 24)])
+    retry_rnti, pair_rnti, clean_rnti, noise_rnti = (case.rnti() for _ in range(4))
+    content = [(4, 57, retry_rnti, second_pass_units(case, 4, 57, [retry_rnti])),
+               (2, 39, pair_rnti, case.dci_units(39, pair_rnti, 2)[1]),
+               (1, 20, clean_rnti, case.dci_units(20, clean_rnti, 1)[1]),
+               (2, 39, noise_rnti, case.noise_units(2))]
+
+    def slot_descriptors(number, region, mode):
+        tag = number & 0xFF
+        unit = 0
+        descriptors = [sm.slot_open_desc(number, NEVER, 1 << region, mode=mode)]
+        for position, (al, A, rnti, units) in enumerate(content):
+            case.units(region, unit, tag, units)
+            descriptors.append(sm.dci_desc(0x10 + position, region, unit, al, [A], [rnti]))
+            if position == 1:
+                descriptors.append(sm.dci_desc(0x1F, region, unit, al, [A], [rnti]))
+            unit += al
+        descriptors.append(sm.slot_close_desc(number, tag=0x2F))
+        return descriptors
+
+    # Descriptor adaptive against CTRL fast alone, then the other way round.
+    # The third slot_open of each round waits for a slot context while CTRL
+    # changes, and keeps its descriptor's modes.
+    for round_number, (ctrl_before, descriptor_mode, ctrl_after) in enumerate((
+            ((True, False), (True, True), (False, True)),
+            ((True, True), (False, False), (True, False)))):
+        base = 0x0500 + 0x10 * round_number
+        case.set_mode(*ctrl_before)
+        first = case.ring(*slot_descriptors(base, 0, descriptor_mode))
+        second = case.ring(*slot_descriptors(base + 1, 1, None))
+        waiting = case.ring(*slot_descriptors(base + 2, 2, descriptor_mode))
+        case.publish(wait_admission=False)
+        # The reader stops at the third slot_open while the first slot decodes
+        case.step("waitcons", case.entry(waiting[0]))
+        case.confirmed_cons = waiting[0]
+        case.set_mode(*ctrl_after)
+        case.wait_record(first[-1])
+        case.wait_record(second[-1])
+        case.wait_record(waiting[-1])
+        last = case.ring(*slot_descriptors(base + 3, 3, None))
+        case.publish(wait_admission=False)
+        case.wait_record(last[-1])
+        case.wait(16)
+    case.check_counters()
+    case.finish()
+    for slot in case.model.slots:
+        case.notes.append(f"slot {slot.number:#x}: fast {int(slot.fast_nodes)} adaptive {int(slot.adaptive_list)}")
+    return case
+
+
+def adaptive_resets():
+    """Soft reset and then hard reset while a level-16 decode runs its second pass, which the
+    second-pass counter shows at the APB port. The block must keep or reset its configuration
+    as specified, and the next slot, with another second pass, must decode."""
+    case = Case("adaptive_resets", 95, adaptive_list=True)
+    case.setup([(0, 64)])
+    case.knob("step_limit", 100000)
+    rnti, clean_rnti = case.rnti(), case.rnti()
+    retry_units = second_pass_units(case, 16, 140, [rnti])
+    clean_units = case.dci_units(57, clean_rnti, 4)[1]
+
+    def slot(number):
+        tag = number & 0xFF
+        case.units(0, 0, tag, retry_units)
+        case.units(0, 16, tag, clean_units)
+        indices = case.ring(sm.slot_open_desc(number, NEVER, 1), sm.dci_desc(1, 0, 0, 16, [140], [rnti]),
+                            sm.dci_desc(2, 0, 16, 4, [57], [clean_rnti]), sm.slot_close_desc(number))
+        case.publish(wait_admission=False)
+        return indices
+
+    slot(0x0700)
+    case.step("waitreg", hex_of(REG_CNT_SECOND, 12), hex_of(1, 32), hex_of(0xFFFFFFFF, 32))
+    case.wait(100)
+    case.soft_reset()
+    case.read(REG_CTRL, CTRL_ENABLE | CTRL_FAST_NODES | CTRL_ADAPTIVE_LIST)
+    for address in (REG_JOB_PROD, REG_JOB_CONS, REG_CNT_DECODES, REG_CNT_SECOND):
+        case.read(address, 0)
+    indices = slot(0x0701)
+    case.wait_record(indices[-1])
+    case.check_counters()
+
+    indices = slot(0x0702)
+    case.step("waitreg", hex_of(REG_CNT_SECOND, 12), hex_of(2, 32), hex_of(0xFFFFFFFF, 32))
+    case.wait(100)
+    case.hard_reset(4)
+    # First access in the cycle after reset ends, with the modes back at their reset values
+    case.read(REG_CTRL, CTRL_FAST_NODES)
+    case.read(REG_CNT_SECOND, 0)
+    case.setup([(0, 64)])
+    indices = slot(0x0703)
+    case.wait_record(indices[-1])
+    case.check_counters()
+    case.finish()
+    return case
+
+
 CASES = {
     "dci_levels": dci_levels,
     "dci_levels_uci": lambda: dci_levels("dci_levels_uci", 24, uci=(
@@ -2881,6 +3368,12 @@ CASES = {
     "level16_standard": lambda: level16(fast_nodes=False),
     "slot48_standard": lambda: slot48(fast_nodes=False),
     "slot48_et_standard": lambda: slot48(seeds=10, early_term=True, noisy=46, fast_nodes=False),
+    "level16_adaptive": lambda: level16(adaptive_list=True),
+    "slot48_adaptive": lambda: slot48(adaptive_list=True),
+    "slot48_et_adaptive": lambda: slot48(seeds=10, early_term=True, noisy=46, adaptive_list=True),
+    "level16_adaptive_standard": lambda: level16(fast_nodes=False, adaptive_list=True),
+    "dci_levels_adaptive_standard": lambda: dci_levels("dci_levels_adaptive_standard", fast_nodes=False,
+                                                       adaptive_list=True),
     "soak_1_standard": lambda: soak(1, fast_nodes=False),
     "review_expiry_job_standard": lambda: review_expiry_job(fast_nodes=False),
     "review_expiry_outcome_standard": lambda: review_expiry_outcome(fast_nodes=False),
@@ -2896,6 +3389,16 @@ CASES = {
     "fast_crc_fail": fast_crc_fail,
     "fast_differ": fast_differ,
     "fast_differ_standard": lambda: fast_differ(fast_nodes=False),
+    "adaptive_retry": adaptive_retry,
+    "adaptive_pbch": adaptive_pbch,
+    "adaptive_rnti_pair": adaptive_rnti_pair,
+    "adaptive_crc_fail": adaptive_crc_fail,
+    "adaptive_saturate": adaptive_saturate,
+    "adaptive_expiry_passes": adaptive_expiry_passes,
+    "adaptive_expiry_buffers": adaptive_expiry_buffers,
+    "adaptive_modes": adaptive_modes,
+    "adaptive_resets": adaptive_resets,
+    "soak_1_adaptive": lambda: soak(1, adaptive_list=True),
 }
 
 

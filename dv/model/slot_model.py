@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .decoder import MAX_RNTI_SLOTS, clamp_input, decode
+from .decoder import LIST_SIZE, MAX_RNTI_SLOTS, clamp_input, decode
 from .polar import DCI, PBCH, encode_uci
 
 # Descriptor and record kinds
@@ -91,16 +91,28 @@ F_CYCLES = (88, 24)
 F_PAYLOAD = (112, 144)
 F_COUNTS = (64, 32)
 F_MODE = (82, 1)
+F_ADAPTIVE = (83, 1)
+F_LIST = (84, 4)
 F_DONE_MODE = (48, 1)
+F_DONE_ADAPTIVE = (49, 1)
+F_OPEN_MODE_VALID = (72, 1)
+F_OPEN_FAST = (73, 1)
+F_OPEN_ADAPTIVE = (74, 1)
 ALL_BITS = (1 << 256) - 1
 
 
-def slot_open_desc(slot, deadline, region_mask, tag=0):
+def slot_open_desc(slot, deadline, region_mask, tag=0, mode=None):
+    """mode is (fast_nodes, adaptive_list) with mode-valid set, or None for the CTRL bits."""
     value = put(0, 0, 4, DESC_SLOT_OPEN)
     value = put(value, 8, 8, tag)
     value = put(value, 16, 16, slot)
     value = put(value, 32, 32, deadline)
-    return put(value, 64, 8, region_mask)
+    value = put(value, 64, 8, region_mask)
+    if mode is not None:
+        value = put(value, *F_OPEN_MODE_VALID, 1)
+        value = put(value, *F_OPEN_FAST, int(mode[0]))
+        value = put(value, *F_OPEN_ADAPTIVE, int(mode[1]))
+    return value
 
 
 def slot_close_desc(slot, tag=0):
@@ -222,6 +234,7 @@ class Slot:
     done: bool = False
     race: bool = False
     fast_nodes: bool = False
+    adaptive_list: bool = False
 
 
 class SlotModel:
@@ -233,12 +246,14 @@ class SlotModel:
     allows.
     """
 
-    def __init__(self, early_term=False, deadline_never=DEADLINE_NEVER, fast_nodes=True):
+    def __init__(self, early_term=False, deadline_never=DEADLINE_NEVER, fast_nodes=True,
+                 adaptive_list=False):
         self.deadline_never = deadline_never
         self.ring_size = 1 << 16
         self.regions = [(0, 0)] * REGIONS
         self.early_term = early_term
         self.fast_nodes = fast_nodes
+        self.adaptive_list = adaptive_list
         self.units = {}
         self.ring = {}
         self.memory = {}
@@ -255,7 +270,7 @@ class SlotModel:
         self.uci_jobs = []
         self.expects = {}
         self.completion = []
-        self.counters = {"decodes": 0, "shared": 0, "late": 0, "dropped": 0}
+        self.counters = {"decodes": 0, "shared": 0, "late": 0, "dropped": 0, "second": 0}
         self.blocked = None
 
     # Configuration
@@ -271,6 +286,10 @@ class SlotModel:
     def set_fast_nodes(self, on):
         """CTRL.FAST_NODES, which a slot takes at its slot_open admission."""
         self.fast_nodes = bool(on)
+
+    def set_adaptive_list(self, on):
+        """CTRL.ADAPTIVE_LIST, taken like CTRL.FAST_NODES."""
+        self.adaptive_list = bool(on)
 
     def buffer_unit(self, region, unit):
         return self.regions[region][0] + unit
@@ -405,7 +424,13 @@ class SlotModel:
         slot = Slot(number=get(value, 16, 16), tag=get(value, 16, 8), mask=get(value, 64, 8),
                     deadline=get(value, 32, 32), open_index=index)
         slot.race = DEADLINE_AT_ONCE < slot.deadline < self.deadline_never
-        slot.fast_nodes = self.fast_nodes
+        # The descriptor's mode bits when mode-valid is set, else the CTRL bits now
+        if get(value, *F_OPEN_MODE_VALID):
+            slot.fast_nodes = bool(get(value, *F_OPEN_FAST))
+            slot.adaptive_list = bool(get(value, *F_OPEN_ADAPTIVE))
+        else:
+            slot.fast_nodes = self.fast_nodes
+            slot.adaptive_list = self.adaptive_list
         for region in range(REGIONS):
             if slot.mask >> region & 1:
                 base, count = self.regions[region]
@@ -561,11 +586,12 @@ class SlotModel:
                 continue
             item.dispatched = True
             item.llrs = self.received(item)
-            item.outcome = decode(item.llrs, item.A, item.E, item.kind, item.rntis,
-                                  et=self.early_term, fast=item.slot.fast_nodes)
+            item.outcome = decode(item.llrs, item.A, item.E, item.kind, item.rntis, et=self.early_term,
+                                  fast=item.slot.fast_nodes, adaptive=item.slot.adaptive_list)
             if not item.outcome.error:
                 self.counters["decodes"] += 1
                 item.started = True
+                self.counters["second"] += int(item.outcome.second_pass)
             progress = True
         for candidate in self.candidates:
             if candidate.record is None and candidate.decodes and \
@@ -605,6 +631,10 @@ class SlotModel:
         value = put(value, 32, 16, candidate.ring_index % self.ring_size)
         if candidate.slot and candidate.slot.fast_nodes:
             value = put(value, *F_MODE, 1)
+        if candidate.slot and candidate.slot.adaptive_list:
+            value = put(value, *F_ADAPTIVE, 1)
+        # The list size of the pass that decided an ok, else the full list
+        value = put(value, *F_LIST, item.outcome.list_size if status == OK else LIST_SIZE)
         if status == OK:
             value = put(value, 48, 16, rnti)
             value = put(value, 64, 8, item.A)
@@ -658,6 +688,7 @@ class SlotModel:
 
     def error_record(self, index, tag, slot, fields=None):
         value = put(put(put(put(0, 0, 4, REC_RESULT), 4, 4, ERROR), 8, 8, tag), 32, 16, index % self.ring_size)
+        value = put(value, *F_LIST, LIST_SIZE)
         mask = ALL_BITS
         if fields is None:
             # A descriptor of unknown kind has no RNTI or size to report
@@ -685,9 +716,11 @@ class SlotModel:
             value = put(value, 16, 16, slot.number)
             value = put(value, 32, 16, slot.close_index % self.ring_size)
             value = put(value, *F_DONE_MODE, int(slot.fast_nodes))
+            value = put(value, *F_DONE_ADAPTIVE, int(slot.adaptive_list))
             for status, count in enumerate(counts):
                 value = put(value, 64 + 8 * status, 8, count)
-            mask = field_mask(F_KIND, F_STATUS, F_TAG, F_SLOT, F_RING_INDEX, F_DONE_MODE)
+            mask = field_mask(F_KIND, F_STATUS, F_TAG, F_SLOT, F_RING_INDEX, F_DONE_MODE,
+                              F_DONE_ADAPTIVE)
             if not slot.race:
                 mask |= field_mask(F_COUNTS)
             expect = Expect(ring_index=slot.close_index, kind=REC_SLOT_DONE,
@@ -726,5 +759,5 @@ class SlotModel:
         """Clears the job state and keeps regions and the CTRL modes."""
         kept = self.regions, self.ring_size, self.memory, self.payload_errors
         self.__init__(early_term=self.early_term, deadline_never=self.deadline_never,
-                      fast_nodes=self.fast_nodes)
+                      fast_nodes=self.fast_nodes, adaptive_list=self.adaptive_list)
         self.regions, self.ring_size, self.memory, self.payload_errors = kept

@@ -5,7 +5,8 @@ import pytest
 
 from dv.model import slot_model as sm
 from dv.model.channel import llr_from_bits
-from dv.model.polar import encode_dci, encode_pbch
+from dv.model.decoder import decode
+from dv.model.polar import DCI, encode_dci, encode_pbch
 
 RNTI = 0x4601
 
@@ -80,7 +81,7 @@ def test_identical_candidates_share_one_decode(rng):
                 sm.slot_close_desc(5)])
     assert len(model.decodes) == 1
     assert model.decodes[0].rntis == [0xFFFF, 0xFFFE]
-    assert model.counters == {"decodes": 1, "shared": 1, "late": 0, "dropped": 0}
+    assert model.counters == {"decodes": 1, "shared": 1, "late": 0, "dropped": 0, "second": 0}
     assert field(record(model, 1)[0], sm.F_STATUS) == sm.OK
     assert field(record(model, 2)[0], sm.F_STATUS) == sm.NODCI
 
@@ -131,7 +132,7 @@ def test_nodci_names_first_rnti_and_size(rng):
     value, mask = record(model, 1)
     assert field(value, sm.F_STATUS) == sm.NODCI
     assert field(value, sm.F_RNTI) == 0x1111 and field(value, sm.F_A) == 40
-    assert value >> 72 == 0 and mask & sm.field_mask(sm.F_METRIC)
+    assert value >> 72 == sm.LIST_SIZE << 12 and mask & sm.field_mask(sm.F_METRIC)
 
 
 @pytest.mark.parametrize("E, al, sizes", [(0, 1, [100]), (90, 1, [70]), (0, 3, [39]),
@@ -394,8 +395,85 @@ def test_soft_reset_keeps_regions():
                                   "level16_standard", "fast_rnti_pair", "fast_crc_fail", "fast_pbch",
                                   "review_expiry_job_fast", "review_expiry_outcome_fast",
                                   "fast_differ", "fast_differ_standard", "hard_reset_at_record",
-                                  "stall_hard_reset"])
+                                  "stall_hard_reset", "level16_adaptive", "level16_adaptive_standard",
+                                  "adaptive_retry", "adaptive_pbch", "adaptive_rnti_pair",
+                                  "adaptive_crc_fail", "adaptive_saturate", "adaptive_modes",
+                                  "adaptive_resets"])
 def test_committed_top_cases_are_current(name):
     from dv.model import gen_top_cases
     committed = (gen_top_cases.OUT_DIR / f"{name}.txt").read_text()
     assert gen_top_cases.CASES[name]().text() == committed
+
+
+def adaptive_slot(model, mode=None):
+    """A slot with a clean level-4 candidate, one that fails at a list of two and passes at eight,
+    and noise, each under its own RNTI."""
+    rng = np.random.default_rng(11)
+    clean = rng.integers(0, 2, 57)
+    load(model, 0, 0, 3, unit_llrs(encode_dci(clean, RNTI, 432), 4, rng))
+    for _ in range(400):
+        bits = encode_dci(rng.integers(0, 2, 57), RNTI + 1, 432)
+        llrs = np.clip(np.rint(llr_from_bits(bits, 6) + rng.normal(0, 9, 432)), -31, 31).astype(np.int64)
+        outcome = decode(llrs, 57, 432, DCI, [RNTI + 1], fast=True, adaptive=True)
+        if outcome.second_pass and outcome.ok_mask:
+            break
+    else:
+        raise AssertionError("no candidate needs the second pass")
+    load(model, 0, 4, 3, llrs.reshape(4, sm.UNIT_LLRS))
+    load(model, 0, 8, 3, rng.integers(-31, 32, (2, sm.UNIT_LLRS)))
+    run(model, [sm.slot_open_desc(3, sm.DEADLINE_NEVER, 1, mode=mode),
+                sm.dci_desc(1, 0, 0, 4, [57], [RNTI]),
+                sm.dci_desc(2, 0, 4, 4, [57], [RNTI + 1]),
+                sm.dci_desc(3, 0, 8, 2, [39], [RNTI + 2]),
+                sm.slot_close_desc(3)])
+
+
+def test_adaptive_records_carry_the_deciding_list_size():
+    model = fresh()
+    model.set_fast_nodes(True)
+    model.set_adaptive_list(True)
+    adaptive_slot(model)
+    statuses = [field(record(model, index)[0], sm.F_STATUS) for index in (1, 2, 3)]
+    sizes = [field(record(model, index)[0], sm.F_LIST) for index in (1, 2, 3)]
+    assert statuses == [sm.OK, sm.OK, sm.NODCI] and sizes == [2, 8, 8]
+    for index in (1, 2, 3):
+        value, mask = record(model, index)
+        assert field(value, sm.F_ADAPTIVE) == 1 and field(mask, sm.F_ADAPTIVE) == 1
+        assert field(mask, sm.F_LIST) == 0xF
+    value, mask = record(model, 4)
+    assert field(value, sm.F_DONE_ADAPTIVE) == 1 and field(mask, sm.F_DONE_ADAPTIVE) == 1
+    assert model.counters["second"] == 2 and model.counters["decodes"] == 3
+
+
+def test_list_size_is_eight_outside_the_mode():
+    model = fresh()
+    model.set_fast_nodes(True)
+    adaptive_slot(model)
+    for index in (1, 2, 3):
+        value, _ = record(model, index)
+        assert field(value, sm.F_LIST) == 8 and field(value, sm.F_ADAPTIVE) == 0
+    assert field(record(model, 4)[0], sm.F_DONE_ADAPTIVE) == 0
+    assert model.counters["second"] == 0
+
+
+def test_descriptor_modes_override_ctrl():
+    model = fresh()
+    model.set_fast_nodes(True)
+    model.set_adaptive_list(False)
+    adaptive_slot(model, mode=(False, True))
+    assert (model.slots[0].fast_nodes, model.slots[0].adaptive_list) == (False, True)
+    assert field(record(model, 1)[0], sm.F_MODE) == 0 and field(record(model, 1)[0], sm.F_ADAPTIVE) == 1
+
+
+def test_error_late_and_slotless_records_carry_list_eight():
+    model = fresh()
+    model.set_adaptive_list(True)
+    run(model, [sm.dci_desc(1, 0, 0, 1, [20], [RNTI]),
+                sm.slot_open_desc(4, 0, 1), sm.dci_desc(2, 0, 0, 1, [20], [RNTI]),
+                sm.dci_desc(3, 0, 0, 3, [20], [RNTI]), sm.slot_close_desc(4)])
+    assert field(record(model, 0)[0], sm.F_ADAPTIVE) == 0
+    for index, statuses in ((0, {sm.ERROR}), (2, {sm.LATE}), (3, {sm.ERROR, sm.LATE})):
+        for value, mask in model.expects[index].alternatives:
+            assert field(value, sm.F_STATUS) in statuses and field(value, sm.F_LIST) == 8
+            assert field(mask, sm.F_LIST) == 0xF
+    assert field(record(model, 2)[0], sm.F_ADAPTIVE) == 1
