@@ -796,6 +796,28 @@ module tb_top;
           if (seen_record.exists(index)) calibration = seen_cycle[index] - prod_cycle;
           $display("calibration: record %0d came %0d cycles after the ring was written", index, calibration);
         end
+        "calibreg": begin
+          logic [11:0] address;
+          logic [31:0] value, mask, data;
+          logic error;
+          longint stop_at;
+          address = 12'(read_hex());
+          value = 32'(read_hex());
+          mask = 32'(read_hex());
+          stop_at = cycle + step_limit;
+
+          // Back-to-back reads, so the figure is within one APB access of the change
+          do apb_read(address, data, error);
+          while ((data & mask) !== (value & mask) && cycle < stop_at);
+          if ((data & mask) !== (value & mask)) begin
+            fail($sformatf("register %h stays at %h, waited for %h under mask %h, no calibration",
+                           address, data, value, mask));
+          end else begin
+            calibration = cycle - prod_cycle;
+            $display("calibration: register %h reached %h %0d cycles after the ring was written",
+                     address, value, calibration);
+          end
+        end
         "waitpkt": begin
           longint stop_at;
           stop_at = cycle + step_limit;
@@ -1012,8 +1034,8 @@ module tb_top;
           limit = read_int();
           if (seen_record.exists(index)) begin
             figure = int'(seen_record[index][111:88]);
-            $display("level16 dispatch-to-record = %0d cycles (record cycles field; ring write to record %0d cycles)",
-                     figure, seen_cycle[index] - prod_cycle);
+            $display("level16 dispatch-to-record = %0d cycles (record cycles field, list size %0d; ring write to record %0d cycles)",
+                     figure, seen_record[index][87:84], seen_cycle[index] - prod_cycle);
             if (figure > limit || figure == 0)
               fail($sformatf("level-16 candidate took %0d cycles, target %0d", figure, limit));
           end else begin
