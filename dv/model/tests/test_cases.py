@@ -90,3 +90,65 @@ def test_fast_coverage():
     assert any(r["winner"] > 0 and r["metric"] > 0 for c, r in cases if c["fast"])
     for other in ("noiseless", "noisy", "corner", "chain"):
         assert not any(c["fast"] for c, _ in read_set(OUT_DIR / f"{other}.txt"))
+
+
+# Top-level adaptive cases
+
+def top_records(name):
+    """Expected records of a top-level case file as {index: [alternative values]}, and its register reads."""
+    from dv.model.gen_top_cases import OUT_DIR as TOP_DIR
+    lines = (TOP_DIR / f"{name}.txt").read_text().splitlines()
+    records, reads = {}, []
+    position = 0
+    while position < len(lines):
+        fields = lines[position].split()
+        if fields and fields[0] == "expect":
+            count = int(fields[4])
+            records[int(fields[1])] = [int(lines[position + 1 + k].split()[0], 16) for k in range(count)]
+            position += count
+        elif fields and fields[0] == "read":
+            reads.append((int(fields[1], 16), int(fields[2], 16)))
+        position += 1
+    return records, reads
+
+
+def result_fields(value):
+    return {"kind": value & 0xF, "status": (value >> 4) & 0xF, "slot": (value >> 16) & 0xFFFF,
+            "fast": (value >> 82) & 1, "adaptive": (value >> 83) & 1, "list": (value >> 84) & 0xF,
+            "done_fast": (value >> 48) & 1, "done_adaptive": (value >> 49) & 1}
+
+
+def test_adaptive_cases_reach_both_passes():
+    for name in ("adaptive_retry", "adaptive_pbch", "adaptive_rnti_pair", "adaptive_saturate"):
+        records, reads = top_records(name)
+        results = [result_fields(values[0]) for values in records.values() if values[0] & 0xF == 1]
+        sizes = {(r["slot"], r["list"]) for r in results if r["status"] == 0}
+        slots = {slot for slot, size in sizes if size == 2} & {slot for slot, size in sizes if size == 8}
+        assert slots, name
+        assert all(r["adaptive"] for r in results), name
+        assert all(r["list"] == 8 for r in results if r["status"] != 0), name
+        assert any(address == 0x110 and value > 0 for address, value in reads), name
+
+
+def test_adaptive_level16_target_cases():
+    records, _ = top_records("level16_adaptive")
+    first, second = (result_fields(records[index][0]) for index in (1, 4))
+    assert (first["adaptive"], first["list"], first["status"]) == (1, 2, 0)
+    assert (second["adaptive"], second["list"]) == (0, 8)
+    records, _ = top_records("adaptive_retry")
+    level16 = result_fields(records[1][0])
+    assert (level16["status"], level16["list"]) == (0, 8)
+
+
+def test_adaptive_modes_case_has_all_four_modes():
+    records, _ = top_records("adaptive_modes")
+    modes = {(f["done_fast"], f["done_adaptive"]) for f in map(result_fields, (v[0] for v in records.values()))
+             if f["kind"] == 2}
+    assert modes == {(0, 0), (0, 1), (1, 0), (1, 1)}
+
+
+def test_adaptive_crc_fail_case_fails_both_passes():
+    records, reads = top_records("adaptive_crc_fail")
+    results = [result_fields(values[0]) for values in records.values() if values[0] & 0xF == 1]
+    assert sum(r["status"] == 1 and r["list"] == 8 for r in results) == 16
+    assert (0x110, 16) in reads
