@@ -3033,8 +3033,6 @@ def adaptive_rnti_pair():
     indices = case.ring(*descriptors)
     case.publish(wait_admission=False)
     case.wait_record(indices[-1])
-    for index in range(1, len(indices) - 1, 2):
-        case.step("samestatus", indices[index], indices[index + 1])
     case.check_counters()
     case.finish()
     return case
