@@ -1487,3 +1487,155 @@ hit them:
   rounds each)
 
 The sweep tests and the reset tests pass.
+
+Top level in adaptive mode
+--------------------------
+
+``CTRL.ADAPTIVE_LIST`` is clear at reset, and a case built with
+``adaptive_list=True`` sets it in its first enabling write. Some slots take
+their modes from the ``slot_open`` descriptor instead (mode valid set), so
+one case can hold all four modes. The slot model decodes an adaptive slot
+through the model's adaptive decode and expects each ``ok`` record's list
+size from the pass that decided it, 8 in every other record, the adaptive
+flag in every result and ``slot_done`` record, and ``CNT_SECOND`` where a
+case reads the counters. Only adaptive cases read ``CNT_SECOND``, so the
+older case files changed only in the list size of their records when the
+field was added.
+
+A case that needs a second pass gets its input from a search with the
+model. The generator sends the coded bits through noise over a range of
+Es/N0 for the aggregation level and keeps the first input whose first pass
+has no path alive at its end and whose second pass passes. For a first pass
+that fails at the first CRC bit it sends noise and keeps inputs where both
+paths of the list-two pass are dead at that bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``top_level16_adaptive``, ``top_slot48_adaptive``,
+       ``top_slot48_et_adaptive``
+     - the three targets in adaptive fast mode, each slot run again in fast
+       mode alone; the level-16 and clean-slot figures must be below the
+       fast-mode ones, and the noise slot prints both means against 12,000
+   * - ``top_level16_adaptive_standard``, ``top_dci_levels_adaptive_standard``
+     - the level-16 target and every level, PBCH and a linked pair in
+       adaptive standard mode
+   * - ``top_adaptive_retry``
+     - a level-16 candidate whose record needs the second pass, against
+       1,500 cycles; a retry shared by two candidates, noise that fails both
+       passes and a clean candidate, with early termination off and on and
+       again in adaptive standard mode
+   * - ``top_adaptive_pbch``, ``top_adaptive_rnti_pair``
+     - PBCH clean, retried, swamped and shared; identical candidates under
+       0xFFFF and 0xFFFE and under 0x4601 and 0x4600, clean, noisy and retried
+   * - ``top_adaptive_crc_fail``
+     - first passes whose two paths fail at the first CRC bit, with early
+       termination on and off
+   * - ``top_adaptive_saturate``
+     - linked level-16 candidates whose LLRs the link sum and repetition pin
+       at ±127, and linked level-4 repetition candidates, each clean or
+       retried
+   * - ``top_adaptive_expiry_passes``
+     - expiry swept across the restart of a shared decode while the other
+       frame runs a first pass (below)
+   * - ``top_adaptive_expiry_buffers``
+     - four level-16 decodes per slot, with the deadline swept from 300 to
+       1,140 cycles in steps of 60 across the time when both frames run first
+       passes and the third buffer waits full
+   * - ``top_adaptive_modes``
+     - descriptor modes against the ``CTRL`` bits in both orders, with two
+       slots open and a third ``slot_open`` waiting while ``CTRL`` changes
+   * - ``top_adaptive_resets``
+     - a soft reset and then a hard reset 100 cycles after ``CNT_SECOND``
+       shows a level-16 second pass, the registers after each, and a slot
+       with another second pass after each
+   * - ``top_soak_adaptive``
+     - the soak's first seed in adaptive fast mode
+
+The restart of a decode is seen at the ports only in ``CNT_SECOND``, so
+``top_adaptive_expiry_passes`` takes its reference time from that counter
+(``calibreg``) in a first slot and repeats the same data in every later
+slot. The X and Y candidates share a level-2 decode whose first pass fails,
+and Z has a clean level-8 decode that starts next and passes in its first
+pass, so at the restart the two frames run different passes. The deadline
+moves in steps of 40 cycles up to 60 cycles before the reference, then
+cycle by cycle to 20 cycles after it, then in steps of 40 through the
+second pass. Up to 20 cycles after the reference X and Y must be ``late``,
+because their second pass has all its work ahead, and later either outcome
+is allowed. The expiry counts from the ``slot_open`` admission, a few tens
+of cycles after the ring write, which the early start of the cycle-by-cycle
+steps covers.
+
+The port-level cover points of the mode are in ``dv/cover/cover_top.sv``.
+They read the first beat of every record written to the result ring.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Event
+     - Test that hits it
+   * - ``adaptive_first_pass_ok``, ``adaptive_second_pass_ok``
+     - an ``ok`` record of an adaptive slot with list size 2, and with 8
+     - ``top_adaptive_retry``
+   * - ``adaptive_late_after_start``
+     - a ``late`` record of an adaptive slot with a nonzero cycles field
+     - ``top_adaptive_expiry_passes``
+   * - ``adaptive_slot_with_both_list_sizes``
+     - the ``slot_done`` of an adaptive slot after ``ok`` records with both
+       list sizes
+     - ``top_adaptive_retry``
+   * - ``adaptive_and_standard_slots_open``
+     - a result record of one mode while a slot of the other mode has
+       written a result record and not yet its ``slot_done``
+     - ``top_adaptive_modes``
+
+The model dispatches every ready decode as soon as its slot may start, so
+it never lets a candidate admitted behind a blocked reader join a decode
+that waits for a mother-code buffer. The hardware can, with two buffers or
+three, and the cases keep identical candidates away from that moment, as
+they did with two buffers.
+
+Results
+~~~~~~~
+
+These figures come from the tests above with the adaptive RTL merged. Every
+record of every adaptive test matched the model, but every adaptive test
+ends with an assertion error in the metric sorter, so they are all in the
+known issues.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Adaptive fast
+     - Fast alone
+     - Adaptive standard
+     - Test
+   * - level-16 record, clean (target 1,500)
+     - 750
+     - 910
+     - 1,269
+     - ``top_level16_adaptive``, ``top_level16_adaptive_standard``
+   * - level-16 record, second pass (target 1,500)
+     - 1,326
+     -
+     -
+     - ``top_adaptive_retry``
+   * - 48-candidate slot, early termination off (target 24,000)
+     - 8,613
+     - 10,544
+     -
+     - ``top_slot48_adaptive``
+   * - 48-candidate slot, noise in 46, early termination on, mean of ten
+       seeds (target 12,000)
+     - 15,638
+     - 9,514
+     -
+     - ``top_slot48_et_adaptive``
+
+The noise slot misses its target in adaptive mode, as the architecture
+expected, because every noise decode runs both passes. The default modes
+meet it.
