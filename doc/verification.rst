@@ -1569,14 +1569,16 @@ of cycles after the ring write, which the early start of the cycle-by-cycle
 steps covers.
 
 The port-level cover points of the mode are in ``dv/cover/cover_top.sv``.
-They read the first beat of every record written to the result ring.
+They read the first beat of every record written to the result ring. The
+table names the test written to hit each one. ``make coverage`` has not yet
+been run with them, so whether they are hit is not yet measured.
 
 .. list-table::
    :header-rows: 1
 
    * - Point
      - Event
-     - Test that hits it
+     - Test aimed at it
    * - ``adaptive_first_pass_ok``, ``adaptive_second_pass_ok``
      - an ``ok`` record of an adaptive slot with list size 2, and with 8
      - ``top_adaptive_retry``
@@ -1636,6 +1638,5 @@ known issues.
      -
      - ``top_slot48_et_adaptive``
 
-The noise slot misses its target in adaptive mode, as the architecture
-expected, because every noise decode runs both passes. The default modes
-meet it.
+The noise slot misses its target in adaptive mode because every noise
+decode runs both passes. The default modes meet it.
