@@ -477,3 +477,19 @@ def test_error_late_and_slotless_records_carry_list_eight():
             assert field(value, sm.F_STATUS) in statuses and field(value, sm.F_LIST) == 8
             assert field(mask, sm.F_LIST) == 0xF
     assert field(record(model, 2)[0], sm.F_ADAPTIVE) == 1
+
+
+def test_candidate_behind_a_full_table_gets_a_decode_of_its_own(rng):
+    """The reader stops at the table's 65th candidate, so the first decode may start before the
+    slot_close. The identical candidate admitted after its record finds it dispatched."""
+    model = fresh()
+    payload = rng.integers(0, 2, 20)
+    load(model, 0, 0, 3, unit_llrs(encode_dci(payload, RNTI, 108), 1, rng))
+    waiting = [sm.dci_desc(2 + position, 1, position, 1, [20], [RNTI + position]) for position in range(63)]
+    run(model, [sm.slot_open_desc(3, sm.DEADLINE_NEVER, 0b11), sm.dci_desc(1, 0, 0, 1, [20], [RNTI]),
+                *waiting, sm.dci_desc(0x50, 0, 0, 1, [20], [RNTI + 0x100]), sm.slot_close_desc(3)])
+    first, copy = (item for item in model.decodes if item.key[:2] == (0, 0))
+    assert first.dispatched and first.rntis == [RNTI] and copy.rntis == [RNTI + 0x100]
+    assert model.counters["shared"] == 0
+    assert field(record(model, 1)[0], sm.F_STATUS) == sm.OK
+    assert field(record(model, 65)[0], sm.F_STATUS) == sm.NODCI
