@@ -1603,10 +1603,11 @@ they did with two buffers.
 Results
 ~~~~~~~
 
-These figures come from the tests above with the adaptive RTL merged. Every
-record of every adaptive test matched the model, but every adaptive test
-ends with an assertion error in the metric sorter, so they are all in the
-known issues.
+These figures come from the tests above with the adaptive RTL of the
+engine, the list limit, the buffers and the host merged. Every record of
+every adaptive test matched the model, and every adaptive test passes but
+``top_slot48_et_adaptive``, which is in the known issues. The standard
+figures come from the ``_standard`` target tests.
 
 .. list-table::
    :header-rows: 1
@@ -1615,14 +1616,17 @@ known issues.
      - Adaptive fast
      - Fast alone
      - Adaptive standard
+     - Standard
      - Test
    * - level-16 record, clean (target 1,500)
      - 750
      - 910
      - 1,269
+     - 1,269
      - ``top_level16_adaptive``, ``top_level16_adaptive_standard``
    * - level-16 record, second pass (target 1,500)
      - 1,326
+     -
      -
      -
      - ``top_adaptive_retry``
@@ -1630,12 +1634,14 @@ known issues.
      - 8,613
      - 10,544
      -
+     - 14,065
      - ``top_slot48_adaptive``
    * - 48-candidate slot, noise in 46, early termination on, mean of ten
        seeds (target 12,000)
      - 15,638
      - 9,514
      -
+     - 11,464
      - ``top_slot48_et_adaptive``
 
 The noise slot misses its target in adaptive mode because every noise
