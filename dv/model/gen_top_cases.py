@@ -3231,14 +3231,18 @@ def adaptive_modes():
     """Slot modes from the slot_open descriptor against the CTRL bits, in both orders, with two
     slots open and a third slot_open waiting in the ring while CTRL changes. Each slot holds a
     candidate that needs the second pass, a shared pair, a clean one and noise, so that every
-    record's mode fields and list size tell the modes apart."""
+    record's mode fields and list size tell the modes apart. A level-16 retry comes last, so the
+    next slot's first records come while it still runs and both slots are seen open at the
+    result port."""
     case = Case("adaptive_modes", 99, fast_nodes=True, adaptive_list=False)
-    case.setup([(0, 24), (24, 24), (48, 24), (72, 24)])
+    case.setup([(0, 32), (32, 32), (64, 32), (96, 32)])
     retry_rnti, pair_rnti, clean_rnti, noise_rnti = (case.rnti() for _ in range(4))
     content = [(4, 57, retry_rnti, second_pass_units(case, 4, 57, [retry_rnti])),
                (2, 39, pair_rnti, case.dci_units(39, pair_rnti, 2)[1]),
                (1, 20, clean_rnti, case.dci_units(20, clean_rnti, 1)[1]),
                (2, 39, noise_rnti, case.noise_units(2))]
+    long_rnti = case.rnti()
+    content.append((16, 140, long_rnti, second_pass_units(case, 16, 140, [long_rnti])))
 
     def slot_descriptors(number, region, mode):
         tag = number & 0xFF
