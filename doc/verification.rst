@@ -1569,26 +1569,29 @@ of cycles after the ring write, which the early start of the cycle-by-cycle
 steps covers.
 
 The port-level cover points of the mode are in ``dv/cover/cover_top.sv``.
-They read the first beat of every record written to the result ring. The
-table names the test written to hit each one. ``make coverage`` has not yet
-been run with them, so whether they are hit is not yet measured.
+They read the first beat of every record written to the result ring.
+``make coverage`` with ``top_adaptive_retry``, ``top_adaptive_modes`` and
+``top_adaptive_expiry_passes`` hit all five, and the sweep of
+``top_adaptive_expiry_passes`` also hit the engine's points of an abort in a
+first pass, while a restart waits, in the restart cycle and in a second
+pass.
 
 .. list-table::
    :header-rows: 1
 
    * - Point
      - Event
-     - Test aimed at it
+     - Tests that hit it
    * - ``adaptive_first_pass_ok``, ``adaptive_second_pass_ok``
      - an ``ok`` record of an adaptive slot with list size 2, and with 8
-     - ``top_adaptive_retry``
+     - all three
    * - ``adaptive_late_after_start``
      - a ``late`` record of an adaptive slot with a nonzero cycles field
      - ``top_adaptive_expiry_passes``
    * - ``adaptive_slot_with_both_list_sizes``
      - the ``slot_done`` of an adaptive slot after ``ok`` records with both
        list sizes
-     - ``top_adaptive_retry``
+     - all three
    * - ``adaptive_and_standard_slots_open``
      - a result record of one mode while a slot of the other mode has
        written a result record and not yet its ``slot_done``
