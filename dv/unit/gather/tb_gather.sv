@@ -769,6 +769,43 @@ module tb_gather;
     end
     gather(26, 4, 1'b1, 70, 0, cycles);
 
+    // One-cycle aborts on a stalled beat and a stalled header. They are driven
+    // at the clock edge, as the sequencer's register drives them, so the
+    // disable has already let go when the check of the next edge starts.
+    for (int stage = 0; stage < 2; stage++) begin
+      dec_job_t value;
+      int waited;
+      core_ready_percent = (stage == 0) ? 100 : 0;
+      llr_ready_percent = 0;
+      value = make_job(24, 16, 1'b0, 0, 0, 1'b0);
+      headers.delete();
+      beats_out.delete();
+      lasts_out.delete();
+      send_job(value);
+      waited = 0;
+      while (!((stage == 0) ? llr_valid : core_job_valid) && waited < 200) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited == 200) fail($sformatf("abort pulse %0d: nothing offered to stall", stage));
+      repeat (3) @(negedge clk);
+      @(posedge clk);
+      abort_slot_ctx <= 1'b0;
+      abort_valid <= 1'b1;
+      @(posedge clk);
+      abort_valid <= 1'b0;
+      repeat (10) @(negedge clk);
+      if (llr_valid !== 1'b0 || core_job_valid !== 1'b0)
+        fail($sformatf("abort pulse %0d: job still offered", stage));
+      if (job_ready !== 1'b1) fail($sformatf("abort pulse %0d: gather not idle", stage));
+      if (lasts_out.size() != 0 || headers.size() != 1 - stage)
+        fail($sformatf("abort pulse %0d: %0d headers and %0d beats taken", stage,
+                       headers.size(), lasts_out.size()));
+    end
+    core_ready_percent = 100;
+    llr_ready_percent  = 100;
+    gather(24, 16, 1'b0, 0, 0, cycles);
+
     // A release, or a claim by another tag, stops a packet in progress
     claim(8'b0001_0000, 62);
     for (int k = 0; k < UNIT_LLRS; k++) values0[k] = random_llr();

@@ -604,6 +604,42 @@ module tb_uci_enc;
     $display("tb_uci_enc: hard reset round %0d, %0d packets cut so far", round, u_sink.cut_packets);
   endtask
 
+  // One-cycle soft reset on a stalled completion (the back end stops for that
+  // cycle alone) or on a stalled packet (it stops until the packet ends). The
+  // clear is driven at the clock edge, as the host's register drives it.
+  task automatic stop_pulse(input bit in_packet);
+    int index;
+    int id;
+    int waited;
+    int started;
+    index = 0;
+    while (index < cases.size() - 1 && (cases[index].error_beat >= 0 || cases[index].e > 1024))
+      index++;
+    set_traffic(in_packet ? 0 : 100, 0, 100, 0, 0);
+    stop_sending = 1'b0;
+    send_job(cases[index], id);
+    waited = 0;
+    while (!(in_packet ? uplink_tvalid === 1'b1 : (done_valid === 1'b1 && u_sink.idle())) &&
+           waited < IDLE_WAIT_MAX) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= IDLE_WAIT_MAX) fail($sformatf("stop pulse %0d: nothing stalled", in_packet));
+    repeat (3) @(posedge clk);
+
+    clear <= 1'b1;
+    @(posedge clk);
+    started = u_sink.packets + (u_sink.open_packet ? 1 : 0);
+    u_sink.drop_waiting();
+    u_done.soft_reset(started);
+    clear <= 1'b0;
+    repeat (5) @(posedge clk);
+    set_traffic(100, 100, 100, 0, 0);
+    wait_idle($sformatf("stop pulse %0d", in_packet));
+    $display("tb_uci_enc: one-cycle soft reset on a stalled %0s", in_packet ? "packet" :
+                                                                            "completion");
+  endtask
+
   initial begin
     string path;
     string mode;
@@ -633,6 +669,8 @@ module tb_uci_enc;
       end
       if (u_sink.cut_packets != HARD_ROUNDS)
         fail($sformatf("%0d packets cut by %0d resets", u_sink.cut_packets, HARD_ROUNDS));
+      stop_pulse(1'b0);
+      stop_pulse(1'b1);
     end else begin
       if (!$value$plusargs("runs=%s", path)) path = "dv/tests/cases/uci/runs.txt";
       load_cases(path, runs);
