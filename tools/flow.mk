@@ -1,10 +1,13 @@
 # Simulator and synthesis commands of the flow, included by the Makefile
 
-# Simulator: compile and run in one step
+# Simulator: compile and run in one step. Each run takes one thread, because
+# the test pool already keeps a run on every core, and under that load poppy's
+# own threads cost up to four times the processor time of one thread.
 SIM_BUILD =
-SIM_RUN = poppy sim --timescale 1ns/1ps -f {files} --top {top} --seed {seed} {random_init} {plusargs}
+SIM_THREADS ?= --threads 1 --build-threads 1
+SIM_RUN = poppy sim $(SIM_THREADS) --timescale 1ns/1ps -f {files} --top {top} --seed {seed} {random_init} {plusargs}
 SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
-SIM_COMPILE = poppy sim --lint-only --timescale 1ns/1ps -f {files} --top {top}
+SIM_COMPILE = poppy sim $(SIM_THREADS) --lint-only --timescale 1ns/1ps -f {files} --top {top}
 SIM_FAIL_PATTERN = ^(ERROR|FATAL)\b
 
 # Synthesis lint of a whole build: $(call SYN_LINT,top,file list,trusted model files)
