@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import heapq
 import os
 import re
@@ -21,6 +22,7 @@ TAIL_LINES = 15
 # Scheduling weight of a test, build or pytest case without a time from an earlier run
 DEFAULT_SECONDS = 60.0
 TIMES_FILE = "times.tsv"
+RESULTS_FILE = "results.tsv"
 PYTEST_TIMEOUT = 1200
 PYTEST_DURATION = re.compile(r"^(\d+\.\d+)s +(?:setup|call|teardown) +(\S.*)$", re.MULTILINE)
 PYTEST_COUNT = re.compile(r"(\d+) (passed|failed|errors?|skipped|xfailed|xpassed)\b")
@@ -103,8 +105,9 @@ def write_times(path, times):
 class Task:
     """Work for the pool: its weight in seconds, the slots it holds and what it waits for."""
 
-    def __init__(self, name, weight, action, after=None, slots=1):
+    def __init__(self, name, weight, action, after=None, slots=1, owner=None):
         self.name = name
+        self.owner = owner
         self.weight = weight
         self.action = action
         self.after = after
@@ -340,23 +343,186 @@ def pytest_tasks(directories, out_dir, times, split_seconds):
     return tasks, None
 
 
-def report_pytest_part(nodes, log_path, result):
+def report_pytest_part(nodes, log_path, result, stream=sys.stdout):
     passed, failed, problem, _, seconds = result
     files = sorted({node.split("::", 1)[0] for node in nodes})
     label = f"{' '.join(files)} ({len(nodes)} case{'' if len(nodes) == 1 else 's'})"
-    print(f"pytest {label}: {passed} passed, {failed} failed ({seconds:.1f} s)", flush=True)
+    print(f"pytest {label}: {passed} passed, {failed} failed ({seconds:.1f} s)", file=stream, flush=True)
     for line in Path(log_path).read_text(errors="replace").splitlines():
         if line.startswith(("FAILED ", "ERROR ")):
-            print(f"FAIL pytest {line.split(' ', 1)[1]}", flush=True)
+            print(f"FAIL pytest {line.split(' ', 1)[1]}", file=stream, flush=True)
     if problem:
-        print(f"FAIL pytest {label}: {problem}, log {log_path}", flush=True)
+        print(f"FAIL pytest {label}: {problem}, log {log_path}", file=stream, flush=True)
 
 
-def main():
+def input_digest(roots=("rtl", "dv")):
+    """Digest of every file under the folders that a simulation may read."""
+    digest = hashlib.sha256()
+    for root in roots:
+        for path in sorted((ROOT / root).rglob("*")):
+            if path.is_file() and "__pycache__" not in path.parts:
+                digest.update(str(path.relative_to(ROOT)).encode() + b"\0")
+                digest.update(path.read_bytes())
+    return digest.hexdigest()
+
+
+def test_signature(args, test):
+    """The commands that run a test, with the run's own folders left as placeholders."""
+    random_init = ""
+    if test.random_init and args.random_init:
+        random_init = expand(args.random_init, seed=test.seed, module=test.random_init)
+    run = expand(args.run, files=test.files, top=test.top, seed=test.seed,
+                 plusargs=" ".join(shlex.quote(arg) for arg in test.plusargs),
+                 random_init=random_init, build="{build}", work="{work}")
+    build = expand(args.build, files=test.files, top=test.top, build="{build}") if args.build else ""
+    return f"{build} && {run}" if build else run
+
+
+def read_results(path):
+    """Outcomes of an earlier run as {test name: (outcome, signature)}, and its input digest."""
+    results = {}
+    digest = None
+    if not path or not Path(path).exists():
+        return results, digest
+    for raw in Path(path).read_text().splitlines():
+        if raw.startswith("# inputs "):
+            digest = raw.split()[2]
+            continue
+        fields = raw.split("\t")
+        if raw.startswith("#") or len(fields) != 3:
+            continue
+        results[fields[0]] = (fields[1], fields[2])
+    return results, digest
+
+
+class Suite:
+    """One test list run with its own commands, output folder and report."""
+
+    def __init__(self, args, stream):
+        self.args = args
+        self.stream = stream
+        self.tests = read_tests(args.list)
+        self.known = read_known_issues(args.known)
+        self.runner = Runner(args)
+        self.passed = self.failed = self.known_failed = 0
+        self.pytest_passed = self.pytest_failed = self.pytest_parts_run = 0
+        self.pytest_seconds = 0.0
+        self.outcomes = {}
+        self.times_path = Path(args.out) / TIMES_FILE
+        self.own_times = read_times(self.times_path)
+        self.times = read_times(self.times_path, *args.times_from)
+
+    def say(self, text):
+        print(text, file=self.stream, flush=True)
+
+    def select(self):
+        """Applies --only. Returns False when it matches no test."""
+        if self.args.only:
+            patterns = self.args.only.split()
+            self.tests = [t for t in self.tests if any(re.fullmatch(p, t.name) for p in patterns)]
+            if not self.tests:
+                self.say(f"FAIL no test matches {self.args.only!r}")
+                self.failed += 1
+                return False
+        unknown_names = {name for name in self.known if not name.startswith("mutant_")}
+        unknown_names -= {t.name for t in read_tests(self.args.list)}
+        for name in sorted(unknown_names):
+            self.say(f"note: known issue {name} names no test in {self.args.list}")
+        return True
+
+    def tasks(self):
+        args = self.args
+        tasks = []
+
+        # pytest first, so that its parts win ties with tests that have no time either
+        if args.pytest:
+            parts, problem = pytest_tasks(args.pytest, args.out, self.times, args.pytest_split)
+            if problem:
+                self.say(f"FAIL pytest: {problem}")
+                self.failed += 1
+                parts = []
+            tasks += parts
+
+        builds = {}
+        if args.build:
+            for test in self.tests:
+                key = (test.files, test.top)
+                if key in builds or not (Path(args.cwd) / test.files).exists():
+                    continue
+                weight = self.times.get(("build", f"{test.files}:{test.top}"), DEFAULT_SECONDS)
+                builds[key] = Task(("build", key), weight,
+                                   lambda test=test: self.runner.build(test, test.files,
+                                                                       Path(args.out)),
+                                   slots=args.build_slots)
+        tasks += builds.values()
+        for test in self.tests:
+            weight = self.times.get(("test", test.name), DEFAULT_SECONDS)
+            tasks.append(Task(("test", test), weight, lambda test=test: self.runner.run(test),
+                              after=builds.get((test.files, test.top))))
+        for task in tasks:
+            task.owner = self
+        return tasks
+
+    def report(self, task, result):
+        kind, item = task.name
+        if kind == "build":
+            return
+        if kind == "pytest":
+            report_pytest_part(*item, result, self.stream)
+            self.pytest_passed += result[0]
+            self.pytest_failed += result[1]
+            self.pytest_parts_run += 1
+            self.pytest_seconds += result[4]
+            self.own_times.update({("pytest", node): seconds for node, seconds in result[3].items()})
+            return
+        test = item
+        ok, reason, seconds, log_path = result
+        self.own_times[("test", test.name)] = seconds
+        if ok:
+            self.passed += 1
+            self.outcomes[test.name] = "PASS"
+            note = " (listed as a known issue)" if test.name in self.known else ""
+            self.say(f"PASS {test.name} ({seconds:.1f} s){note}")
+            return
+        if test.name in self.known:
+            self.known_failed += 1
+            self.outcomes[test.name] = "KNOWN"
+            self.say(f"KNOWN {test.name}: {reason} ({self.known[test.name]})")
+            return
+        self.failed += 1
+        self.outcomes[test.name] = "FAIL"
+        self.say(f"FAIL {test.name}: {reason}, log {log_path}")
+        lines = Path(log_path).read_text(errors="replace").splitlines()
+        for line in lines[-TAIL_LINES:]:
+            self.say(f"    {line}")
+
+    def finish(self, digest):
+        """Writes the times and the outcomes, prints the summary and returns the exit code."""
+        for (files, top), seconds in self.runner.build_seconds.items():
+            self.own_times[("build", f"{files}:{top}")] = seconds
+        write_times(self.times_path, self.own_times)
+        lines = ["# Outcome and commands of each test of the last run",
+                 f"# inputs {digest}"]
+        lines += [f"{test.name}\t{self.outcomes[test.name]}\t{test_signature(self.args, test)}"
+                  for test in self.tests if test.name in self.outcomes]
+        (Path(self.args.out) / RESULTS_FILE).write_text("\n".join(lines) + "\n")
+        if self.args.pytest:
+            self.say(f"pytest: {self.pytest_passed} passed, {self.pytest_failed} failed "
+                     f"({self.pytest_parts_run} parts, {self.pytest_seconds:.1f} s)")
+            self.passed += self.pytest_passed
+            self.failed += self.pytest_failed
+        if self.known_failed:
+            self.say(f"{self.known_failed} known issues failed and are not counted")
+        self.say(f"{self.passed} passed, {self.failed} failed")
+        return 1 if self.failed else 0
+
+
+def parser_of_suite():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--known", default="dv/known_issues.list")
     parser.add_argument("--out", default="build/tests")
+    parser.add_argument("--log", default="", help="file for this run's report, else standard output")
     parser.add_argument("--build", default="", help="compile command template, if any")
     parser.add_argument("--run", required=True, help="run command template")
     parser.add_argument("--fail-pattern", default="", help="regular expression of error lines")
@@ -375,97 +541,39 @@ def main():
     parser.add_argument("--times-from", action="append", default=[],
                         help="times of another run, for what the times of --out lack; the first given wins")
     parser.add_argument("--cwd", default=str(ROOT))
-    args = parser.parse_args()
+    parser.epilog = ("Options after --beside describe a second run of the list, such as the "
+                     "coverage runs, which shares this run's --jobs and reports to its own --log.")
+    return parser
 
-    tests = read_tests(args.list)
-    known = read_known_issues(args.known)
-    if args.only:
-        patterns = args.only.split()
-        tests = [t for t in tests if any(re.fullmatch(p, t.name) for p in patterns)]
-        if not tests:
-            print(f"FAIL no test matches {args.only!r}")
-            print("0 passed, 1 failed")
-            return 1
-    unknown_names = {name for name in known if not name.startswith("mutant_")}
-    unknown_names -= {t.name for t in read_tests(args.list)}
-    for name in sorted(unknown_names):
-        print(f"note: known issue {name} names no test in {args.list}")
 
-    passed = failed = known_failed = 0
-    times_path = Path(args.out) / TIMES_FILE
-    own_times = read_times(times_path)
-    times = read_times(times_path, *args.times_from)
-    runner = Runner(args)
+def main():
+    argv = sys.argv[1:]
+    beside_argv = None
+    if "--beside" in argv:
+        cut = argv.index("--beside")
+        argv, beside_argv = argv[:cut], argv[cut + 1:]
+    parser = parser_of_suite()
+    args = parser.parse_args(argv)
+    suites = [(args, sys.stdout if not args.log else open(args.log, "w"))]
+    if beside_argv is not None:
+        beside = parser.parse_args(beside_argv)
+        if beside.pytest or not beside.log:
+            parser.error("a run after --beside takes no --pytest and needs its own --log")
+        Path(beside.log).parent.mkdir(parents=True, exist_ok=True)
+        suites.append((beside, open(beside.log, "w")))
+
+    digest = input_digest()
+    runs = [Suite(suite_args, stream) for suite_args, stream in suites]
     tasks = []
-
-    # pytest first, so that its parts win ties with tests that have no time either
-    if args.pytest:
-        tasks, problem = pytest_tasks(args.pytest, args.out, times, args.pytest_split)
-        if problem:
-            print(f"FAIL pytest: {problem}")
-            failed += 1
-            tasks = []
-
-    builds = {}
-    if args.build:
-        for test in tests:
-            key = (test.files, test.top)
-            if key in builds or not (Path(args.cwd) / test.files).exists():
-                continue
-            weight = times.get(("build", f"{test.files}:{test.top}"), DEFAULT_SECONDS)
-            builds[key] = Task(("build", key), weight,
-                               lambda test=test: runner.build(test, test.files, Path(args.out)),
-                               slots=args.build_slots)
-    tasks += builds.values()
-    for test in tests:
-        weight = times.get(("test", test.name), DEFAULT_SECONDS)
-        tasks.append(Task(("test", test), weight, lambda test=test: runner.run(test),
-                          after=builds.get((test.files, test.top))))
-
-    pytest_passed = pytest_failed = pytest_parts_run = 0
-    pytest_seconds = 0.0
+    for suite in runs:
+        if suite.select():
+            tasks += suite.tasks()
     for task, result in run_longest_first(tasks, args.jobs):
-        kind, item = task.name
-        if kind == "build":
-            continue
-        if kind == "pytest":
-            report_pytest_part(*item, result)
-            pytest_passed += result[0]
-            pytest_failed += result[1]
-            pytest_parts_run += 1
-            pytest_seconds += result[4]
-            own_times.update({("pytest", node): seconds for node, seconds in result[3].items()})
-            continue
-        test = item
-        ok, reason, seconds, log_path = result
-        own_times[("test", test.name)] = seconds
-        if ok:
-            passed += 1
-            note = " (listed as a known issue)" if test.name in known else ""
-            print(f"PASS {test.name} ({seconds:.1f} s){note}", flush=True)
-            continue
-        if test.name in known:
-            known_failed += 1
-            print(f"KNOWN {test.name}: {reason} ({known[test.name]})", flush=True)
-            continue
-        failed += 1
-        print(f"FAIL {test.name}: {reason}, log {log_path}", flush=True)
-        lines = Path(log_path).read_text(errors="replace").splitlines()
-        for line in lines[-TAIL_LINES:]:
-            print(f"    {line}")
-
-    for (files, top), seconds in runner.build_seconds.items():
-        own_times[("build", f"{files}:{top}")] = seconds
-    write_times(times_path, own_times)
-    if args.pytest:
-        print(f"pytest: {pytest_passed} passed, {pytest_failed} failed "
-              f"({pytest_parts_run} parts, {pytest_seconds:.1f} s)")
-        passed += pytest_passed
-        failed += pytest_failed
-    if known_failed:
-        print(f"{known_failed} known issues failed and are not counted")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+        task.owner.report(task, result)
+    codes = [suite.finish(digest) for suite in runs]
+    for _, stream in suites[1:]:
+        stream.close()
+    return codes[0]
 
 
 if __name__ == "__main__":

@@ -294,8 +294,16 @@ def run(args):
         selected = [row for row in selected if row["id"] in wanted]
         skipped = 0
 
-    # Every catching test must pass on the unchanged RTL. The baselines run
-    # beside the mutants, and a mutant counts only when its baseline passed.
+    # Every catching test must pass on the unchanged RTL. A baseline that
+    # passed in the test run, with the same commands and inputs, is taken from
+    # its results. The others run beside the mutants, and a mutant counts only
+    # when its baseline passed.
+    earlier, earlier_digest = run_tests.read_results(args.baselines_from)
+    digest = run_tests.input_digest() if earlier else None
+    reused = {name for name, test in tests.items()
+              if earlier_digest == digest and
+              earlier.get(name) == ("PASS", run_tests.test_signature(args, test))}
+
     def check(name):
         if name not in tests:
             return f"test {name} is not in dv/tests.list", 0.0
@@ -334,13 +342,14 @@ def run(args):
     def weight(kind, name, test):
         return times.get((kind, name), times.get(("test", test), run_tests.DEFAULT_SECONDS))
 
+    catching = sorted({row["test"] for row in selected})
+    baseline = {name: None for name in catching if name in reused}
     tasks = [run_tests.Task(("baseline", name), weight("test", name, name),
                             lambda name=name: check(name))
-             for name in sorted({row["test"] for row in selected})]
+             for name in catching if name not in reused]
     tasks += [run_tests.Task(("mutant", row["id"]), weight("mutant", row["id"], row["test"]),
                              lambda row=row: one(row))
               for row in selected]
-    baseline = {}
     results = {}
     for task, result in run_tests.run_longest_first(tasks, args.jobs):
         kind, name = task.name
@@ -370,6 +379,9 @@ def run(args):
         else:
             failed += 1
             print(f"FAIL {row['id']} {outcome}: {where}: {detail}")
+    if baseline:
+        taken = sorted(set(baseline) & reused)
+        print(f"{len(taken)} of {len(baseline)} baselines passed in the test run and were not rerun")
     if skipped:
         print(f"{skipped} rows belong to units not yet enabled in {UNITS.name}")
     if waived:
@@ -402,6 +414,8 @@ def main():
     running.add_argument("--only", default="", help="mutant ids to run, all rows if empty")
     running.add_argument("--times-from", default="",
                          help="test times of another run, for what the last run's times lack")
+    running.add_argument("--baselines-from", default="",
+                         help="results.tsv of a test run whose passing baselines need no rerun")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 
