@@ -78,10 +78,32 @@ and starts the longest work first. Every run writes the seconds of each
 test, build and pytest case to ``times.tsv`` in its output folder, and the
 next run orders its work by them. Work without a time counts as 60 s, so a
 fresh clone runs the list in its own order, with the pytest parts ahead.
-Coverage and mutants fall back on the times of ``make test``
-(``build/tests/default/times.tsv``), which in CI come from the test stage
-that ran just before. The order decides only when work starts, never what
-runs or how a result is judged.
+A clean clone takes the simulator's times from ``dv/tests.times`` and the
+Verilator times from ``dv/coverage.times``, which ``make test-times`` and
+``make coverage-times`` write from a whole run. The two are kept apart
+because a test has the same name in both. Coverage and mutants also fall
+back on the times of ``make test`` (``build/tests/default/times.tsv``). The
+order decides only when work starts, never what runs or how a result is
+judged.
+
+Each simulation runs on one thread (``SIM_THREADS`` in ``tools/flow.mk``),
+because the pool already keeps a run on every core. With the simulator's
+default threads, eight runs at once asked for far more threads than there
+are cores, and each run took several times the processor time. On the
+shared machine, at a load average of 33 to 63, one thread took 12 s of
+processor time for ``engine_fast`` against 52 s with the default threads,
+and 33 s for ``core_noiseless``. The test times of release 1.1 gave 185 s
+and 298 s for these two.
+
+CI runs the coverage runs in the same pool as the tests (``make test
+COVERAGE_WITH_TEST=1``). The Verilator builds then start at once, ahead of
+most simulations because a build ranks by its whole chain, and their long
+compiles overlap the tests instead of following them. The coverage runs
+keep their own output folder, time limit and build slots, and their report
+goes to ``build/coverage/tests.log`` instead of the test stage's output, so
+the test stage's summary counts only the tests. ``make coverage
+COVERAGE_WITH_TEST=1`` then only prints that log and checks the coverage.
+Without the variable, ``make coverage`` runs its tests itself as before.
 
 A Verilator build is a task of its own, and its tests become ready when it
 ends, so no slot waits on another test's build. A build ranks by its own
@@ -109,6 +131,14 @@ mutants with their five baselines, ordered by the CI run's test times,
 took 278 s instead of 304 s with two jobs, because a mutant no longer waits
 for the slowest baseline. The load average went from 18 to 41 during the
 old run and from 41 to 31 during the new one.
+
+Every test run also writes ``results.tsv``, with each test's outcome and
+the commands that ran it, and a digest of every file under ``rtl/`` and
+``dv/``. ``make mutants`` takes a baseline from the ``results.tsv`` of
+``make test`` when the test passed there with the same commands and the
+digest still matches, and runs the other baselines as before. It prints
+how many baselines it took. After any change to the RTL or the testbench
+every baseline runs again.
 
 Invariants
 ----------
@@ -1380,6 +1410,53 @@ Only the records show where a deadline met a decode. Whether an expiry in
 ``abort_hits_node_split``, which only ``make coverage`` measures, and that
 was not run. Neither were the gate-level test nor the Verilator run of
 these tests.
+
+Other terms of a disable
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reset is not the only term that a disable reads unsampled. Any term
+that a register holds high from one edge to the next is seen at the second
+edge as high by the check, which samples it, and as low by the disable. We
+went through the gather's ``drop`` and the UCI back end's ``stop`` for this
+case and changed neither, for the reasons below.
+
+In ``rsl_gather_read``, ``drop`` is the clear or an abort of the job's slot
+context. ``a_llr_stable`` and ``a_header_stable`` start on a waiting
+``o_llr_valid`` or ``o_core_job_valid``, and both valids are gated by
+``!drop``. In the cycle of a pulse both are low, so the check that the
+next edge would start has a false antecedent. The check started at the
+edge where the pulse rises is disabled at once. A pulse therefore cannot
+start either check.
+
+In ``rsl_uci_back``, ``stop`` is the clear or ``stopping_r``, which holds
+the stop until a started packet has ended. ``a_done_stable`` starts on
+``o_done_valid``, which is gated by ``!stop``, as above.
+``a_finished_bound``, ``a_packet_in_order`` and ``a_write_owned`` look at
+one cycle only. The registers that they read change only at the edge that
+ends a stop cycle, so the values sampled in that cycle are those of the
+state before the stop, in which the checks hold. The stop's last cycle
+flushes only when no packet is out, so no packet ends in it either.
+
+Two directed cases drive these pulses at the clock edge, as the
+sequencer's and the host's registers drive them. ``gather_unit`` and its
+seeds abort for one cycle on a stalled LLR beat and on a stalled header,
+and ``uci_resets`` and its seeds clear for one cycle on a stalled
+completion and on a packet stalled on TREADY. Both pass on the RTL of this
+release in the simulator and in Verilator. The earlier abort cases of
+``gather_unit`` are driven between edges, where the disable is still high
+at the next edge, so they never reached this case.
+
+The argument rests on the gated valids, and two mutants take the gating
+away. m941 offers the gather's LLR beat during a drop and m942 the back
+end's completion during a stop. The new cases kill both, through
+``a_llr_stable`` for m941 and through ``a_done_stable`` and the testbench's
+completion check for m942, and the testbenches before them pass both
+mutants (``make mutants MUTANT_IDS='m941 m942'``, in the simulator).
+
+Not examined for this case are the checks of ``rsl_uci_walk``, which take
+the same ``stop`` as ``i_stop``, the clear of ``rsl_gather_stream`` and of
+``a_units_in_regions`` in ``rsl_llr_gather``, and the terms of other units
+that the known issues name.
 
 UCI encoder
 -----------
