@@ -23,6 +23,7 @@ TAIL_LINES = 15
 DEFAULT_SECONDS = 60.0
 TIMES_FILE = "times.tsv"
 RESULTS_FILE = "results.tsv"
+SCHEDULE_FILE = "schedule.tsv"
 PYTEST_TIMEOUT = 1200
 PYTEST_DURATION = re.compile(r"^(\d+\.\d+)s +(?:setup|call|teardown) +(\S.*)$", re.MULTILINE)
 PYTEST_COUNT = re.compile(r"(\d+) (passed|failed|errors?|skipped|xfailed|xpassed)\b")
@@ -114,6 +115,7 @@ class Task:
         self.slots = slots
         self.followers = []
         self.chain = None
+        self.started = self.ended = None
 
 
 def run_longest_first(tasks, jobs):
@@ -144,11 +146,13 @@ def run_longest_first(tasks, jobs):
                 task = heapq.heappop(ready)[2]
                 slots = min(task.slots, jobs)
                 free -= slots
+                task.started = time.monotonic()
                 running[pool.submit(task.action)] = (task, slots)
             done, _ = concurrent.futures.wait(running,
                                               return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 task, slots = running.pop(future)
+                task.ended = time.monotonic()
                 free += slots
                 for follower in task.followers:
                     heapq.heappush(ready, (-chain(follower), order[id(follower)], follower))
@@ -517,6 +521,25 @@ class Suite:
         return 1 if self.failed else 0
 
 
+def write_schedule(path, tasks, start):
+    """When each task of the pool started and ended, in seconds from the pool's start."""
+    lines = ["# output folder, kind, name, slots, start and end seconds"]
+    for task in sorted(tasks, key=lambda t: (t.started is None, t.started or 0.0)):
+        if task.started is None:
+            continue
+        kind, item = task.name
+        if kind == "test":
+            name = item.name
+        elif kind == "build":
+            name = ":".join(item)
+        else:
+            name = Path(item[1]).stem
+        lines.append(f"{task.owner.args.out}\t{kind}\t{name}\t{task.slots}\t"
+                     f"{task.started - start:.1f}\t{task.ended - start:.1f}")
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("\n".join(lines) + "\n")
+
+
 def parser_of_suite():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--list", default="dv/tests.list")
@@ -568,8 +591,10 @@ def main():
     for suite in runs:
         if suite.select():
             tasks += suite.tasks()
+    start = time.monotonic()
     for task, result in run_longest_first(tasks, args.jobs):
         task.owner.report(task, result)
+    write_schedule(Path(args.out) / SCHEDULE_FILE, tasks, start)
     codes = [suite.finish(digest) for suite in runs]
     for _, stream in suites[1:]:
         stream.close()
