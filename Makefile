@@ -26,7 +26,10 @@ TEST_TIMEOUT ?= 900
 TEST_BUILD_TIMEOUT ?= 3600
 TEST_ONLY ?=
 
-VERILATOR_OPTS := --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style
+# The generated C++ compiles at -O1 instead of Verilator's -Os. The top
+# testbench's model then took 159 s of processor time to compile instead of
+# 550 s, and its runs were faster too, with the same coverage data.
+VERILATOR_OPTS := --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -MAKEFLAGS OPT_FAST=-O1
 VERILATOR_BUILD = verilator --binary --timing --assert $(VERILATOR_OPTS) -f {files} --top-module {top} -Mdir {build} -o sim -j 2 >/dev/null
 VERILATOR_RUN = {build}/sim +verilator+seed+{seed} +verilator+rand+reset+2 {plusargs}
 VERILATOR_FAIL_PATTERN = ^%(Error|Fatal)
