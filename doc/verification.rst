@@ -92,8 +92,8 @@ default threads, eight runs at once asked for far more threads than there
 are cores, and each run took several times the processor time. On the
 shared machine, at a load average of 33 to 63, one thread took 12 s of
 processor time for ``engine_fast`` against 52 s with the default threads,
-and 33 s for ``core_noiseless``. The test times of release 1.1 gave 185 s
-and 298 s for these two.
+and 33 s for ``core_noiseless`` against 94 s. The test times of release 1.1
+gave 185 s and 298 s for these two.
 
 CI runs the coverage runs in the same pool as the tests (``make test
 COVERAGE_WITH_TEST=1``). The Verilator builds then start at once, ahead of
@@ -113,6 +113,20 @@ coverage a build runs ``COVERAGE_BUILD_JOBS`` compiler jobs (half of
 much of a build is single-threaded verilation and linking. At most twice
 ``JOBS`` compilers then run at once, which bounds the memory, as one
 compiler can take over 1 GB.
+
+Verilator joins a model's C++ into as many files as its build has jobs, so
+each job compiles one share of the model. We compile at ``-O1`` instead of
+Verilator's ``-Os`` (``VERILATOR_OPTS``). Built with one job, the top
+testbench's model took 550 s of processor time to compile at ``-Os`` and
+159 s at ``-O1``, in one compiler of 2.1 GB either way. The ``-O1`` model
+also ran faster (2.4 s against 3.3 to 3.9 s for ``top_backpressure`` and
+3.3 s against 4.5 s for ``top_dci_levels``), and both models wrote the same
+coverage file for each test. The small model of ``tb_gather`` took about a
+minute to build at either level.
+
+Every run writes ``schedule.tsv`` beside its times, with the start and end
+of each task of the pool in seconds, which shows the chain that set the
+run's length.
 
 The model's pytest suite is collected once and runs as one pytest process
 per test file, in the same pool as the simulations. A file whose cases took
