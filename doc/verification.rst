@@ -1446,10 +1446,12 @@ In ``rsl_uci_back``, ``stop`` is the clear or ``stopping_r``, which holds
 the stop until a started packet has ended. ``a_done_stable`` starts on
 ``o_done_valid``, which is gated by ``!stop``, as above.
 ``a_finished_bound``, ``a_packet_in_order`` and ``a_write_owned`` look at
-one cycle only. The registers that they read change only at the edge that
-ends a stop cycle, so the values sampled in that cycle are those of the
-state before the stop, in which the checks hold. The stop's last cycle
-flushes only when no packet is out, so no packet ends in it either.
+one cycle only. In a stop of one cycle the registers that they read have
+not changed yet, so the values sampled in that cycle are those of the state
+before the stop, in which the checks hold. A longer stop has already
+emptied the completion queue and cleared the walker's write enable at its
+first edge, and its last cycle flushes only when no packet is out, so that
+cycle holds no write, no completion and no packet end.
 
 Two directed cases drive these pulses at the clock edge, as the
 sequencer's and the host's registers drive them. ``gather_unit`` and its
