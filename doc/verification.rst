@@ -154,6 +154,23 @@ digest still matches, and runs the other baselines as before. It prints
 how many baselines it took. After any change to the RTL or the testbench
 every baseline runs again.
 
+A whole ``.ci/run`` on a clean clone with these changes took 25 min 43 s.
+It ran at nice 19 while seven other sessions shared the 8-core machine, at
+a load average of 29 to 62 (47 on average), and it got 4.0 cores on
+average, 6,183 s of processor time in all. Its test stage, with the
+coverage runs in the same pool, ended at 24 min 5 s, the coverage report
+5 s later and the mutants at 25 min 43 s, with all 26 baselines taken from
+the test results. Lint, synthesis lint and the proofs had ended before the
+tests. The pool kept its 8 slots busy for all but its last minute. The 27
+Verilator builds held 3,919 s of it (two slots each), the coverage runs
+1,148 s, the simulations 2,211 s and the pytest parts 166 s. The longest
+builds were those of ``tb_engine_queue`` (549 s), ``tb_top`` (544 s),
+``tb_engine`` (494 s) and ``tb_core`` (490 s), so no single chain set the
+length, and the run is bound by its processor time. At eight cores that
+time would be about 13 minutes, but the run was not repeated on an idle
+machine. The run gave 481 passed and 2 failed. The two failures are cases
+of ``sw/test_rsl_regs.py`` that also fail without these changes.
+
 Invariants
 ----------
 
