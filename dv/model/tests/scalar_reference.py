@@ -28,6 +28,16 @@ def rate_recover(e, code):
     return d
 
 
+def relative(values):
+    """Each value less the smallest, saturated at 1,023."""
+    low = min(values)
+    return [min(1023, value - low) for value in values]
+
+
+def negative_sum(llrs):
+    return sum(-x for x in llrs if x < 0)
+
+
 def f(a, b):
     low = min(abs(a), abs(b))
     return -low if (a < 0) != (b < 0) else low
@@ -98,9 +108,8 @@ class PathList:
 
     def normalise(self, costs):
         totals = [path["metric"] + cost for path, cost in zip(self.paths, costs)]
-        low = min(totals)
-        for path, total in zip(self.paths, totals):
-            path["metric"] = min(1023, total - low)
+        for path, metric in zip(self.paths, relative(totals)):
+            path["metric"] = metric
 
     def split(self, costs):
         """One sort over (cost of choice 0, cost of choice 1) per path; returns (parent, choice, metric)."""
@@ -110,8 +119,8 @@ class PathList:
                 candidates.append((path["metric"] + pair[bit], 2 * index + bit))
         candidates.sort()
         survivors = candidates[:self.list_size]
-        base = survivors[0][0]
-        return [(index // 2, index % 2, min(1023, value - base)) for value, index in survivors]
+        metrics = relative([value for value, _ in survivors])
+        return [(index // 2, index % 2, metric) for (_, index), metric in zip(survivors, metrics)]
 
     def copy(self, parent, metric):
         path = self.paths[parent]
@@ -132,6 +141,10 @@ class PathList:
                     self.crcs[key] = expected_crc(path["payload"], self.A, self.kind, rnti)
                 if self.crcs[key][j] != bit:
                     path["alive"][slot] = False
+
+    def rate0(self, stage, first):
+        """An all-frozen node: every path's metric gains the negative LLRs of the node."""
+        self.normalise([negative_sum(self.llrs(path, stage, first)) for path in self.paths])
 
     def leaf(self, leaf):
         """The rules of one leaf, frozen or information."""
@@ -159,20 +172,22 @@ class PathList:
                 "payload": paths[best]["payload"]}
 
 
-def reference_decode(e, A, E, kind, rntis):
-    """The standard rules: leaf by leaf, with all-frozen nodes of four or more leaves taken whole."""
-    decode = PathList(e, A, E, kind, rntis)
-    code = decode.code
+def standard_nodes(code):
+    """Leaves in order, with all-frozen nodes of four or more leaves taken whole."""
     leaf = 0
     while leaf < code.N:
         stage = frozen_block(code, leaf) if code.frozen[leaf] else 0
         if stage >= 2:
-            decode.normalise([sum(-x for x in decode.llrs(p, stage, leaf) if x < 0) for p in decode.paths])
-            leaf += 1 << stage
-            continue
-        decode.leaf(leaf)
-        leaf += 1
-    return decode.result()
+            yield "rate0", stage, leaf
+        else:
+            yield "leaf", 0, leaf
+            stage = 0
+        leaf += 1 << stage
+
+
+def reference_decode(e, A, E, kind, rntis):
+    """The standard rules."""
+    return run_nodes(PathList(e, A, E, kind, rntis), standard_nodes)
 
 
 def fast_type(code, stage, first):
@@ -202,68 +217,77 @@ def fast_nodes(code, stage, first):
     return fast_nodes(code, stage - 1, first) + fast_nodes(code, stage - 1, first + half)
 
 
+def fast_node(decode, node, stage, first):
+    """One repetition, rate-1 or SPC node for every path."""
+    code = decode.code
+    list_size = decode.list_size
+    width = 1 << stage
+    alphas = [decode.llrs(p, stage, first) for p in decode.paths]
+    if node == "rep":
+        sums = [(negative_sum(alpha), sum(x for x in alpha if x > 0)) for alpha in alphas]
+        decode.normalise([min(pair) for pair in sums])
+        costs = [relative(pair) for pair in sums]
+        decode.paths = [decode.copy(parent, metric) | {"node": {"beta": [bit] * width}}
+                        for parent, bit, metric in decode.split(costs)]
+    else:
+        for path, alpha in zip(decode.paths, alphas):
+            ranked = sorted(range(width), key=lambda i: (abs(alpha[i]), i))
+            path["node"] = {"beta": [1 if x < 0 else 0 for x in alpha], "ranked": ranked,
+                            "magnitude": [abs(alpha[i]) for i in ranked], "flipped": False}
+        if node == "spc":
+            costs = []
+            for path in decode.paths:
+                state = path["node"]
+                if sum(state["beta"]) % 2:
+                    state["beta"][state["ranked"][0]] ^= 1
+                    state["flipped"] = True
+                costs.append(state["magnitude"][0] if state["flipped"] else 0)
+            decode.normalise(costs)
+            splits = range(1, min(list_size, width))
+        else:
+            splits = range(min(list_size - 1, width))
+        for t in splits:
+            costs = []
+            for path in decode.paths:
+                state = path["node"]
+                flip = state["magnitude"][t]
+                if node == "spc":
+                    flip += -state["magnitude"][0] if state["flipped"] else state["magnitude"][0]
+                costs.append((0, flip))
+            new_paths = []
+            for parent, bit, metric in decode.split(costs):
+                path = decode.copy(parent, metric)
+                state = path["node"]
+                state["beta"] = list(state["beta"])
+                if bit:
+                    state["beta"][state["ranked"][t]] ^= 1
+                    if node == "spc":
+                        state["beta"][state["ranked"][0]] ^= 1
+                        state["flipped"] = not state["flipped"]
+                new_paths.append(path)
+            decode.paths = new_paths
+    for path in decode.paths:
+        u = polar_transform(path["node"]["beta"])
+        for offset in range(width):
+            if not code.frozen[first + offset]:
+                decode.apply(path, first + offset, int(u[offset]))
+            else:
+                assert u[offset] == 0
+
+
+def run_nodes(decode, walk):
+    """Decode node by node in the order of walk(code), and name the winner."""
+    for node, stage, first in walk(decode.code):
+        if node == "leaf":
+            decode.leaf(first)
+        elif node == "rate0":
+            decode.rate0(stage, first)
+        else:
+            fast_node(decode, node, stage, first)
+    return decode.result()
+
+
 def reference_fast_decode(e, A, E, kind, rntis, list_size=8):
     """The fast-node rules read path by path, with the standard leaf rules between the nodes."""
     decode = PathList(e, A, E, kind, rntis, list_size)
-    code = decode.code
-    for node, stage, first in fast_nodes(code, code.n, 0):
-        width = 1 << stage
-        if node == "leaf":
-            decode.leaf(first)
-            continue
-
-        alphas = [decode.llrs(p, stage, first) for p in decode.paths]
-        if node == "rate0":
-            decode.normalise([sum(-x for x in alpha if x < 0) for alpha in alphas])
-            continue
-        if node == "rep":
-            sums = [(sum(-x for x in alpha if x < 0), sum(x for x in alpha if x > 0)) for alpha in alphas]
-            decode.normalise([min(pair) for pair in sums])
-            costs = [(min(1023, s0 - min(s0, s1)), min(1023, s1 - min(s0, s1))) for s0, s1 in sums]
-            decode.paths = [decode.copy(parent, metric) | {"node": {"beta": [bit] * width}}
-                            for parent, bit, metric in decode.split(costs)]
-        else:
-            for path, alpha in zip(decode.paths, alphas):
-                ranked = sorted(range(width), key=lambda i: (abs(alpha[i]), i))
-                path["node"] = {"beta": [1 if x < 0 else 0 for x in alpha], "ranked": ranked,
-                                "magnitude": [abs(alpha[i]) for i in ranked], "flipped": False}
-            if node == "spc":
-                costs = []
-                for path in decode.paths:
-                    state = path["node"]
-                    if sum(state["beta"]) % 2:
-                        state["beta"][state["ranked"][0]] ^= 1
-                        state["flipped"] = True
-                    costs.append(state["magnitude"][0] if state["flipped"] else 0)
-                decode.normalise(costs)
-                splits = range(1, min(list_size, width))
-            else:
-                splits = range(min(list_size - 1, width))
-            for t in splits:
-                costs = []
-                for path in decode.paths:
-                    state = path["node"]
-                    flip = state["magnitude"][t]
-                    if node == "spc":
-                        flip += -state["magnitude"][0] if state["flipped"] else state["magnitude"][0]
-                    costs.append((0, flip))
-                new_paths = []
-                for parent, bit, metric in decode.split(costs):
-                    path = decode.copy(parent, metric)
-                    state = path["node"]
-                    state["beta"] = list(state["beta"])
-                    if bit:
-                        state["beta"][state["ranked"][t]] ^= 1
-                        if node == "spc":
-                            state["beta"][state["ranked"][0]] ^= 1
-                            state["flipped"] = not state["flipped"]
-                    new_paths.append(path)
-                decode.paths = new_paths
-        for path in decode.paths:
-            u = polar_transform(path["node"]["beta"])
-            for offset in range(width):
-                if not code.frozen[first + offset]:
-                    decode.apply(path, first + offset, int(u[offset]))
-                else:
-                    assert u[offset] == 0
-    return decode.result()
+    return run_nodes(decode, lambda code: fast_nodes(code, code.n, 0))
