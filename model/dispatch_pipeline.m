@@ -1,15 +1,23 @@
 -- Dispatch pipeline cycle by cycle: admission into the table, dispatcher and job register,
--- gather and rate recovery, two mother buffers, two frames, slot expiry and abort, and the
--- result writer up to the host's hand-off
+-- gather and rate recovery, the mother buffers, two frames with adaptive first passes and
+-- their restarts, slot expiry and abort, and the result writer up to the host's hand-off
+
+-- variant dispatch_mixed: ADAPTIVE_SECOND false
+-- variant dispatch_release: JOBS 4, RECORDS 6, QUEUE 6, MOTHER_BUFFERS 2, ADAPTIVE_FIRST false, ADAPTIVE_SECOND false
 
 const
-  JOBS: 4;
+  -- jobs 0 and 1 are of slot context 0, job 2 and up of context 1
+  JOBS: 3;
+  MOTHER_BUFFERS: 3;
   TOP_READS: 2;
+  -- adaptive mode of each slot context
+  ADAPTIVE_FIRST: true;
+  ADAPTIVE_SECOND: true;
   IN_FLIGHT: 3;
   ENTRIES: 2;
   -- records of one run: a result per job and a slot_done per context
-  RECORDS: 6;
-  QUEUE: 6;
+  RECORDS: 5;
+  QUEUE: 5;
 
   -- Rules of the design, each can be switched off to see its counterexample
   RELEASE_AFTER_LAST_READ: true;
@@ -17,10 +25,15 @@ const
   ENTRY_FREED_AT_HANDOFF: true;
   EXPIRY_DROPS_JOB: true;
   SLOT_DONE_AFTER_ABORT: true;
+  HOLD_THROUGH_FIRST_PASS: true;
+  RESTART_WITHOUT_OUTCOME: true;
+  ABORT_FREES_WAITING: true;
 
 type
   job_t: 0..JOBS-1;
-  buffer_t: 0..1;
+  -- buffers are interchangeable, which the checker uses to merge states
+  buffer_t: scalarset(MOTHER_BUFFERS);
+  fill_position_t: 0..MOTHER_BUFFERS-1;
   frame_t: 0..1;
   context_t: 0..1;
   flight_count_t: 0..IN_FLIGHT;
@@ -33,7 +46,8 @@ type
   entry_state_t: enum { ENTRY_FREE, ENTRY_BUSY, ENTRY_WAITING };
   command_t: enum { COMMAND_OPEN, COMMAND_COMPLETE, COMMAND_LATE, COMMAND_SLOT_DONE };
   record_kind_t: enum { RECORD_RESULT, RECORD_LATE, RECORD_SLOT_DONE };
-  frame_state_t: enum { FRAME_IDLE, FRAME_TOP_F, FRAME_MIDDLE, FRAME_TOP_G, FRAME_REST, FRAME_DONE };
+  frame_state_t: enum { FRAME_IDLE, FRAME_TOP_F, FRAME_MIDDLE, FRAME_TOP_G, FRAME_REST, FRAME_DONE,
+                          FRAME_RESTART };
 
   buffer_rec_t: record
     state: buffer_state_t;
@@ -50,6 +64,9 @@ type
     buffer: buffer_t;
     reads_left: 0..TOP_READS;
     released: boolean;
+    -- an adaptive decode's first pass, and a failed one that still owes its restart
+    first_pass: boolean;
+    failed: boolean;
   end;
 
   entry_rec_t: record
@@ -92,6 +109,7 @@ type
     expired: array [context_t] of boolean;
     abort_request: array [context_t] of boolean;
     in_flight: array [context_t] of flight_count_t;
+    adaptive: array [context_t] of boolean;
 
     -- sequencer's job register in front of gather
     job_valid: boolean;
@@ -103,8 +121,8 @@ type
     gather_buffer: buffer_t;
 
     buffers: array [buffer_t] of buffer_rec_t;
-    fill_count: 0..2;
-    fill_order: array [0..1] of buffer_t;
+    fill_count: 0..MOTHER_BUFFERS;
+    fill_order: array [fill_position_t] of buffer_t;
 
     frames: array [frame_t] of frame_rec_t;
     older: frame_t;
@@ -116,7 +134,7 @@ type
     -- sequencer table and the slot contexts' regions
     entries: array [entry_t] of entry_rec_t;
     slot_open: array [context_t] of boolean;
-    slot_completes: array [context_t] of 0..2;
+    slot_completes: array [context_t] of 0..JOBS;
     done_sent: array [context_t] of boolean;
     stage: stage_rec_t;
 
@@ -146,6 +164,16 @@ var
 function job_context(j: job_t): context_t;
 begin
   return j / 2;
+end;
+
+function context_jobs(c: context_t): 0..JOBS;
+var count: 0..JOBS;
+begin
+  count := 0;
+  for j: job_t do
+    if job_context(j) = c then count := count + 1; endif;
+  endfor;
+  return count;
 end;
 
 function total_in_flight(s: state_t): 0..2 * IN_FLIGHT;
@@ -204,6 +232,8 @@ end;
 procedure reset_state(var s: state_t);
 begin
   undefine s;
+  s.adaptive[0] := ADAPTIVE_FIRST;
+  s.adaptive[1] := ADAPTIVE_SECOND;
   s.next_job := 0;
   s.next_admit := 0;
   for j: job_t do
@@ -309,19 +339,55 @@ begin
 end;
 
 procedure drop_fill_entry(var s: state_t; b: buffer_t);
+var found: boolean;
 begin
-  if s.fill_count = 2 then
-    if s.fill_order[0] = b then
-      s.fill_order[0] := s.fill_order[1];
+  found := false;
+  for k: fill_position_t do
+    if k < s.fill_count then
+      if s.fill_order[k] = b then
+        found := true;
+      endif;
+      if found & k + 1 < s.fill_count then
+        s.fill_order[k] := s.fill_order[k + 1];
+      endif;
     endif;
-    undefine s.fill_order[1];
-    s.fill_count := 1;
-  elsif s.fill_count = 1 then
-    if s.fill_order[0] = b then
-      undefine s.fill_order[0];
-      s.fill_count := 0;
-    endif;
+  endfor;
+  if found then
+    s.fill_count := s.fill_count - 1;
+    undefine s.fill_order[s.fill_count];
   endif;
+end;
+
+-- No path alive. A first pass restarts, and without RESTART_WITHOUT_OUTCOME it first hands
+-- over a nodci outcome, as the CRC unit of release 1.1 would. Any other pass stops early
+-- and gives its buffer back if it still holds it.
+procedure stop_early(var s: state_t; f: frame_t);
+begin
+  if !s.frames[f].first_pass then
+    s.frames[f].state := FRAME_DONE;
+    if !s.frames[f].released then
+      s.frames[f].released := true;
+      free_buffer(s, s.frames[f].buffer);
+    endif;
+  elsif RESTART_WITHOUT_OUTCOME then
+    s.frames[f].state := FRAME_RESTART;
+  else
+    s.frames[f].state := FRAME_DONE;
+    s.frames[f].failed := true;
+  endif;
+  s.frames[f].reads_left := 0;
+end;
+
+function can_advance(s: state_t; f: frame_t): boolean;
+begin
+  return s.frames[f].state = FRAME_MIDDLE | s.frames[f].state = FRAME_REST |
+         s.frames[f].state = FRAME_RESTART;
+end;
+
+function can_stop(s: state_t; f: frame_t): boolean;
+begin
+  return s.frames[f].state = FRAME_MIDDLE | s.frames[f].state = FRAME_TOP_G |
+         s.frames[f].state = FRAME_REST;
 end;
 
 procedure idle_frame(var s: state_t; f: frame_t);
@@ -336,10 +402,11 @@ begin
 end;
 
 -- One clock cycle. Inputs: expiry of each slot context (a bit each), outcome ready,
--- the older frame's use of group A, each frame's progress, rate recovery and
--- constructor finishing, the writer's intake and the host taking a record.
+-- the older frame's use of group A, each frame's move (0 waits, 1 advances, 2 finds no
+-- path alive), rate recovery and constructor finishing, the writer's intake and the host
+-- taking a record.
 ruleset expire: 0..3; outcome_ready: boolean; older_uses_group_a: boolean;
-        advance0: boolean; advance1: boolean; recovery_done: boolean; tables_done: boolean;
+        move0: 0..2; move1: 0..2; recovery_done: boolean; tables_done: boolean;
         stage_ready: boolean; record_ready: boolean do
   -- An input that cannot matter in this state is held false, which only removes repeats.
   -- Each context expires at most once a run, and never once its slot_done has been sent,
@@ -348,8 +415,8 @@ ruleset expire: 0..3; outcome_ready: boolean; older_uses_group_a: boolean;
     (forall k: context_t do expires(expire, k) -> (!st.expired[k] & !st.done_sent[k]) endforall) &
     (!outcome_ready | st.outcome_valid) &
     (!older_uses_group_a | st.frames[st.older].state = FRAME_MIDDLE) &
-    (!advance0 | st.frames[0].state = FRAME_MIDDLE | st.frames[0].state = FRAME_REST) &
-    (!advance1 | st.frames[1].state = FRAME_MIDDLE | st.frames[1].state = FRAME_REST) &
+    (move0 != 1 | can_advance(st, 0)) & (move0 != 2 | can_stop(st, 0)) &
+    (move1 != 1 | can_advance(st, 1)) & (move1 != 2 | can_stop(st, 1)) &
     (!recovery_done | (st.gather_valid & st.gather_started)) &
     (!tables_done | exists k: buffer_t do
                       st.buffers[k].state != BUFFER_FREE & !st.buffers[k].tables_valid endexists) &
@@ -360,6 +427,7 @@ ruleset expire: 0..3; outcome_ready: boolean; older_uses_group_a: boolean;
       nxt: state_t;
       c: context_t;
       advance: boolean;
+      stop: boolean;
       group_a_busy: boolean;
       f: frame_t;
       b: buffer_t;
@@ -394,6 +462,7 @@ ruleset expire: 0..3; outcome_ready: boolean; older_uses_group_a: boolean;
     -- Outcome to the sequencer
     if now.outcome_valid & outcome_ready then
       j := now.outcome_job;
+      assert !now.finished[j] "second outcome of a decode";
       if !nxt.aborted[j] then
         assert nxt.in_flight[job_context(j)] > 0 "outcome of a decode not counted in flight";
         nxt.in_flight[job_context(j)] := nxt.in_flight[job_context(j)] - 1;
@@ -420,14 +489,19 @@ ruleset expire: 0..3; outcome_ready: boolean; older_uses_group_a: boolean;
       endif;
     endfor;
 
-    -- Frames, the older one wins group A
+    -- Frames, the older one wins group A. A pass can find no path alive from its first
+    -- middle cycle on. A first pass stops then whatever the early-termination bit says
+    -- and restarts on its own buffer, and any other pass stops when early termination is on.
     group_a_busy := false;
     for step: 0..1 do
       if step = 0 then f := now.older; else f := 1 - now.older; endif;
-      if f = 0 then advance := advance0; else advance := advance1; endif;
+      if f = 0 then advance := move0 = 1; stop := move0 = 2;
+      else advance := move1 = 1; stop := move1 = 2; endif;
 
       if now.frames[f].state = FRAME_TOP_F | now.frames[f].state = FRAME_TOP_G then
-        if !group_a_busy then
+        if stop then
+          stop_early(nxt, f);
+        elsif !group_a_busy then
           group_a_busy := true;
           b := now.frames[f].buffer;
           j := now.frames[f].job;
@@ -438,13 +512,15 @@ ruleset expire: 0..3; outcome_ready: boolean; older_uses_group_a: boolean;
             nxt.frames[f].state := FRAME_MIDDLE;
           else
             nxt.frames[f].reads_left := now.frames[f].reads_left - 1;
-            if !RELEASE_AFTER_LAST_READ & !now.frames[f].released then
+            if !RELEASE_AFTER_LAST_READ & !now.frames[f].released &
+               !(HOLD_THROUGH_FIRST_PASS & now.frames[f].first_pass) then
               nxt.frames[f].released := true;
               free_buffer(nxt, b);
             endif;
             if now.frames[f].reads_left = 1 then
               nxt.frames[f].state := FRAME_REST;
-              if !now.frames[f].released & !nxt.frames[f].released then
+              if !now.frames[f].released & !nxt.frames[f].released &
+                 !(HOLD_THROUGH_FIRST_PASS & now.frames[f].first_pass) then
                 nxt.frames[f].released := true;
                 free_buffer(nxt, b);
               endif;
@@ -455,19 +531,39 @@ ruleset expire: 0..3; outcome_ready: boolean; older_uses_group_a: boolean;
         if step = 0 & older_uses_group_a then
           group_a_busy := true;
         endif;
-        if advance then
+        if stop then
+          stop_early(nxt, f);
+        elsif advance then
           nxt.frames[f].state := FRAME_TOP_G;
           nxt.frames[f].reads_left := TOP_READS;
         endif;
       elsif now.frames[f].state = FRAME_REST then
-        if advance then
+        if stop then
+          stop_early(nxt, f);
+        elsif advance then
           nxt.frames[f].state := FRAME_DONE;
+          -- a first pass that passed hands its buffer back here
+          if !now.frames[f].released then
+            nxt.frames[f].released := true;
+            free_buffer(nxt, now.frames[f].buffer);
+          endif;
+        endif;
+      elsif now.frames[f].state = FRAME_RESTART then
+        if advance then
+          nxt.frames[f].state := FRAME_TOP_F;
+          nxt.frames[f].first_pass := false;
+          nxt.frames[f].failed := false;
+          nxt.frames[f].reads_left := 0;
         endif;
       elsif now.frames[f].state = FRAME_DONE then
         if !now.outcome_valid & !nxt.outcome_valid then
           nxt.outcome_valid := true;
           nxt.outcome_job := now.frames[f].job;
-          idle_frame(nxt, f);
+          if now.frames[f].failed then
+            nxt.frames[f].state := FRAME_RESTART;
+          else
+            idle_frame(nxt, f);
+          endif;
         endif;
       endif;
     endfor;
@@ -488,6 +584,8 @@ ruleset expire: 0..3; outcome_ready: boolean; older_uses_group_a: boolean;
             nxt.frames[g].buffer := b;
             nxt.frames[g].released := false;
             nxt.frames[g].reads_left := 0;
+            nxt.frames[g].first_pass := now.adaptive[job_context(now.buffers[b].owner)];
+            nxt.frames[g].failed := false;
             nxt.buffers[b].bound := true;
             if now.frames[1 - g].state = FRAME_IDLE then
               nxt.older := g;
@@ -717,7 +815,7 @@ ruleset expire: 0..3; outcome_ready: boolean; older_uses_group_a: boolean;
       else
         -- With SLOT_DONE_AFTER_ABORT, an expired slot's slot_done waits until its abort was sent
         for k: context_t do
-          if !nxt.stage.valid & now.slot_completes[k] = 2 & !now.done_sent[k] &
+          if !nxt.stage.valid & now.slot_completes[k] = context_jobs(k) & !now.done_sent[k] &
              (!SLOT_DONE_AFTER_ABORT | (!now.abort_request[k] & !expires(expire, k))) then
             nxt.stage.valid := true;
             nxt.stage.command := COMMAND_SLOT_DONE;
@@ -787,14 +885,16 @@ ruleset expire: 0..3; outcome_ready: boolean; older_uses_group_a: boolean;
           endif;
         endif;
       endfor;
-      for k: buffer_t do
-        if nxt.buffers[k].state = BUFFER_FULL & !nxt.buffers[k].bound then
-          if job_context(nxt.buffers[k].owner) = c then
-            drop_fill_entry(nxt, k);
-            free_buffer(nxt, k);
+      if ABORT_FREES_WAITING then
+        for k: buffer_t do
+          if nxt.buffers[k].state = BUFFER_FULL & !nxt.buffers[k].bound then
+            if job_context(nxt.buffers[k].owner) = c then
+              drop_fill_entry(nxt, k);
+              free_buffer(nxt, k);
+            endif;
           endif;
-        endif;
-      endfor;
+        endfor;
+      endif;
     endif;
 
     -- Candidates of an expiring slot whose decode had not finished complete as late
@@ -845,8 +945,37 @@ invariant "a bound buffer belongs to a frame that has not released it"
       endexists
   endforall;
 
-invariant "fill order names two different buffers"
-  st.fill_count = 2 -> st.fill_order[0] != st.fill_order[1];
+invariant "the fill order holds exactly the full buffers that wait for a frame"
+  forall k: buffer_t do
+    (st.buffers[k].state = BUFFER_FULL & !st.buffers[k].bound) =
+      (exists i: fill_position_t do i < st.fill_count & st.fill_order[i] = k endexists)
+  endforall &
+  forall i: fill_position_t do forall m: fill_position_t do
+    (i < m & m < st.fill_count) -> st.fill_order[i] != st.fill_order[m]
+  endforall endforall;
+
+invariant "with a buffer for every decode in flight, gather never waits for one"
+  (MOTHER_BUFFERS >= IN_FLIGHT & st.gather_valid & !st.gather_started) ->
+    exists k: buffer_t do st.buffers[k].state = BUFFER_FREE endexists;
+
+invariant "a frame in a first pass or its restart holds its buffer"
+  forall g: frame_t do
+    (st.frames[g].state != FRAME_IDLE & st.frames[g].state != FRAME_DONE) ->
+      ((st.frames[g].first_pass | st.frames[g].state = FRAME_RESTART) ->
+         (st.buffers[st.frames[g].buffer].bound &
+          st.buffers[st.frames[g].buffer].owner = st.frames[g].job))
+  endforall;
+
+invariant "an abort leaves no frame or buffer to a decode of its slot"
+  forall c: context_t do
+    (st.expired[c] & !st.abort_request[c]) ->
+      (forall g: frame_t do
+         st.frames[g].state != FRAME_IDLE -> job_context(st.frames[g].job) != c
+       endforall &
+       forall k: buffer_t do
+         st.buffers[k].state != BUFFER_FREE -> job_context(st.buffers[k].owner) != c
+       endforall)
+  endforall;
 
 invariant "jobs leave the dispatcher in order"
   forall j: job_t do
