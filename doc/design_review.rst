@@ -860,3 +860,100 @@ fixed in the plan.
        CRC queue.
      - ``make synth TOP=rsl_sc_engine`` and ``make synth TOP=rsl_dec_core``
        (README, Measured results), ``node_seq_unit``
+
+Review of the adaptive-list plan
+--------------------------------
+
+The adaptive-list plan of the architecture was reviewed before its RTL by a
+reviewer who had the requirements and the whole plan. That report stopped
+after two faults, so a second reviewer with the same material and the first
+two findings looked at limits, errors, mode changes and the budgets, and
+found three more, all minor. The second reviewer also worked expiry and
+abort in each pass and in the restart cycle, the restart with splits and
+CRC-queue work in flight, reference counts across the restart and the
+sorter at a list limit of two, and found no fault there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Candidate 6 owns decode D, whose list-2 pass loses the DCI path. The
+       CRC unit of release 1.1 stops the decode (early termination on) or
+       ends it with no alive winner (off) and hands a ``nodci`` outcome to
+       the result writer, which writes the record and frees the entry. The
+       second pass then passes and sends ``ok`` with the same tag, which
+       gives candidate 6 a second record, or is lost once the entry is
+       reused. The forced early stop of a first pass had no owner either,
+       since early termination lives in the CRC unit.
+     - high
+     - The frame and the CRC unit take the pass flag at the start, stop a
+       first pass as soon as no active path is alive whatever
+       ``CTRL.EARLY_TERM`` says, and turn a failed first pass into a restart
+       instead of an outcome. Every outcome carries its list size.
+     - ``engine_adaptive``, ``engine_adaptive_two_frames``,
+       ``crc_node_restart``, ``top_adaptive_retry`` (early termination off
+       and on, one record per candidate by ring index, noise failing both
+       passes), ``top_adaptive_crc_fail``, the dispatch pipeline model
+       (``make model``, one outcome per decode and none from a failed first
+       pass)
+   * - A2
+     - A clean 48-candidate slot in adaptive fast mode. Both frames are in
+       first passes and hold both mother-code buffers, so the next decode
+       cannot be gathered. When one passes and frees its buffer, gather,
+       rate recovery and the constructor (up to about 200 cycles at level
+       16) run while that frame idles, after every decode, and the mode is
+       no faster than list eight.
+     - high
+     - A third mother-code buffer and constructor entry
+       (``MOTHER_BUFFERS`` = 3). The start, release and abort rules are
+       those of release 1.1 for any number of buffers.
+     - ``top_slot48_adaptive`` faster than ``top_slot48`` (fast mode),
+       ``top_adaptive_expiry_buffers`` (both frames in first passes while
+       the third buffer waits full, then expiry), ``core_adaptive``, the
+       dispatch pipeline model with three buffers (``make model``)
+   * - A3
+     - The plan counted 47 first-pass sorts for the level-16 code instead of
+       39 (the leaf sorts twice), took its list-8 fast figure from the
+       fast-node plan (650) instead of the measured 784, and declared the
+       noise slot's 12,000 missed.
+     - low
+     - The budget is recomputed from the measured figure, and no target is
+       declared missed before the test target has measured it.
+     - ``top_level16_adaptive``, ``top_slot48_adaptive`` and
+       ``top_slot48_et_adaptive``, with their figures in the README
+   * - A4
+     - The table is full, the reader is blocked, and both frames are in the
+       first halves of their decodes. In release 1.1 the next decode waits,
+       and a newly admitted identical candidate under 0xFFFE joins it, so
+       one winner is named. With a third buffer the decode goes ahead at
+       once and the new candidate gets its own decode. The records differ
+       from release 1.1, against the plan's claim that records are bit for
+       bit unchanged with the mode off.
+     - low
+     - The claim is narrowed to each decode's metrics and outcome. The third
+       buffer is used in every mode, and the documents say that it moves
+       dispatch where sharing already depends on timing.
+     - the reference model's sharing rule behind a full table
+       (``dv/model/tests``), the dispatch pipeline model with three buffers
+       and both modes, the table-full cases of ``dv/tests.list`` with their
+       records regenerated
+   * - A5
+     - Two slots are open and a third ``slot_open`` waits in the ring when
+       firmware writes the mode bit meant for the slot after it. Whether the
+       waiting slot is admitted before or after the write depends on stalls
+       that firmware cannot see, so the mode of a whole slot depends on
+       timing, and the model cannot predict it from the ring. This is
+       inherited from ``FAST_NODES``, now with two bits.
+     - low
+     - ``slot_open`` gets a mode-valid bit and both mode bits. With
+       mode-valid clear the slot latches the ``CTRL`` bits at its admission
+       as before.
+     - ``top_adaptive_modes`` (descriptor modes against ``CTRL`` in both
+       orders with two slots open, every record's mode fields checked),
+       ``seq_modes``
