@@ -940,9 +940,10 @@ sorter at a list limit of two, and found no fault there.
        buffer is used in every mode, and the documents say that it moves
        dispatch where sharing already depends on timing.
      - the reference model's sharing rule behind a full table
-       (``dv/model/tests``), the dispatch pipeline model with three buffers
-       and both modes, the table-full cases of ``dv/tests.list`` with their
-       records regenerated
+       (``test_slot_model.py``), the dispatch pipeline model with three
+       buffers and both modes (``make model``), the table-full cases
+       ``top_two_slots_full``, ``seq_full_random`` and ``seq_full_reverse``
+       with their records regenerated
    * - A5
      - Two slots are open and a third ``slot_open`` waits in the ring when
        firmware writes the mode bit meant for the slot after it. Whether the
