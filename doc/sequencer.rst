@@ -460,12 +460,30 @@ model``) before the RTL was written.
      - 26 s on 8 threads, shared with other runs
      - no error
    * - ``dispatch_pipeline``
-     - 4 jobs in 2 slot contexts, 2 table entries, the job register, 2
-       mother buffers, 2 frames, top-stage G of 2 reads, each context
-       expiring at most once a run with its abort, the writer with its token
-       queue, record register and hand-off
-     - 281,680
-     - 42 s on 8 threads, shared with other runs
+     - 3 jobs in 2 slot contexts, both adaptive, 2 table entries, the job
+       register, 3 mother buffers, 2 frames, top-stage G of 2 reads, early
+       stops, first passes with their restarts, each context expiring at
+       most once a run with its abort, the writer with its token queue,
+       record register and hand-off
+     - 74,769
+     - 56 s on 8 threads, shared with other runs
+     - no error and no deadlock
+   * - ``dispatch_pipeline`` with 4 jobs (not in ``make model``)
+     - as above with 4 jobs, 2 in each slot context
+     - 383,356
+     - 78 s on 8 threads at a load average of about 10, over 300 s at
+       about 25
+     - no error and no deadlock
+   * - ``dispatch_mixed``, a variant that ``make model`` runs
+     - as ``dispatch_pipeline`` with slot context 1 not adaptive
+     - 61,728
+     - 40 s on 8 threads, shared with other runs
+     - no error and no deadlock
+   * - ``dispatch_release``, a variant that ``make model`` runs
+     - 4 jobs, 2 mother buffers and no adaptive slot (release 1.1, with
+       early stops added)
+     - 214,650
+     - 130 s on 8 threads, shared with other runs
      - no error and no deadlock
 
 The slot model is a message model. Firmware writes one descriptor at a time
@@ -500,16 +518,32 @@ deduplication, merges and a record waiting beside a live candidate of its
 own slot are checked only without the host wait.
 
 The pipeline model steps the dispatcher with its job register, gather with
-rate recovery, the constructor's table valid bits, two mother buffers with
+rate recovery, the constructor's table valid bits, three mother buffers with
 owner tags and two frames one cycle at a time, with every stall the plan
 names as a free input: gather waiting for a free buffer, frames in the
 middle of a decode, the older frame taking group A, the outcome port not
 ready. A frame reads the buffer in its top-stage F (one cycle) and G (two
-cycles) and releases it after the last G read. It checks that every
+cycles) and releases it after the last G read. A decode starts in a free
+frame from the oldest full buffer once its tables are valid, and no younger
+buffer passes it. The buffers are a scalarset, so states that differ only
+in which buffer holds what are explored once. It checks that every
 top-stage read sees a full buffer owned and written by the frame's own job,
 that rate recovery never writes a buffer bound to a frame, that decodes
-start in dispatch order, and that the in-flight count matches the jobs
-held.
+start in dispatch order, that the in-flight count matches the jobs held,
+that the fill order holds exactly the full buffers that wait for a frame,
+and that gather never waits for a buffer while there are as many buffers as
+decodes in flight.
+
+Each slot context has an adaptive mode bit. In an adaptive slot a frame
+starts in a first pass and holds its buffer through it. From its first
+middle cycle on, any pass can find no path alive (a free input). A first
+pass then goes to a restart state, which lasts one cycle or more and gives
+no outcome, and starts the second pass from top-stage F on the same buffer.
+Any other pass stops early and gives back its buffer if it still holds it.
+A first pass that reaches its end passes, and gives back its buffer then.
+The model checks that a frame in a first pass or in its restart always
+holds its own buffer, that every decode hands over at most one outcome,
+and, as before, that an outcome finds its own live entry.
 
 The same model carries each job from admission to the host. A job is
 admitted into the lowest free table entry, which sends an open command, and
@@ -538,7 +572,10 @@ job register is dropped in the same cycle unless gather takes it then. The
 abort follows in the next cycle and clears the slot's jobs from gather, the
 frames and the mother buffers, and the slot's ``slot_done`` is sent only
 after the abort. The model checks that neither the job register nor gather
-ever holds a job of a slot whose region was released. Between expiry and
+ever holds a job of a slot whose region was released, and that after the
+abort no frame runs and no buffer belongs to a decode of the slot, whether
+that decode was in its first pass, its restart, its second pass or in a
+full buffer waiting for a frame. Between expiry and
 abort the in-flight count can still include dropped decodes, so there it
 is only checked to be at least the number of the slot's jobs still held.
 
@@ -574,6 +611,21 @@ What the models found:
 - With an abort that frees the frame's buffer without checking the owner, a
   frame that had already released its buffer frees it again while the next
   job of the other context fills it.
+- A frame must keep its buffer through a first pass. Released after the
+  last top-stage G read as in release 1.1, the buffer of a first pass that
+  then fails is free (or refilled by the next decode) when the second pass
+  reads it at top-stage F. With ``HOLD_THROUGH_FIRST_PASS`` false the model
+  fails the hold check at once and, without that check, the top-stage read
+  check when the second pass reads the buffer.
+- A failed first pass must give no outcome. With
+  ``RESTART_WITHOUT_OUTCOME`` false the frame hands over ``nodci`` and
+  restarts. The in-flight check fails at once, and without it a second pass
+  that stops early hands over a second outcome of the same decode.
+- The abort must free full buffers that wait for a frame, even when the
+  buffer became full in the abort cycle itself. With
+  ``ABORT_FREES_WAITING`` false, rate recovery writes the last LLR of an
+  expired slot's decode in the cycle of its abort, gather is idle by then,
+  and the full buffer stays owned by the dropped decode.
 - Both frames can finish in the same cycle. The core needs an arbiter in
   front of its single outcome port, and no outcome may be lost there. The
   first version of the model lost one, which is why this is listed.
@@ -588,12 +640,25 @@ What the models leave out: the slot model has one region, no PBCH, no UCI,
 no errors other than a slot without its region, no candidates outside a
 slot, two keys only and RNTI unions decided freely, so the RNTI rule is not
 checked. It checks dispatch eligibility but not dispatch order. The
-pipeline model has no linked partners, no early termination and a fixed
-top-stage length. It has one decode per candidate, so no deduplication and
+pipeline model has no linked partners and a fixed top-stage length. An
+early stop and the outcome of a first pass are free inputs, so no decode
+data is checked. Work of a first pass still in flight at its restart
+(sorts, node rows and CRC-queue entries) is not modelled, and neither are
+the constructor entries, which the frame copies at its start, so the
+model's table valid bit lives with the buffer. It has one decode per candidate, so no deduplication and
 no merges, no error records, no direct-queue room limit and no UCI
 completions. Its admission sees a freed entry in the next cycle, where the
 table's registered free pick takes one cycle more, and it sends one staging
-command a cycle with completes first. Contexts are not reused within a run,
+command a cycle with completes first. Its own run has three jobs, two of
+slot context 0 and one of context 1, because four jobs with three buffers
+and adaptive passes took over five minutes on this shared machine. With
+three jobs both frames can still run first passes while the third decode
+waits full, and one table entry is reused, but the slot of context 1 has a
+single decode. The four-job run passed once outside ``make model``. The
+variant ``dispatch_release`` keeps the size of release 1.1 (four jobs, two
+buffers, no adaptive slot), so that every case of the earlier model is
+still checked, and ``dispatch_mixed`` runs slot context 1 without the
+adaptive mode. Contexts are not reused within a run,
 so the region released at a ``slot_done`` hand-off is only checked against
 later decodes of the same run. Both contexts can expire in one run, also in
 the same cycle, so an abort can wait for the other context's abort and a

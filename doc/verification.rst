@@ -195,7 +195,8 @@ Model checking
 
 ``make model`` runs the Murphi models of the sequencer page (Model
 checking) with rumur, each within five minutes. The figures below are from
-one run on this machine with a load average of about 10 from other jobs.
+one run on this machine with a load average of about 15 to 25 from other
+jobs, which passed all five in about six minutes.
 
 .. list-table::
    :header-rows: 1
@@ -204,17 +205,26 @@ one run on this machine with a load average of about 10 from other jobs.
      - States
      - Time
      - Result
-   * - ``dispatch_pipeline``, each context expiring once a run
-     - 281,680
-     - 42 s
+   * - ``dispatch_pipeline``, three jobs, three buffers, both slots
+       adaptive, each context expiring once a run
+     - 74,769
+     - 56 s
+     - no error and no deadlock
+   * - ``dispatch_mixed``, as above with slot context 1 not adaptive
+     - 61,728
+     - 40 s
+     - no error and no deadlock
+   * - ``dispatch_release``, four jobs, two buffers, no adaptive slot
+     - 214,650
+     - 130 s
      - no error and no deadlock
    * - ``slot_protocol``
      - 6,121,309
-     - 116 s
+     - 113 s
      - no error
    * - ``slot_protocol_host``
      - 138,447
-     - 4 s
+     - 2 s
      - no error
 
 Each context of the dispatch model carries one slot a run, with a
@@ -227,9 +237,17 @@ that context is free again, is not in the model.
 
 An earlier run, with a load average of about 45, stopped ``slot_protocol``
 at the 300 s limit after 2,060,000 states and so failed, so the limit holds
-only on a machine that is not heavily shared. With ``EXPIRY_DROPS_JOB`` and
-``SLOT_DONE_AFTER_ABORT`` both false, the dispatch model still finds the P2
-case (Design review, Release review).
+only on a machine that is not heavily shared. Another run, at a load
+average of about 45 to 50, stopped ``dispatch_release`` and
+``slot_protocol`` at the limit. The dispatch model with four jobs and both
+slots adaptive (383,356 states) passed in 78 s at a load average of about
+10, outside ``make model``, and ran past 300 s at about 25.
+
+With ``EXPIRY_DROPS_JOB`` and ``SLOT_DONE_AFTER_ABORT`` both false, the
+dispatch model still finds the P2 case (Design review, Release review).
+Each of its other rule switches, the three of the adaptive list included,
+still gives a counterexample when it is turned off (Sequencer, Model
+checking).
 
 Proofs
 ------
