@@ -539,7 +539,8 @@ starts in a first pass and holds its buffer through it. From its first
 middle cycle on, any pass can find no path alive (a free input). A first
 pass then goes to a restart state, which lasts one cycle or more and gives
 no outcome, and starts the second pass from top-stage F on the same buffer.
-Any other pass stops early and gives back its buffer if it still holds it.
+Any other pass stops early, as with early termination on, and gives back
+its buffer if it still holds it.
 A first pass that reaches its end passes, and gives back its buffer then.
 The model checks that a frame in a first pass or in its restart always
 holds its own buffer, that every decode hands over at most one outcome,
@@ -552,7 +553,7 @@ slot, lets the entry complete. The complete command moves the entry to waiting,
 and the writer takes it in two cycles (the write-back cycle takes no
 command) and queues its token. A job admitted after the expiry gets a
 ``late`` record through the direct path, and each slot context sends its
-``slot_done`` after both of its records. The writer pops the head token and
+``slot_done`` after all of its records. The writer pops the head token and
 reads the staging word in one cycle, formats into the record register in the
 next, and the host takes the record when it likes. The hand-off follows one
 cycle later and frees the entry, or for a ``slot_done`` releases the slot's
