@@ -37,42 +37,91 @@ module rsl_seq_dedup
 
   // A decode's RNTI set grown by the candidate's RNTIs in order. set_equal[k][m]
   // tells whether candidate RNTI k equals set member m, own_equal[k][j] whether
-  // candidate RNTIs k and j are equal.
+  // candidate RNTIs k and j are equal. A candidate RNTI that is neither in the
+  // set nor equal to an earlier one is fresh, and the r-th fresh RNTI takes the
+  // r-th free slot. We count instead of placing one RNTI after the other,
+  // because the chained placement was too slow for one cycle.
   function automatic rnti_union_t union_of(
       input rnti_set_t set_rnti, input logic [RNTI_SLOTS-1:0] set_valid, input equal_t set_equal,
       input equal_t own_equal, input rnti_set_t candidate_rnti,
       input logic [RNTI_SLOTS-1:0] in_use);
+    localparam int RANK_W = RNTI_SLOT_W + 1;
     rnti_union_t result;
-    logic [RNTI_SLOTS-1:0][RNTI_SLOT_W-1:0] placed_by;
-    logic found;
-    logic placed;
-    logic same;
+    logic [RNTI_SLOTS-1:0] set_hit;
+    logic [RNTI_SLOTS-1:0][RNTI_SLOT_W-1:0] set_slot;
+    logic [RNTI_SLOTS-1:0] own_repeat;
+    logic [RNTI_SLOTS-1:0][RNTI_SLOT_W-1:0] own_first;
+    logic [RNTI_SLOTS-1:0] fresh;
+    logic [RNTI_SLOTS-1:0][RANK_W-1:0] rank;
+    logic [RNTI_SLOTS-1:0] free_exists;
+    logic [RNTI_SLOTS-1:0][RNTI_SLOT_W-1:0] free_slot;
+    logic [RNTI_SLOTS-1:0] placed;
+    logic [RNTI_SLOTS-1:0][RNTI_SLOT_W-1:0] slot;
+    logic [RANK_W-1:0] count;
+
+    // Free slots in order
+    count = '0;
+    free_exists = '0;
+    free_slot = '0;
+    for (int m = 0; m < RNTI_SLOTS; m++) begin
+      if (!set_valid[m]) begin
+        for (int r = 0; r < RNTI_SLOTS; r++) begin
+          if (count == RANK_W'(r)) begin
+            free_exists[r] = 1'b1;
+            free_slot[r] = RNTI_SLOT_W'(m);
+          end
+        end
+        count = count + 1'b1;
+      end
+    end
+
+    // Matches in the set and among earlier candidate RNTIs
+    for (int k = 0; k < RNTI_SLOTS; k++) begin
+      set_hit[k] = 1'b0;
+      set_slot[k] = '0;
+      for (int m = RNTI_SLOTS - 1; m >= 0; m--) begin
+        if (set_valid[m] && set_equal[k][m]) begin
+          set_hit[k] = 1'b1;
+          set_slot[k] = RNTI_SLOT_W'(m);
+        end
+      end
+      own_repeat[k] = 1'b0;
+      own_first[k] = '0;
+      for (int j = k - 1; j >= 0; j--) begin
+        if (in_use[j] && own_equal[k][j]) begin
+          own_repeat[k] = 1'b1;
+          own_first[k] = RNTI_SLOT_W'(j);
+        end
+      end
+      fresh[k] = in_use[k] && !set_hit[k] && !own_repeat[k];
+    end
+
+    // Rank of each fresh RNTI and its slot
+    count = '0;
+    for (int k = 0; k < RNTI_SLOTS; k++) begin
+      rank[k] = count;
+      if (fresh[k]) count = count + 1'b1;
+    end
+    for (int k = 0; k < RNTI_SLOTS; k++) begin
+      placed[k] = fresh[k] && free_exists[rank[k][RNTI_SLOT_W-1:0]] && rank[k] < RANK_W'(RNTI_SLOTS);
+      slot[k] = free_slot[rank[k][RNTI_SLOT_W-1:0]];
+    end
+
+    // Union
     result.fits = 1'b1;
     result.rnti = set_rnti;
     result.valid = set_valid;
     result.map = '0;
-    placed_by = '0;
     for (int k = 0; k < RNTI_SLOTS; k++) begin
-      if (in_use[k]) begin
-        found = 1'b0;
-        for (int m = 0; m < RNTI_SLOTS; m++) begin
-          same = set_valid[m] ? set_equal[k][m] : own_equal[k][placed_by[m]];
-          if (!found && result.valid[m] && same) begin
-            found = 1'b1;
-            result.map[k] = RNTI_SLOT_W'(m);
-          end
-        end
-        placed = found;
-        for (int m = 0; m < RNTI_SLOTS; m++) begin
-          if (!placed && !result.valid[m]) begin
-            placed = 1'b1;
-            result.valid[m] = 1'b1;
-            result.rnti[m] = candidate_rnti[k];
-            result.map[k] = RNTI_SLOT_W'(m);
-            placed_by[m] = RNTI_SLOT_W'(k);
-          end
-        end
-        if (!placed) result.fits = 1'b0;
+      if (fresh[k] && !placed[k]) result.fits = 1'b0;
+      if (placed[k]) begin
+        result.valid[slot[k]] = 1'b1;
+        result.rnti[slot[k]] = candidate_rnti[k];
+        result.map[k] = slot[k];
+      end else if (in_use[k] && set_hit[k]) begin
+        result.map[k] = set_slot[k];
+      end else if (in_use[k] && own_repeat[k] && placed[own_first[k]]) begin
+        result.map[k] = slot[own_first[k]];
       end
     end
     return result;
