@@ -236,6 +236,13 @@ module rsl_sc_engine
 
   assign o_frames_busy = busy;
 
+  // Job and tables of the starting buffer. Only some of their fields matter
+  // to the frames and the CRC unit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  dec_job_t     start_job;
+  code_tables_t start_tables;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Frame contexts
   for (genvar f = 0; f < FRAMES; f++) begin : g_frame
     rsl_sc_frame #(
@@ -248,8 +255,8 @@ module rsl_sc_engine
         .i_rst_n             (i_rst_n),
         .i_flush             (flush[f]),
         .i_start             (start[f]),
-        .i_tables            (i_tables[start_buffer]),
-        .i_job               (i_mother_job[start_buffer]),
+        .i_tables            (start_tables),
+        .i_job               (start_job),
         .o_busy              (busy[f]),
         .o_running           (running[f]),
         .o_tag               (tag[f]),
@@ -584,14 +591,19 @@ module rsl_sc_engine
     end
   end
 
-  // Only some fields of the job and tables matter to the CRC unit
-  /* verilator lint_off UNUSEDSIGNAL */
-  dec_job_t     start_job;
-  code_tables_t start_tables;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign start_job    = i_mother_job[start_buffer];
-  assign start_tables = i_tables[start_buffer];
+  // Selected by comparison rather than by index, because with three buffers
+  // an index read could pass the last one
+  always_comb begin
+    start_job    = i_mother_job[0];
+    start_tables = i_tables[0];
+    for (int b = 1; b < MOTHER_BUFFERS; b++) begin
+      if (start_buffer == BUFFER_W'(b)) begin
+        start_job    = i_mother_job[b];
+        start_tables = i_tables[b];
+      end
+    end
+  end
 
   // Aborted frames drop their CRC work in flight, both of them when both are
   // aborted at once, through the per-frame flush

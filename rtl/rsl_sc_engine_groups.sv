@@ -91,12 +91,24 @@ module rsl_sc_engine_groups
 
   row_t [FRAMES-1:0] fetch_low;
   row_t [FRAMES-1:0] fetch_high;
+  logic [FRAMES-1:0][N_MAX-1:0][LLR_W-1:0] mother_llr;
+
+  // Each frame's buffer, selected by comparison rather than by index,
+  // because with three buffers an index read could pass the last one
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      mother_llr[f] = i_mother_llr[0];
+      for (int b = 1; b < MOTHER_BUFFERS; b++) begin
+        if (i_buffer[f] == BUFFER_W'(b)) mother_llr[f] = i_mother_llr[b];
+      end
+    end
+  end
 
   always_comb begin
     for (int f = 0; f < FRAMES; f++) begin
       if (i_fetch_mother[f]) begin
-        fetch_low[f]  = mother_row(i_mother_llr[i_buffer[f]], i_n_log2[f], i_fetch_row[f], 1'b0);
-        fetch_high[f] = mother_row(i_mother_llr[i_buffer[f]], i_n_log2[f], i_fetch_row[f], 1'b1);
+        fetch_low[f]  = mother_row(mother_llr[f], i_n_log2[f], i_fetch_row[f], 1'b0);
+        fetch_high[f] = mother_row(mother_llr[f], i_n_log2[f], i_fetch_row[f], 1'b1);
       end else begin
         fetch_low[f]  = i_rd_low[f];
         fetch_high[f] = i_rd_high[f];
