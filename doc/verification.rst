@@ -223,8 +223,11 @@ paths, so ``engine_fast`` still gets every record right and fails only on
 ``a_alive_active``. Two earlier forms of these bugs survived
 ``engine_fast`` and were not kept: inactive paths inheriting from their
 parents, and a node handed over with every path active. Both leave the
-alive bits unchanged, because the sorter gives inactive survivors inactive
-parents, whose alive bits are clear.
+alive bits unchanged at the full list, because the sorter then gives
+inactive survivors inactive parents, whose alive bits are clear. At the list
+limit of two this no longer holds: survivors 2 and up are marked inactive but
+keep their real parents, which can be active, so every consumer must go by
+the active bit, as the CRC unit and the path memory do.
 
 Note that the simulations check ``a_alive_active`` in every cycle but have
 not reached the case that it guards, in which a frame's active paths grow
