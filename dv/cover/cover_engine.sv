@@ -217,7 +217,7 @@ module cover_engine
                                              (sorted_valid && sorted_frame == FRAME_W'(f)));
       chain_at_stop[f] = first_stop[f] && node_sort[f];
       row_at_stop[f]   = first_stop[f] && (node_load[f] || node_pending[f]);
-      crc_at_stop[f]   = first_stop[f] && !crc_idle[f];
+      crc_at_stop[f]   = (first_stop[f] || (restart_wait[f] && !restart[f])) && !crc_idle[f];
     end
   end
 
