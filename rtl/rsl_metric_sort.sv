@@ -27,7 +27,7 @@ module rsl_metric_sort #(
     input  logic [    SOURCES-1:0][LIST_SIZE-1:0][COST_W-1:0] i_cost,
     input  logic [    SOURCES-1:0][LIST_SIZE-1:0]             i_cost_bit,
     input  logic [    SOURCES-1:0][LIST_SIZE-1:0]             i_active,
-    input  logic [    SOURCES-1:0]                            i_list_two = '0,
+    input  logic [    SOURCES-1:0]                            i_list_two,
     input  logic [2*LIST_SIZE-1:0][   COST_W-1:0]             i_next_cost,
     input  logic [2*LIST_SIZE-1:0]                            i_next_cost_bit,
     output logic                                              o_valid,

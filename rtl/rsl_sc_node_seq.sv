@@ -27,7 +27,7 @@ module rsl_sc_node_seq
     input  node_type_e                 i_type,
     input  logic       [  N_LOG_W-1:0] i_stage,
     input  logic       [LIST_SIZE-1:0] i_active,
-    input  logic                       i_list_two = 1'b0,
+    input  logic                       i_list_two,
     input  logic       [      K_W-1:0] i_info_index,
     output logic                       o_busy,
 
