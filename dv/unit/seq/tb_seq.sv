@@ -219,11 +219,17 @@ module tb_seq #(
     int               rnti_count;
     logic [15:0]      rnti[4];
     int               finish_cycle[2];
+    int               link_ring[2];
+    int               link_size[2];
+    bit               dec_pending[2];
+    int               dec_count[2];
+    logic [15:0]      dec_rnti[2][4];
     bit               recorded;
     bit               dropped;
   } admitted_t;
 
   admitted_t admitted[int];
+  int entry_ring[int];
 
   typedef struct {
     int                 slot_number;
@@ -256,6 +262,7 @@ module tb_seq #(
     int       slot_id;
     int       done_cycle;
     int       serial;
+    int       owner_ring;
     bit       aborting;
   } engine_job_t;
 
@@ -269,6 +276,7 @@ module tb_seq #(
   int job_serial = 0;
   bit job_shown = 0;
   int job_shown_cycle = 0;
+  int job_owner = -1;
   int decodes_started = 0;
   int shared_count = 0;
   int late_pulses = 0;
@@ -764,6 +772,74 @@ module tb_seq #(
     end
   endtask
 
+  // Adds a candidate's RNTIs to a decode's set, or tells that they do not fit
+  function automatic bit add_rntis(input admitted_t c, inout logic [15:0] joined[4],
+                                   inout int count);
+    for (int k = 0; k < c.rnti_count; k++) begin
+      bit found;
+      found = 0;
+      for (int m = 0; m < count; m++) if (joined[m] == c.rnti[k]) found = 1;
+      if (!found) begin
+        if (count == RNTI_SLOTS) return 0;
+        joined[count] = c.rnti[k];
+        count++;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Each size tries the oldest decode of its slot and key that is not
+  // dispatched yet. It gets a decode of its own when that decode's RNTI set
+  // would grow past four, even if a younger decode holds all its RNTIs.
+  task automatic attach_candidate(input int ring);
+    admitted_t c;
+    c = admitted[ring];
+    for (int s = 0; s < c.sizes; s++) begin
+      int owner;
+      int owner_size;
+      int count;
+      logic [15:0] joined[4];
+
+      // Oldest pending match
+      owner = -1;
+      owner_size = 0;
+      foreach (admitted[r]) begin
+        if ((r == ring) || (admitted[r].slot_id != c.slot_id) ||
+            (admitted[r].geometry != c.geometry)) continue;
+        for (int z = 0; z < admitted[r].sizes; z++) begin
+          if (admitted[r].dec_pending[z] && (admitted[r].a[z] == c.a[s]) &&
+              ((owner < 0) || (admitted[r].admit_cycle < admitted[owner].admit_cycle))) begin
+            owner = r;
+            owner_size = z;
+          end
+        end
+      end
+
+      // Attach if the union fits
+      if (owner >= 0) begin
+        joined = admitted[owner].dec_rnti[owner_size];
+        count = admitted[owner].dec_count[owner_size];
+        if (add_rntis(c, joined, count)) begin
+          admitted[owner].dec_rnti[owner_size] = joined;
+          admitted[owner].dec_count[owner_size] = count;
+          admitted[ring].link_ring[s] = owner;
+          admitted[ring].link_size[s] = owner_size;
+          continue;
+        end
+      end
+
+      // Decode of its own
+      joined = '{default: '0};
+      count = 0;
+      void'(add_rntis(c, joined, count));
+      admitted[ring].dec_rnti[s] = joined;
+      admitted[ring].dec_count[s] = count;
+      admitted[ring].dec_pending[s] = 1;
+      admitted[ring].link_ring[s] = ring;
+      admitted[ring].link_size[s] = s;
+    end
+  endtask
+
   // Admission bookkeeping on the descriptor handshake
   task automatic on_admit(input logic [DESC_W-1:0] bits, input int ring);
     slot_open_desc_t o;
@@ -829,6 +905,7 @@ module tb_seq #(
         a.tag = o.tag;
         a.admit_cycle = cycle;
         a.finish_cycle = '{-1, -1};
+        a.link_ring = '{-1, -1};
         a.geometry = geometry_of(bits);
         if (o.kind == DESC_PBCH) begin
           a.sizes = 1;
@@ -861,6 +938,7 @@ module tb_seq #(
           slots[current_slot].members.push_back(ring);
         end
         admitted[ring] = a;
+        if (!a.error && !a.late_at_once) attach_candidate(ring);
       end
       DESC_UCI: begin
         if (uci_error(u)) begin
@@ -1190,6 +1268,7 @@ module tb_seq #(
       if (a.slot_id != e.slot_id || a.error || a.late_at_once || a.kind == DESC_UCI) continue;
       for (int s = 0; s < a.sizes; s++) begin
         if ((a.finish_cycle[s] < 0) && (a.a[s] == int'(e.job.a)) && (a.admit_cycle <= e.serial) &&
+            (a.link_ring[s] == e.owner_ring) && (a.link_size[s] == int'(e.job.tag.size_index)) &&
             (a.geometry.kind == e.job.kind) && (a.geometry.level == e.job.units) &&
             (a.geometry.e == e.job.e) && (a.geometry.link_en == e.job.link_en) &&
             (!e.job.link_en || ((a.geometry.link_region == 3'(e.job.link_base_unit / REGION_UNITS)) &&
@@ -1572,6 +1651,15 @@ module tb_seq #(
         desc_taken = 1;
       end
 
+      // Table entry of each candidate, which its jobs carry in their tag. The
+      // command gives only the low 16 bits of the ring count.
+      if (stage_valid && (stage.op == STAGE_OPEN)) begin
+        int ring;
+        ring = (ring_next - 1) - int'(16'(ring_next - 1 - int'(stage.ring_index)));
+        if (!admitted.exists(ring)) fail($sformatf("entry %0d given to ring %0d", stage.entry, ring));
+        entry_ring[int'(stage.entry)] = ring;
+      end
+
       if (claim_valid) begin
         for (int r = 0; r < REGIONS; r++) begin
           if (claim_regions[r]) begin
@@ -1631,6 +1719,13 @@ module tb_seq #(
       if (job_valid && !job_shown) begin
         job_shown = 1;
         job_shown_cycle = cycle;
+        job_owner = entry_ring.exists(int'(job.tag.entry)) ? entry_ring[int'(job.tag.entry)] : -1;
+        if ((job_owner < 0) || !admitted[job_owner].dec_pending[job.tag.size_index]) begin
+          fail($sformatf("job of entry %0d size %0d matches no pending decode of the model",
+                         job.tag.entry, job.tag.size_index));
+        end else begin
+          admitted[job_owner].dec_pending[job.tag.size_index] = 0;
+        end
       end
 
       if (job_valid && !job_ready) begin
@@ -1717,6 +1812,7 @@ module tb_seq #(
         e.job = job;
         e.slot_id = slot_id;
         e.serial = job_shown_cycle;
+        e.owner_ring = job_owner;
         job_shown = 0;
         e.aborting = 0;
         e.done_cycle = cycle + latency_min + $urandom_range(0, latency_span);
