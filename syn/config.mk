@@ -36,9 +36,10 @@ export POST_CTS_TCL = $(PROJECT_ROOT)/syn/post_cts.tcl
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 
-# The rate recovery hands both mother-code buffers out on ports (8,821 pins),
-# more than every second track of its edge can take, so its pins go on every track
-ifneq ($(filter rsl_rate_recover,$(DESIGN_NAME)),)
+# The rate recovery hands its three mother-code buffers out on ports, and the
+# reduced engine takes them in (12,307 pins), more than every second track of
+# their edges can take, so their pins go on every track
+ifneq ($(filter rsl_rate_recover rsl_sc_engine,$(DESIGN_NAME)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
