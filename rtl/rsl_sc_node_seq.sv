@@ -82,6 +82,7 @@ module rsl_sc_node_seq
   localparam int FLUSH_CYCLES = 4;
   localparam int FLUSH_W = $clog2(FLUSH_CYCLES + 1);
   localparam int NODE_STAGE_W = $clog2(NODE_LLRS);
+  localparam int SPLIT_SELECTS = 3;
 
   typedef enum logic [2:0] {
     NS_IDLE,
@@ -94,15 +95,31 @@ module rsl_sc_node_seq
   typedef logic [LIST_SIZE-1:0][NODE_MAG_W-1:0] mag_list_t;
   typedef logic [LIST_SIZE-1:0][NODE_POS_W-1:0] pos_list_t;
 
-  // Cost of split k for a path whose entry lane has magnitudes mags, with its
-  // i_1 flipped or not before the split
-  function automatic logic [COST_W-1:0] split_cost(input logic spc, input logic [SPLIT_W-1:0] split,
-                                                   input logic [SPLIT_W-1:0] last,
+  // Split index decode
+  function automatic logic split_valid(input logic [SPLIT_W-1:0] split,
+                                       input logic [SPLIT_W-1:0] last);
+    return split != '0 && split <= last;
+  endfunction
+
+  function automatic logic [LIST_SIZE-1:0] split_select(input logic [SPLIT_W-1:0] split,
+                                                        input logic [SPLIT_W-1:0] last);
+    if (!split_valid(split, last)) return '0;
+    return LIST_SIZE'(1) << PATH_W'(split - 1'b1);
+  endfunction
+
+  // Cost of a split for a path whose entry lane has magnitudes mags, with its
+  // i_1 flipped or not before the split. The split comes as its validity and
+  // the one-hot select of its magnitude.
+  function automatic logic [COST_W-1:0] split_cost(input logic spc, input logic valid,
+                                                   input logic [LIST_SIZE-1:0] select,
                                                    input mag_list_t mags, input logic flipped);
-    logic [COST_W-1:0] own;
-    logic [COST_W-1:0] first;
-    if (split == '0 || split > last) return '0;
-    own   = COST_W'(mags[PATH_W'(split-1'b1)]);
+    logic [NODE_MAG_W-1:0] picked;
+    logic [    COST_W-1:0] own;
+    logic [    COST_W-1:0] first;
+    if (!valid) return '0;
+    picked = '0;
+    for (int k = 0; k < LIST_SIZE; k++) picked = picked | (select[k] ? mags[k] : '0);
+    own   = COST_W'(picked);
     first = COST_W'(mags[0]);
     if (!spc) return own;
     return flipped ? own - first : own + first;
@@ -184,6 +201,7 @@ module rsl_sc_node_seq
   assign hand_off   = state_r == NS_END && !crc_valid_r;
 
   // Node shape at start
+  logic [  SPLIT_W-1:0] start_split;
   logic [  SPLIT_W-1:0] start_last;
   logic [NODE_LLRS-1:0] start_mask;
   logic [  COUNT_W-1:0] start_count;
@@ -206,6 +224,7 @@ module rsl_sc_node_seq
       NODE_SPC:   start_count = COUNT_W'(node_size - 1'b1);
       default:    start_count = COUNT_W'(1);
     endcase
+    start_split = (i_type == NODE_SPC) ? SPLIT_W'(2) : SPLIT_W'(1);
   end
 
   // State
@@ -244,7 +263,7 @@ module rsl_sc_node_seq
       end
 
       if (state_r == NS_IDLE && i_start) begin
-        split_r <= (i_type == NODE_SPC) ? SPLIT_W'(2) : SPLIT_W'(1);
+        split_r <= start_split;
       end else if (split_done) begin
         split_r <= split_r + 1'b1;
       end
@@ -255,6 +274,27 @@ module rsl_sc_node_seq
         crc_valid_r <= 1'b1;
       end else if (i_crc_ready) begin
         crc_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  // Decodes of split_r, split_r + 1 and split_r + 2 against last_r, kept as
+  // flops to take the index arithmetic off the cost paths. The reset value
+  // still follows last_r, so they match split_r and last_r in every cycle.
+  logic [SPLIT_SELECTS-1:0]                split_valid_r;
+  logic [SPLIT_SELECTS-1:0][LIST_SIZE-1:0] split_select_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < SPLIT_SELECTS; j++) begin
+      if (!i_rst_n) begin
+        split_valid_r[j]  <= split_valid(SPLIT_W'(j), last_r);
+        split_select_r[j] <= split_select(SPLIT_W'(j), last_r);
+      end else if (state_r == NS_IDLE && i_start) begin
+        split_valid_r[j]  <= split_valid(start_split + SPLIT_W'(j), start_last);
+        split_select_r[j] <= split_select(start_split + SPLIT_W'(j), start_last);
+      end else if (split_done) begin
+        split_valid_r[j]  <= split_valid(split_r + SPLIT_W'(j + 1), last_r);
+        split_select_r[j] <= split_select(split_r + SPLIT_W'(j + 1), last_r);
       end
     end
   end
@@ -361,12 +401,13 @@ module rsl_sc_node_seq
       mags = mag_r[entry_r[p]];
       positions = pos_r[entry_r[p]];
 
-      own_cost[p] = is_rep ? rep_cost[p] : split_cost(is_spc, split_r, last_r, mags, flip_r[p]);
+      own_cost[p] = is_rep ? rep_cost[p] :
+          split_cost(is_spc, split_valid_r[0], split_select_r[0], mags, flip_r[p]);
       for (int b = 0; b < 2; b++) begin
         own_next_cost[2*p+b] = is_rep ? '0 :
-            split_cost(is_spc, split_r + 1'b1, last_r, mags, flip_r[p] ^ b[0]);
+            split_cost(is_spc, split_valid_r[1], split_select_r[1], mags, flip_r[p] ^ b[0]);
         own_chain_cost[p][b] =
-            split_cost(is_spc, split_r + SPLIT_W'(2), last_r, mags, flip_r[p] ^ b[0]);
+            split_cost(is_spc, split_valid_r[2], split_select_r[2], mags, flip_r[p] ^ b[0]);
       end
 
       own_toggle[p] = '0;
@@ -540,6 +581,28 @@ module rsl_sc_node_seq
       end
     end
   end
+
+  // Split selects equal the decode of the index they replace
+  logic selects_agree;
+
+  always_comb begin
+    selects_agree = 1'b1;
+    for (int j = 0; j < SPLIT_SELECTS; j++) begin
+      logic [SPLIT_W-1:0] split;
+      logic               valid;
+      split = split_r + SPLIT_W'(j);
+      valid = split != '0 && split <= last_r;
+      if (split_valid_r[j] != valid) selects_agree = 1'b0;
+      for (int k = 0; k < LIST_SIZE; k++) begin
+        if (split_select_r[j][k] != (valid && PATH_W'(split - SPLIT_W'(1)) == PATH_W'(k))) begin
+          selects_agree = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_selects_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_busy |-> selects_agree);
 
   a_costs_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && in_sort_r |-> costs_agree);
