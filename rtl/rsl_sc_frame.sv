@@ -223,12 +223,12 @@ module rsl_sc_frame
   logic                                     node_start;
   logic                                     node_complete;
   logic         [       K_W-1:0]            node_count;
-  logic                                     ns_penalty_valid;
-  logic         [ LIST_SIZE-1:0][SUM_W-1:0] ns_penalty;
-  logic                                     ns_sort_ready;
-  logic                                     ns_sort_more;
-  logic                                     ns_done;
-  logic                                     ns_busy;
+  logic                                     node_penalty_valid;
+  logic         [ LIST_SIZE-1:0][SUM_W-1:0] node_penalty;
+  logic                                     node_sort_ready;
+  logic                                     node_sort_more;
+  logic                                     node_done;
+  logic                                     node_busy;
 
   // Stop and outcome
   logic                                     crc_bit;
@@ -340,10 +340,10 @@ module rsl_sc_frame
   // A leaf bit reaches the CRC unit behind a node's bits, so it waits while
   // the node's hand-off does
   assign leaf_chain = chain_wait_r && i_sort_valid;
-  assign node_chain = in_node_sort_r && i_sort_valid && ns_sort_more;
+  assign node_chain = in_node_sort_r && i_sort_valid && node_sort_more;
   assign sort_chain = leaf_chain || node_chain;
   assign leaf_sort_request = in_bit_r && !metric_busy && !bit_frozen && !o_crc_valid;
-  assign node_sort_request = in_node_r && ns_sort_ready && !metric_busy;
+  assign node_sort_request = in_node_r && node_sort_ready && !metric_busy;
   assign sort_request = leaf_sort_request || node_sort_request || sort_chain;
   assign leaf_request = (state_r == FS_LEAF) && !hold;
   assign crc_settled = !fast_r || (i_crc_idle && !o_crc_valid && !i_crc_applied);
@@ -572,8 +572,8 @@ module rsl_sc_frame
       .i_penalty_last      (i_penalty_last),
       .i_penalty           (i_penalty),
       .i_penalty_node      (sums_to_node_r),
-      .i_node_penalty_valid(ns_penalty_valid),
-      .i_node_penalty      (ns_penalty),
+      .i_node_penalty_valid(node_penalty_valid),
+      .i_node_penalty      (node_penalty),
       .o_metric            (metric),
       .o_active            (active),
       .o_rate0_pending     (rate0_pending),
@@ -584,7 +584,7 @@ module rsl_sc_frame
   // repetition node's row sums go to the node sequencer as they come, and
   // it ends when the sequencer is done.
   assign node_start    = op_grant && o_fetch_first && view_fast;
-  assign node_complete = in_node_r && ns_done;
+  assign node_complete = in_node_r && node_done;
   // A restart holds the drop through its wait, so that a node row of the
   // first pass that reaches the node unit late is dropped too
   assign o_node_drop   = i_flush || et_stop || in_restart_r;
@@ -615,8 +615,8 @@ module rsl_sc_frame
       .i_info_index     (info_count_r),
       .i_node_mode      (in_node_r || in_node_sort_r),
       .i_node_complete  (node_complete),
-      .o_node_busy      (ns_busy),
-      .o_node_done      (ns_done),
+      .o_node_busy      (node_busy),
+      .o_node_done      (node_done),
       .i_unit_valid     (i_unit_valid),
       .i_unit_beta      (i_unit_beta),
       .i_unit_parity    (i_unit_parity),
@@ -627,10 +627,10 @@ module rsl_sc_frame
       .i_sum_last       (i_penalty_last),
       .i_sum_neg        (i_penalty),
       .i_sum_pos        (i_penalty_pos),
-      .o_penalty_valid  (ns_penalty_valid),
-      .o_penalty        (ns_penalty),
-      .o_sort_ready     (ns_sort_ready),
-      .o_sort_more      (ns_sort_more),
+      .o_penalty_valid  (node_penalty_valid),
+      .o_penalty        (node_penalty),
+      .o_sort_ready     (node_sort_ready),
+      .o_sort_more      (node_sort_more),
       .i_node_sort_valid(in_node_sort_r && i_sort_valid),
       .i_sort_parent    (i_sort_parent),
       .i_sort_bit       (i_sort_bit),
@@ -767,7 +767,7 @@ module rsl_sc_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n) leaf_result |-> !o_crc_valid);
 
   a_node_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (in_node_r || in_node_sort_r) |-> ns_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (in_node_r || in_node_sort_r) |-> node_busy);
 
   a_fast_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) node_start |-> fast_r);
@@ -820,7 +820,7 @@ module rsl_sc_frame
   // metric pipeline can still be settling, and the restart clears it.
   a_restart_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   restart_r |-> !i_penalty_valid && !i_leaf_valid && !i_unit_valid && !ns_busy &&
+                   restart_r |-> !i_penalty_valid && !i_leaf_valid && !i_unit_valid && !node_busy &&
                    !i_sort_valid ##1 !i_penalty_valid && !i_leaf_valid && !i_unit_valid &&
                    !i_sort_valid)
   else $error("rsl_sc_frame: first-pass work still arriving at the restart");
