@@ -742,9 +742,10 @@ for the coverage files, one per threshold and one per cover point.
 Results
 ~~~~~~~
 
-A full run of ``make coverage`` over the 108 tests of the list passed all
-65 checks, with the 61 cover points. The figures count the points left
-after the exclusions.
+The run of ``make coverage`` in the last CI rehearsal of the adaptive list,
+over the 178 tests of the list (one of them a listed known issue), passed
+all 119 checks, with the 116 cover points. The figures count the points
+left after the exclusions.
 
 .. list-table::
    :header-rows: 1
@@ -754,19 +755,19 @@ after the exclusions.
      - Branches
    * - Host interface
      - 100.0 % (31 of 31)
-     - 100.0 % (178 of 178)
+     - 100.0 % (179 of 179)
    * - Slot sequencer
      - 100.0 % (116 of 116)
-     - 97.6 % (241 of 247)
+     - 97.6 % (243 of 249)
    * - LLR gather
      - 100.0 % (53 of 53)
      - 98.7 % (156 of 158)
    * - Decoder core
-     - 100.0 % (303 of 303)
-     - 98.7 % (589 of 597)
+     - 100.0 % (434 of 434)
+     - 98.0 % (835 of 852)
    * - Result writer
      - 100.0 % (10 of 10)
-     - 100.0 % (70 of 70)
+     - 100.0 % (72 of 72)
    * - UCI encoder
      - 100.0 % (76 of 76)
      - 100.0 % (179 of 179)
@@ -774,12 +775,22 @@ after the exclusions.
      - 100.0 % (14 of 14)
      - 100.0 % (34 of 34)
    * - ``rsl_top`` as a whole
-     - 100.0 % (603 of 603)
-     - 98.9 % (1,447 of 1,463)
+     - 100.0 % (734 of 734)
+     - 98.5 % (1,698 of 1,723)
 
-The 16 branches not taken are the function arms that end in ``return``,
-described below. An earlier run, before the directed tests below were added,
-left 21 branches untaken.
+The rehearsal itself counted the constructor's second constant function as
+two lines and two branches never run, because its exclusion still named the
+lines the function had before the third buffer moved it. The figures above
+are the same coverage data reported again with the exclusion moved to the
+function's lines.
+
+The 25 branches not taken are function arms that end in ``return``,
+described below. Release 1.1's run counted 16 such arms. This change adds
+functions with such arms (the node sequencer's split select and cost), and
+we have not sorted out which of the other differences come from the RTL
+and which from the coverage builds. In release 1.0, a run before the
+directed tests below were added left 21 branches untaken, against 16
+after them.
 
 Six of those 21 belonged to features without a directed test, and each
 now has one. Each was seen taken in
