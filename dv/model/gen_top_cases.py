@@ -2688,6 +2688,23 @@ def first_crc_failures(case, al, A, rnti, count):
     raise RuntimeError(f"{case.name}: too few first-CRC failures for A = {A}, AL {al}")
 
 
+def sites_slot(case, number, sites):
+    """One slot holding region 0 with a single-size candidate for each site (level, A, RNTI,
+    unit LLRs), published and run until its last record; gives the slot's ring indices."""
+    tag = number & 0xFF
+    allocator = Allocator({0: 64})
+    descriptors = [sm.slot_open_desc(number, NEVER, 1)]
+    for position, (al, A, rnti, units) in enumerate(sites):
+        region, unit = allocator.take(al)
+        case.units(region, unit, tag, units)
+        descriptors.append(sm.dci_desc(position, region, unit, al, [A], [rnti]))
+    descriptors.append(sm.slot_close_desc(number))
+    indices = case.ring(*descriptors)
+    case.publish(wait_admission=False)
+    case.wait_record(indices[-1])
+    return indices
+
+
 def fast_crc_fail():
     """Fast decodes whose paths all fail at the first CRC bit inside a rate-1 or SPC node, in a
     slot with early termination on and again with it off. The record of each such decode must
@@ -2703,17 +2720,7 @@ def fast_crc_fail():
         if early_term != case.early_term:
             case.early_term = early_term
             case.ctrl(CTRL_ENABLE)
-        tag = number & 0xFF
-        allocator = Allocator({0: 64})
-        descriptors = [sm.slot_open_desc(number, NEVER, 1)]
-        for position, (al, A, rnti, units) in enumerate(sites):
-            region, unit = allocator.take(al)
-            case.units(region, unit, tag, units)
-            descriptors.append(sm.dci_desc(position, region, unit, al, [A], [rnti]))
-        descriptors.append(sm.slot_close_desc(number))
-        indices = case.ring(*descriptors)
-        case.publish(wait_admission=False)
-        case.wait_record(indices[-1])
+        indices = sites_slot(case, number, sites)
         for index in indices[1:-1]:
             assert case.model.status_of(index) == sm.NODCI
             case.step("measure", index, group)
@@ -3084,17 +3091,7 @@ def adaptive_crc_fail():
         if early_term != case.early_term:
             case.early_term = early_term
             case.ctrl(CTRL_ENABLE)
-        tag = number & 0xFF
-        allocator = Allocator({0: 64})
-        descriptors = [sm.slot_open_desc(number, NEVER, 1)]
-        for position, (al, A, rnti, units) in enumerate(sites):
-            region, unit = allocator.take(al)
-            case.units(region, unit, tag, units)
-            descriptors.append(sm.dci_desc(position, region, unit, al, [A], [rnti]))
-        descriptors.append(sm.slot_close_desc(number))
-        indices = case.ring(*descriptors)
-        case.publish(wait_admission=False)
-        case.wait_record(indices[-1])
+        sites_slot(case, number, sites)
         case.wait(16)
     case.check_counters()
     case.finish()
