@@ -2657,14 +2657,11 @@ def first_crc_node(code, A):
     raise RuntimeError("no node holds the first CRC leaf")
 
 
-def first_crc_failures(case, al, A, rnti, count):
-    """Noise-only units of a fast decode in which all eight paths fail at the first CRC bit."""
-    code = downlink_code(A, sm.UNIT_LLRS * al)
-    leaf, stage, first, kind = first_crc_node(code, A)
-    if kind not in (NODE_RATE1, NODE_SPC):
-        raise RuntimeError(f"the first CRC leaf of A = {A}, AL {al} is not in a rate-1 or SPC node")
+def dead_at_first_crc(case, code, al, A, rnti, list_size, rounds, batch_size):
+    """Noise-only units whose fast decode at list_size has a full list and loses every path at the
+    first CRC bit, with their LLRs, in the order drawn. Draws stop when the caller stops."""
+    leaf = first_crc_node(code, A)[0]
     E = sm.UNIT_LLRS * al
-    found = []
 
     class Watch(ListDecoder):
         def apply_bit(self, position, bits, stop_leaf=None):
@@ -2674,17 +2671,29 @@ def first_crc_failures(case, al, A, rnti, count):
                 self.full = self.active == self.list_size
             return original
 
-    for _ in range(200):
-        batch = [case.noise_units(al) for _ in range(64)]
+    for _ in range(rounds):
+        batch = [case.noise_units(al) for _ in range(batch_size)]
         e = np.stack([units.reshape(-1)[:E] for units in batch])
-        watch = Watch(code, A, DCI, [rnti], fast=True)
+        watch = Watch(code, A, DCI, [rnti], list_size=list_size, fast=True)
         watch.run(recover_fixed(clamp_input(e), code))
         for frame in np.flatnonzero(watch.dead & watch.full):
-            outcome = decode(e[frame], A, E, DCI, [rnti], et=True, fast=True)
-            assert outcome.et_leaf == first + (1 << stage) - 1 and outcome.ok_mask == 0
-            found.append(batch[frame])
-            if len(found) == count:
-                return found
+            yield batch[frame], e[frame]
+
+
+def first_crc_failures(case, al, A, rnti, count):
+    """Noise-only units of a fast decode in which all eight paths fail at the first CRC bit."""
+    code = downlink_code(A, sm.UNIT_LLRS * al)
+    leaf, stage, first, kind = first_crc_node(code, A)
+    if kind not in (NODE_RATE1, NODE_SPC):
+        raise RuntimeError(f"the first CRC leaf of A = {A}, AL {al} is not in a rate-1 or SPC node")
+    E = sm.UNIT_LLRS * al
+    found = []
+    for units, llrs in dead_at_first_crc(case, code, al, A, rnti, 8, 200, 64):
+        outcome = decode(llrs, A, E, DCI, [rnti], et=True, fast=True)
+        assert outcome.et_leaf == first + (1 << stage) - 1 and outcome.ok_mask == 0
+        found.append(units)
+        if len(found) == count:
+            return found
     raise RuntimeError(f"{case.name}: too few first-CRC failures for A = {A}, AL {al}")
 
 
@@ -3051,26 +3060,12 @@ def first_pass_crc_failures(case, al, A, rnti, count):
     code = downlink_code(A, E)
     leaf, stage, first, _ = first_crc_node(code, A)
     found = []
-
-    class Watch(ListDecoder):
-        def apply_bit(self, position, bits, stop_leaf=None):
-            original = super().apply_bit(position, bits, stop_leaf)
-            if position == leaf:
-                self.dead = ~self.alive[:, :self.active, :].any(axis=(1, 2))
-                self.full = self.active == self.list_size
-            return original
-
-    for _ in range(50):
-        batch = [case.noise_units(al) for _ in range(32)]
-        e = np.stack([units.reshape(-1)[:E] for units in batch])
-        watch = Watch(code, A, DCI, [rnti], list_size=2, fast=True)
-        watch.run(recover_fixed(clamp_input(e), code))
-        for frame in np.flatnonzero(watch.dead & watch.full):
-            outcome = decode(e[frame], A, E, DCI, [rnti], et=True, fast=True, adaptive=True)
-            assert outcome.second_pass and outcome.first_pass.et_leaf in (leaf, first + (1 << stage) - 1)
-            found.append(batch[frame])
-            if len(found) == count:
-                return found
+    for units, llrs in dead_at_first_crc(case, code, al, A, rnti, 2, 50, 32):
+        outcome = decode(llrs, A, E, DCI, [rnti], et=True, fast=True, adaptive=True)
+        assert outcome.second_pass and outcome.first_pass.et_leaf in (leaf, first + (1 << stage) - 1)
+        found.append(units)
+        if len(found) == count:
+            return found
     raise RuntimeError(f"{case.name}: too few first-pass CRC failures for A = {A}, AL {al}")
 
 
