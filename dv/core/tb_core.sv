@@ -495,6 +495,165 @@ module tb_core;
     end
   endtask
 
+  // Buffer that rate recovery shows full with the job of a run, or -1
+  function automatic int full_buffer_of(input int run, input logic slot_ctx);
+    for (int b = 0; b < MOTHER_BUFFERS; b++) begin
+      if (u_dut.u_rate_recover.o_buffer_full[b] === 1'b1 &&
+          u_dut.u_rate_recover.o_buffer_job[b].tag === dec_tag_t'({slot_ctx, RUN_ID_W'(run)}))
+        return b;
+    end
+    return -1;
+  endfunction
+
+  // Two long decodes of slot context 0, both held in their first passes
+  task automatic start_two_first_passes(input int index, output int first_run,
+                                        output int second_run);
+    int waited;
+    send_case(index, 1'b0, 1'b1, 0, first_run);
+    send_case(index, 1'b0, 1'b1, 0, second_run);
+    waited = 0;
+    while (frames_busy !== '1 && waited < DECODE_WATCHDOG) begin
+      waited++;
+      @(negedge clk);
+    end
+    if (frames_busy !== '1 || run_first[first_run] >= 0 || run_first[second_run] >= 0) begin
+      $display("FAIL tb_core: frames %b, outcomes at %0d and %0d, before the third decode",
+               frames_busy, run_first[first_run], run_first[second_run]);
+      errors++;
+    end
+  endtask
+
+  // Abort of a slot context in the cycle its decode's buffer becomes full,
+  // with both frames in adaptive first passes and gather idle, and one cycle
+  // before and after. A fill delay is measured first on the same traffic.
+  // Every later decode must find the buffer free again.
+  task automatic abort_at_fill();
+    int long_case;
+    int short_case;
+    int fill_delay;
+    int first_run;
+    int second_run;
+    int third_run;
+    int next_run;
+    int seconds_before;
+    int used;
+    bit buffer_used[MOTHER_BUFFERS];
+
+    // First-pass decodes: the longest and the shortest
+    long_case  = -1;
+    short_case = -1;
+    foreach (cases[i]) begin
+      if (cases[i].early_term[2] && cases[i].list_size == FIRST_PASS_LIST &&
+          cases[i].ok_mask != 0 && cases[i].error == 0) begin
+        if (long_case < 0 || cases[i].e > cases[long_case].e) long_case = i;
+        if (short_case < 0 || cases[i].e < cases[short_case].e) short_case = i;
+      end
+    end
+    if (long_case < 0 || cases[long_case].e != LEVEL16_E || cases[short_case].e >= cases[long_case].e) begin
+      $display("FAIL tb_core: no level-16 and short first-pass cases for the abort at fill");
+      errors++;
+      return;
+    end
+    ready_percent  = 100;
+    seconds_before = second_passes;
+
+    // Fill delay of the third decode, from its last beat to its buffer shown full
+    start_two_first_passes(long_case, first_run, second_run);
+    send_case(short_case, 1'b1, 1'b1, 0, third_run);
+    fill_delay = 0;
+    while (full_buffer_of(third_run, 1'b1) < 0 && fill_delay < DECODE_WATCHDOG) begin
+      fill_delay++;
+      @(negedge clk);
+    end
+    if (fill_delay < 2 || fill_delay >= DECODE_WATCHDOG || frames_busy !== '1) begin
+      $display("FAIL tb_core: third buffer full %0d cycles after the last beat, frames %b",
+               fill_delay, frames_busy);
+      errors++;
+      return;
+    end
+    drain("fill delay");
+    $display("abort at fill: buffer full %0d cycles after the last beat", fill_delay);
+
+    for (int offset = -1; offset <= 1; offset++) begin
+      int expected_buffer;
+      start_two_first_passes(long_case, first_run, second_run);
+      send_case(short_case, 1'b1, 1'b0, 0, third_run);
+      repeat (fill_delay - 1 + offset) @(negedge clk);
+
+      // Abort sampled at the edge that writes the last LLR when the offset is 0
+      if ((offset > 0) != (full_buffer_of(third_run, 1'b1) >= 0)) begin
+        $display("FAIL tb_core: abort offset %0d: third buffer full %b at the abort, fill delay moved",
+                 offset, full_buffer_of(third_run, 1'b1) >= 0);
+        errors++;
+      end
+      if (frames_busy !== '1 || run_first[first_run] >= 0 || run_first[second_run] >= 0) begin
+        $display("FAIL tb_core: abort offset %0d: frames %b not both in first passes", offset,
+                 frames_busy);
+        errors++;
+      end
+      abort_valid    = 1'b1;
+      abort_slot_ctx = 1'b1;
+      @(negedge clk);
+      abort_valid = 1'b0;
+      for (int b = 0; b < MOTHER_BUFFERS; b++) begin
+        if (u_dut.u_rate_recover.o_buffer_full[b] !== 1'b0 &&
+            u_dut.u_rate_recover.o_buffer_job[b].tag.slot_ctx !== 1'b0) begin
+          $display("FAIL tb_core: abort offset %0d: buffer %0d still full with the aborted job",
+                   offset, b);
+          errors++;
+        end
+      end
+      for (int waited = 0; abort_busy; waited++) begin
+        if (waited >= ABORT_BUSY_LIMIT) begin
+          $display("FAIL tb_core: abort offset %0d: abort busy past %0d cycles", offset,
+                   ABORT_BUSY_LIMIT);
+          errors++;
+          break;
+        end
+        @(negedge clk);
+      end
+
+      // The freed buffer takes the next header while both first passes still run
+      expected_buffer = (MOTHER_BUFFERS * (MOTHER_BUFFERS - 1)) / 2 - run_buffer[first_run] -
+          run_buffer[second_run];
+      send_case(short_case, 1'b0, 1'b1, 0, next_run);
+      wait_filled(next_run);
+      if (run_first[first_run] >= 0 || run_first[second_run] >= 0 ||
+          run_buffer[next_run] != expected_buffer) begin
+        $display(
+            "FAIL tb_core: abort offset %0d: next decode in buffer %0d, expected %0d, outcomes at %0d and %0d",
+            offset, run_buffer[next_run], expected_buffer, run_first[first_run],
+            run_first[second_run]);
+        errors++;
+      end
+      drain("abort at fill");
+      $display("abort at fill: offset %0d, next decode in buffer %0d", offset, run_buffer[next_run]);
+    end
+
+    // All three buffers again, each decode answered
+    foreach (buffer_used[b]) buffer_used[b] = 1'b0;
+    third_waiting = 1'b0;
+    start_two_first_passes(long_case, first_run, second_run);
+    send_case(short_case, 1'b1, 1'b1, 0, third_run);
+    wait_filled(third_run);
+    drain("after the aborts at fill");
+    buffer_used[run_buffer[first_run]]  = 1'b1;
+    buffer_used[run_buffer[second_run]] = 1'b1;
+    buffer_used[run_buffer[third_run]]  = 1'b1;
+    used = 0;
+    foreach (buffer_used[b]) used += int'(buffer_used[b]);
+    if (used != MOTHER_BUFFERS || !third_waiting) begin
+      $display("FAIL tb_core: buffers %0d, %0d and %0d after the aborts at fill, third waited %b",
+               run_buffer[first_run], run_buffer[second_run], run_buffer[third_run], third_waiting);
+      errors++;
+    end
+    if (second_passes != seconds_before) begin
+      $display("FAIL tb_core: %0d second passes in the first-pass decodes",
+               second_passes - seconds_before);
+      errors++;
+    end
+  endtask
+
   // Soft reset of the core: no ready while it is held, idle afterwards
   task automatic clear_core(input int length);
     ready_percent = 0;
@@ -782,6 +941,8 @@ module tb_core;
       $display("aborts at start: offsets 0 to %0d, frame start at %0d", start_offset + 2,
                start_offset);
     end
+
+    if ($test$plusargs("abort_fill")) abort_at_fill();
 
     // Clear with two decodes in flight, then decode normally. clear_from and
     // clear_to step the clear through a range of delays after the second header.
