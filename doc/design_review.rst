@@ -915,8 +915,11 @@ sorter at a list limit of two, and found no fault there.
        those of release 1.1 for any number of buffers.
      - ``top_slot48_adaptive`` faster than ``top_slot48`` (fast mode),
        ``top_adaptive_expiry_buffers`` (both frames in first passes while
-       the third buffer waits full, then expiry), ``core_adaptive``, the
-       dispatch pipeline model with three buffers (``make model``)
+       the third buffer waits full, then expiry), ``core_adaptive``,
+       ``core_adaptive_abort_fill`` (the model's counterexample: with both
+       frames in first passes, an abort in the cycle the third buffer
+       fills, and one cycle before and after), the dispatch pipeline model
+       with three buffers (``make model``)
    * - A3
      - The plan counted 47 first-pass sorts for the level-16 code instead of
        39 (the leaf sorts twice), took its list-8 fast figure from the

@@ -1676,6 +1676,74 @@ hand-off that way 14 times a run, and the old check fails there. The
 deliberate test bug m456 changes a waiting hand-off, and the check still
 fires.
 
+Decoder core in adaptive mode
+-----------------------------
+
+The core bench runs the adaptive cases of ``core/adaptive.txt``, written by
+``adaptive_set`` of the core case generator: clean decodes that the first
+pass decides, noisy ones that need the second pass (with and without
+success) and noise alone, in both node modes and with early termination on
+and off. The two leading cases are clean level-16 decodes, so two frames
+can hold first passes while the next decode is prepared in the third
+buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it adds
+   * - ``core_adaptive``
+     - every case bit for bit against the model and the number of second
+       passes; a fourth header held back while two level-16 first passes
+       and a waiting third decode take all three buffers; an abort with two
+       buffers held and one waiting full
+   * - ``core_adaptive_clear``
+     - the same, with a clear of two decodes in flight
+   * - ``core_adaptive_abort_fill``
+     - the same, then an abort of a slot context in the cycle its decode's
+       buffer fills, and one cycle before and after, while both frames run
+       first passes (below)
+
+The dispatch model's counterexample for ``ABORT_FREES_WAITING`` (Sequencer,
+Model checking) is an abort in the very cycle in which rate recovery writes
+the last LLR of a decode, while both frames hold their buffers in first
+passes and gather is idle. ``core_adaptive_abort_fill`` times that abort
+from the run. Two level-16 first-pass decodes of slot context 0 go in
+first, and once both frames are busy a short decode of context 1 follows
+(A = 1, E = 25). The bench counts the cycles from its last LLR beat until
+rate recovery's ``o_buffer_full`` port shows its buffer full (2 cycles in
+both simulators) and lets it decode. The same traffic then runs three
+times with the context-1 decode aborted so that the abort is sampled one
+edge before the edge that fills the buffer, at that edge, and one edge
+after it. Each round checks the following:
+
+- the buffer shows full at the abort only in the last round, so the fill
+  timing has not moved
+- both frames are busy and neither first pass has reported
+- in the cycle after the abort no buffer shows full with a context-1 job,
+  and abort busy falls within 8 cycles
+- the next header is taken into the freed buffer while both first passes
+  still run
+- each context-0 decode reports exactly once and matches the model, and
+  the aborted decode never reports
+
+A last round fills all three buffers again and every decode must report.
+A buffer left owned by the aborted decode takes no header, and a full one
+blocks every later start, so the round ends at the bench's cycle
+watchdog.
+
+Deliberate test bug m979 (the abort leaves the full flags of its buffers)
+fails the round one cycle after the fill. In this rate recovery an abort
+both stops the last write of its decode and clears the buffer's full flag,
+so the counterexample itself needs both removed. With the two lines
+changed on a copy of ``rtl/``, the round one cycle before the fill passes,
+the round at the fill cycle fails (a buffer still full with the aborted
+job), and the run then stops at the bench's watchdog. The same copy also
+trips rate recovery's write assertion in the abort-at-start sweep that
+``core_adaptive`` runs, where one decode is aborted in every cycle after
+its last beat with both frames idle. Two lines make no row of the mutant
+table, so ``make mutants`` does not repeat that run.
+
 Top level in adaptive mode
 --------------------------
 
