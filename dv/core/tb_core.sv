@@ -537,6 +537,8 @@ module tb_core;
     int next_run;
     int seconds_before;
     int used;
+    int busy_cycles;
+    bit stale;
     bit buffer_used[MOTHER_BUFFERS];
 
     // First-pass decodes: the longest and the shortest
@@ -595,22 +597,32 @@ module tb_core;
       abort_slot_ctx = 1'b1;
       @(negedge clk);
       abort_valid = 1'b0;
-      for (int b = 0; b < MOTHER_BUFFERS; b++) begin
-        if (u_dut.u_rate_recover.o_buffer_full[b] !== 1'b0 &&
-            u_dut.u_rate_recover.o_buffer_job[b].tag.slot_ctx !== 1'b0) begin
-          $display("FAIL tb_core: abort offset %0d: buffer %0d still full with the aborted job",
-                   offset, b);
-          errors++;
-        end
-      end
-      for (int waited = 0; abort_busy; waited++) begin
-        if (waited >= ABORT_BUSY_LIMIT) begin
-          $display("FAIL tb_core: abort offset %0d: abort busy past %0d cycles", offset,
-                   ABORT_BUSY_LIMIT);
-          errors++;
-          break;
+
+      // Watch past the abort window, because a last write that slips past the
+      // abort marks its buffer full a few cycles later
+      stale = 1'b0;
+      busy_cycles = 0;
+      for (int waited = 0; waited < ABORT_BUSY_LIMIT + fill_delay + 8; waited++) begin
+        if (abort_busy !== 1'b0) busy_cycles++;
+        for (int b = 0; b < MOTHER_BUFFERS; b++) begin
+          if (!stale && u_dut.u_rate_recover.o_buffer_full[b] !== 1'b0 &&
+              u_dut.u_rate_recover.o_buffer_job[b].tag.slot_ctx !== 1'b0) begin
+            $display("FAIL tb_core: abort offset %0d: buffer %0d full with the aborted job %0d cycles after the abort",
+                     offset, b, waited + 1);
+            errors++;
+            stale = 1'b1;
+          end
         end
         @(negedge clk);
+      end
+      if (busy_cycles > ABORT_BUSY_LIMIT) begin
+        $display("FAIL tb_core: abort offset %0d: abort busy for %0d cycles", offset, busy_cycles);
+        errors++;
+      end
+      if (offset <= 0 && run_buffer[third_run] >= 0) begin
+        $display("FAIL tb_core: abort offset %0d: buffer %0d of the aborted decode became full",
+                 offset, run_buffer[third_run]);
+        errors++;
       end
 
       // The freed buffer takes the next header while both first passes still run
