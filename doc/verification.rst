@@ -1720,8 +1720,10 @@ after it. Each round checks the following:
 - the buffer shows full at the abort only in the last round, so the fill
   timing has not moved
 - both frames are busy and neither first pass has reported
-- in the cycle after the abort no buffer shows full with a context-1 job,
-  and abort busy falls within 8 cycles
+- from the cycle after the abort until 8 cycles past the abort window and
+  the fill delay, no buffer shows full with a context-1 job, and abort
+  busy is high for at most 8 cycles
+- in the first two rounds the aborted decode's buffer never shows full
 - the next header is taken into the freed buffer while both first passes
   still run
 - each context-0 decode reports exactly once and matches the model, and
@@ -1733,16 +1735,22 @@ blocks every later start, so the round ends at the bench's cycle
 watchdog.
 
 Deliberate test bug m979 (the abort leaves the full flags of its buffers)
-fails the round one cycle after the fill. In this rate recovery an abort
-both stops the last write of its decode and clears the buffer's full flag,
-so the counterexample itself needs both removed. With the two lines
-changed on a copy of ``rtl/``, the round one cycle before the fill passes,
-the round at the fill cycle fails (a buffer still full with the aborted
-job), and the run then stops at the bench's watchdog. The same copy also
-trips rate recovery's write assertion in the abort-at-start sweep that
-``core_adaptive`` runs, where one decode is aborted in every cycle after
-its last beat with both frames idle. Two lines make no row of the mutant
-table, so ``make mutants`` does not repeat that run.
+fails the round one cycle after the fill, and m980 (the abort does not
+stop a beat already taken) fails the round one cycle before it. Under m980
+the stray last write marks the buffer of the aborted decode full two
+cycles after the abort, which is why the bench keeps watching past the
+abort window. Both are also caught earlier in the same run, which holds
+the phases of ``core_adaptive``: m979 by the abort with all three buffers
+taken, and m980 by rate recovery's write assertion in the abort-at-start
+sweep, where one decode is aborted in every cycle after its last beat
+with both frames idle. In this rate recovery an abort both stops the last write of
+its decode and clears the buffer's full flag, so the counterexample itself
+needs both removed. With the two lines changed on a copy of ``rtl/``, the
+round one cycle before the fill passes, the round at the fill cycle fails
+(a buffer still full with the aborted job), and the run then stops at the
+bench's watchdog. The same copy also trips the write assertion in the
+abort-at-start sweep. Two lines make no row of the mutant table, so ``make mutants`` does not repeat
+that run.
 
 Top level in adaptive mode
 --------------------------
