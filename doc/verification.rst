@@ -784,13 +784,11 @@ lines the function had before the third buffer moved it. The figures above
 are the same coverage data reported again with the exclusion moved to the
 function's lines.
 
-The 25 branches not taken are function arms that end in ``return``,
-described below. Release 1.1's run counted 16 such arms. This change adds
-functions with such arms (the node sequencer's split select and cost), and
-we have not sorted out which of the other differences come from the RTL
-and which from the coverage builds. In release 1.0, a run before the
-directed tests below were added left 21 branches untaken, against 16
-after them.
+The 25 branches not taken in that run are the arms of functions that end in
+``return``, described below. They have been excluded since, and no full run
+has been made with their exclusions, so the table above still counts them.
+In release 1.0, a run before the directed tests below were added left 21
+branches untaken, against 16 after them.
 
 Six of those 21 belonged to features without a directed test, and each
 now has one. Each was seen taken in
@@ -825,27 +823,125 @@ admission answers a candidate with A + 24 > E with ``error``, and every
 admitted (A, E) leaves at least K usable positions. The decoder core takes
 such a job without checks, so the core tests reach it.
 
-The other 16 branches are arms of functions that end in ``return``: the
-saturation at +127 and -127 in ``saturate_add`` of rate recovery and in
-``saturate`` of the leaf and the PE group, the odd-beat arm of
-``beat_addr`` in both gather files, the ``stage >= 6`` arm of ``group_of``
-and the short-stage arm of ``rows_last`` in the frame, and the six arms of
-``level_bits`` in the sequencer's descriptor check. ``rows_last`` came with
-the engine's parameters and was not part of the check below.
-Verilator 5.052 never counts such an arm, however often it runs. A small
-module shows it: in a function that starts with ``if (v > 5) return 9;``,
-the arm reads 0 although calls with v of 6 and 7 return through it, while
-the same function written with one ``return`` at the end counts them. To
-check the design, we rewrote the seven functions with a single ``return``
-in a copy of the RTL outside the repository and ran ``core_corner``,
-``gather_unit``, ``gather_stream_unit``, ``seq_clear`` and ``writer_unit``
-in coverage there. Every one of the 15 arms was taken. The +127 and -127
-arms of rate recovery counted 7,700 and 7,448, the leaf and every PE group
-saturated on both sides, ``group_of`` took its ``stage >= 6`` arm 3,938 times, both gather
-files took the odd-beat arm, and each arm of ``level_bits``, the invalid
-level included, was taken. In the repository's RTL these 15 points stay at
-0 until the functions are written with one ``return`` or the lines are
-excluded.
+Verilator 5.052 never counts an arm of a function that ends in
+``return``, however often it runs. A small module shows it: in a function
+that starts with ``if (v > 5) return 9;``, the arm reads 0 although calls
+with v of 6 and 7 return through it, while the same function written with
+one ``return`` at the end counts them. The functions of ``rsl_pkg`` and
+``rsl_seq_pkg`` get no points at all, so the early returns of
+``select_mode`` and ``elapsed_cycles`` count neither way.
+
+The shipped RTL has 25 such arms in twelve functions. Sixteen of them were
+listed for release 1.1, from a run made before fast-node decoding reached
+the frame. The other nine are in the functions of fast-node decoding:
+``node_kind`` and ``info_bits`` of the frame walk and ``split_cost`` of the
+node sequencer, which had their arms in release 1.1 already, and
+``split_select``, which took over the range check of ``split_cost`` when the
+split decodes moved to flops of their own after that release.
+
+To see the tests take them, we rewrote all twelve functions with one
+``return`` at the end (a result variable and an ``else`` chain) in a copy
+of the RTL outside the repository, and ran ``make coverage JOBS=2
+TEST_ONLY='core_corner core_fast core_adaptive seq_clear seq_random
+seq_expiry writer_unit gather_unit gather_stream_unit uci_unit rate_unit
+node_seq_unit'`` there. Every arm was taken. The table gives the test named
+in each arm's exclusion and its count in that test, summed over the
+instances of the module. In the PE groups each of the five instances
+saturated at +127 at least 160,202 times and at -127 at least 145,688
+times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Function and arm
+     - Release 1.1 list
+     - Test on the copy
+     - Count
+   * - ``rsl_gather_read``
+     - ``beat_addr``, odd beat
+     - yes
+     - ``gather_unit``
+     - 2,147
+   * - ``rsl_gather_stream``
+     - ``beat_addr``, odd beat
+     - yes
+     - ``gather_unit`` (``gather_stream_unit`` 8)
+     - 827
+   * - ``rsl_rate_recover``
+     - ``saturate_add``, +127 and -127
+     - yes
+     - ``core_corner``
+     - 7,700 and 7,448
+   * - ``rsl_sc_leaf``
+     - ``saturate``, +127 and -127
+     - yes
+     - ``core_corner``
+     - 127,884 and 58,188
+   * - ``rsl_sc_pe_group``
+     - ``saturate``, +127 and -127
+     - yes
+     - ``core_corner``
+     - 5,503,430 and 6,401,840
+   * - ``rsl_sc_frame_walk``
+     - ``group_of``, stage at or above ``ROW_STAGE``
+     - yes
+     - ``core_corner``
+     - 3,942
+   * - ``rsl_sc_frame_walk``
+     - ``rows_last``, stage below ``ROW_STAGE``
+     - yes
+     - ``core_corner``
+     - 127,742
+   * - ``rsl_seq_check``
+     - ``level_bits``, levels 1, 2, 4, 8 and 16 and an invalid level
+     - yes
+     - ``seq_clear``
+     - 217, 84, 168, 357, 175 and 7
+   * - ``rsl_sc_frame_walk``
+     - ``node_kind``, child below ``FAST_STAGE_LO``
+     - no
+     - ``core_corner``
+     - 97,587
+   * - ``rsl_sc_frame_walk``
+     - ``node_kind``, repetition node
+     - no
+     - ``core_fast``
+     - 18,952
+   * - ``rsl_sc_frame_walk``
+     - ``node_kind``, rate-1 or SPC node up to ``FAST_STAGE_HI``
+     - no
+     - ``core_fast``
+     - 62,201
+   * - ``rsl_sc_frame_walk``
+     - ``info_bits``, rate-1, SPC and default
+     - no
+     - ``core_fast``, ``core_fast``, ``core_corner``
+     - 30,323, 22,347 and 87,204
+   * - ``rsl_sc_node_seq``
+     - ``split_select``, invalid split
+     - no
+     - ``node_seq_unit`` (``core_fast`` 14,876)
+     - 35,401
+   * - ``rsl_sc_node_seq``
+     - ``split_cost``, invalid split and rate-1 node
+     - no
+     - ``node_seq_unit``
+     - 1,942,184 and 875,040
+
+Each arm now has an exclusion line of its own in
+``dv/coverage_exclusions.txt``, whose reason names the test and the count
+above. An exclusion covers a whole line, so for the 15 excluded ``if``
+lines the fall-through arm (the missing ``else``) leaves the count too.
+Those arms are counted normally in the repository's RTL, and every one of
+them was taken in the same tests. The same partial run in the repository,
+with the exclusions, matched each of them to a point, and no return arm was
+left among its points not hit. Over its twelve tests the branches not hit
+went from 40 of 1,540 without the new exclusions to 15 of 1,500 with them.
+Such a partial run fails its own summary,
+because the host's files are not built by its testbenches and have no
+points, and because the cover points and the 15 other branches that only
+the tests left out reach are reported as not hit.
 
 The saturation had been exercised before as well. Run through the model,
 the noiseless and corner case files saturate repetition sums and G at both
