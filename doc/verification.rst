@@ -745,7 +745,8 @@ Results
 The run of ``make coverage`` in the last CI rehearsal of the adaptive list,
 over the 178 tests of the list (one of them a listed known issue), passed
 all 119 checks, with the 116 cover points. The figures count the points
-left after the exclusions.
+left after the exclusions of that time, before the return arms below were
+excluded.
 
 .. list-table::
    :header-rows: 1
@@ -785,8 +786,8 @@ are the same coverage data reported again with the exclusion moved to the
 function's lines.
 
 The 25 branches not taken in that run are the arms of functions that end in
-``return``, described below. They have been excluded since, and no full run
-has been made with their exclusions, so the table above still counts them.
+``return``, described below. No full run has been made since their
+exclusions were added.
 In release 1.0, a run before the directed tests below were added left 21
 branches untaken, against 16 after them.
 
