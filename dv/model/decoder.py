@@ -15,6 +15,9 @@ METRIC_MAX = 1023
 FLOAT_SHORTENED = 1.0e6
 MAX_RNTI_SLOTS = 4
 
+# a''(6) and a''(24) of a PBCH payload, the 3rd and 2nd LSB of the SFN
+SFN_CHECK_POSITIONS = (6, 24)
+
 
 @dataclass
 class Outcome:
@@ -147,8 +150,10 @@ class ListDecoder:
     the fast-node rules, in fixed or floating point.
     """
 
-    def __init__(self, code, A, kind, rntis, list_size=LIST_SIZE, fixed=True, exact=False, fast=False):
+    def __init__(self, code, A, kind, rntis, list_size=LIST_SIZE, fixed=True, exact=False, fast=False,
+                 sfn_check=None):
         self.code = code
+        self.sfn_check = sfn_check
         self.fast = fast
         self.types = nodes.node_types(code.frozen) if fast else None
         self.A = A
@@ -284,9 +289,14 @@ class ListDecoder:
         position = self.position[leaf]
         original = self.code.order[position]
         self.history[:, :, position] = bits
+        checked = False
         if original < self.A:
             row = self.rows[self.A - 1 - original + 24]
             self.acc ^= bits.astype(np.int64) * row
+            if self.sfn_check is not None and original in SFN_CHECK_POSITIONS:
+                expected = self.expected_sfn[SFN_CHECK_POSITIONS.index(original)]
+                self.alive &= (bits == expected)[:, :, None]
+                checked = True
         else:
             j = original - self.A
             expected = ((self.acc >> (23 - j)) & 1) ^ ((self.init >> (23 - j)) & 1)
@@ -295,7 +305,7 @@ class ListDecoder:
             self.alive[:, keep:, :] = False
 
         # Fast mode checks after payload bits too, where a sort can keep only dead paths
-        if self.fast or original >= self.A:
+        if self.fast or original >= self.A or checked:
             dead = ~self.alive[:, :keep, :].any(axis=(1, 2)) & (self.et_leaf < 0)
             self.et_leaf[dead] = leaf if stop_leaf is None else stop_leaf
         return original
@@ -479,6 +489,9 @@ class ListDecoder:
         self.alive = np.ones((batch, width, len(self.rntis)), dtype=bool)
         self.alive[:, 1:, :] = False
         self.et_leaf = np.full(batch, -1, dtype=np.int64)
+        if self.sfn_check is not None:
+            self.expected_sfn = [np.broadcast_to(np.asarray(bits, dtype=np.int8), (batch,))[:, None]
+                                 for bits in self.sfn_check]
         self.trace = [] if trace else None
         self.node(code.n, 0)
 
@@ -529,23 +542,38 @@ def merge_passes(first, second, failed, list_size):
     return result
 
 
+def check_sfn_option(kind, A, sfn_check):
+    if sfn_check is None:
+        return
+    if kind != PBCH or A <= max(SFN_CHECK_POSITIONS) or len(sfn_check) != len(SFN_CHECK_POSITIONS):
+        raise ValueError("the SFN-bit check takes two expected bits of a PBCH payload")
+
+
 def decode_batch(e, A, E, kind, rntis, et=False, fixed=True, exact=False, list_size=LIST_SIZE, fast=False,
-                 adaptive=False):
+                 adaptive=False, sfn_check=None, recovered=False):
     """Decode a batch of received sequences e (frames, E) of one code.
 
     With adaptive=True every frame is decoded first with a list of two, and
     the frames whose first pass has no alive path at its end are decoded
     again with list_size. The result then also holds list_size, second_pass
     and first_et_leaf (where the first pass stopped, -1 if it passed).
+    With recovered=True e holds mother-code LLRs (frames, N) instead.
+    sfn_check gives the expected a''(6) and a''(24) of a PBCH payload, each
+    one bit for all frames or one per frame.
     """
+    check_sfn_option(kind, A, sfn_check)
     code = downlink_code(A, E)
     e = np.atleast_2d(np.asarray(e))
     if not code.usable:
         return code, None
-    d = recover_fixed(e, code) if fixed else recover_float(e, code)
+    if recovered:
+        d = np.asarray(e, dtype=np.int64 if fixed else np.float64)
+    else:
+        d = recover_fixed(e, code) if fixed else recover_float(e, code)
     batch = e.shape[0]
     if not adaptive:
-        decoder = ListDecoder(code, A, kind, rntis, list_size=list_size, fixed=fixed, exact=exact, fast=fast)
+        decoder = ListDecoder(code, A, kind, rntis, list_size=list_size, fixed=fixed, exact=exact, fast=fast,
+                              sfn_check=sfn_check)
         result = decoder.run(d)
         if not et:
             result["et_leaf"] = np.full(batch, -1, dtype=np.int64)
@@ -554,15 +582,22 @@ def decode_batch(e, A, E, kind, rntis, et=False, fixed=True, exact=False, list_s
         return code, result
 
     first = ListDecoder(code, A, kind, rntis, list_size=FIRST_PASS_LIST, fixed=fixed, exact=exact,
-                        fast=fast).run(d)
+                        fast=fast, sfn_check=sfn_check).run(d)
     failed = first["winner"] < 0
     second = None
     if failed.any():
-        decoder = ListDecoder(code, A, kind, rntis, list_size=list_size, fixed=fixed, exact=exact, fast=fast)
+        decoder = ListDecoder(code, A, kind, rntis, list_size=list_size, fixed=fixed, exact=exact, fast=fast,
+                              sfn_check=frame_subset(sfn_check, failed))
         second = decoder.run(d[failed])
         if not et:
             second["et_leaf"] = np.full(int(failed.sum()), -1, dtype=np.int64)
     return code, merge_passes(first, second, failed, list_size)
+
+
+def frame_subset(sfn_check, frames):
+    if sfn_check is None:
+        return None
+    return [bits if np.ndim(bits) == 0 else np.asarray(bits)[frames] for bits in sfn_check]
 
 
 def pass_outcome(code, A, E, result, trace):
@@ -576,41 +611,61 @@ def pass_outcome(code, A, E, result, trace):
     return outcome
 
 
-def decode(llrs, A, E, kind, rntis, et=False, trace=False, fast=False, adaptive=False, list_size=LIST_SIZE):
+def decode(llrs, A, E, kind, rntis, et=False, trace=False, fast=False, adaptive=False, list_size=LIST_SIZE,
+           sfn_check=None):
     """Bit-exact decode of one candidate.
 
     llrs holds e(0) to e(E-1) as they reach rate recovery (-31 to 31, or -62
     to 62 for a linked decode), kind is DCI or PBCH, rntis lists up to four
     RNTI slots (ignored for PBCH), fast selects the fast-node mode
     (CTRL.FAST_NODES of the decode's slot), adaptive the adaptive list
-    (CTRL.ADAPTIVE_LIST), and list_size the engine's list.
+    (CTRL.ADAPTIVE_LIST), and list_size the engine's list. sfn_check, for
+    PBCH, gives the expected a''(6) and a''(24), or None for no check.
     """
     llrs = np.asarray(llrs, dtype=np.int64)
     if llrs.shape != (E,):
         raise ValueError("expected E LLRs")
     if np.abs(llrs).max(initial=0) > 62:
         raise ValueError("LLR out of range")
+    code = downlink_code(A, E)
+    return decode_recovered(lambda: recover_fixed(llrs[None, :], code), A, E, kind, rntis, et, trace, fast,
+                            adaptive, list_size, sfn_check)
+
+
+def decode_mother(mother, A, E, kind, rntis, et=False, trace=False, fast=False, adaptive=False,
+                  list_size=LIST_SIZE, sfn_check=None):
+    """decode() of mother-code LLRs d(0) to d(N-1) as a history candidate's pass leaves them."""
+    mother = np.asarray(mother, dtype=np.int64)
+    code = downlink_code(A, E)
+    if mother.shape != (code.N,) or np.abs(mother).max(initial=0) > LLR_MAX:
+        raise ValueError("expected N mother-code LLRs within +-127")
+    return decode_recovered(lambda: mother[None, :], A, E, kind, rntis, et, trace, fast, adaptive, list_size,
+                            sfn_check)
+
+
+def decode_recovered(recover, A, E, kind, rntis, et, trace, fast, adaptive, list_size, sfn_check):
     if kind == DCI and not 1 <= len(rntis) <= MAX_RNTI_SLOTS:
         raise ValueError("one to four RNTI slots")
     if adaptive and list_size < FIRST_PASS_LIST:
         raise ValueError("adaptive decoding needs a list of two or more")
+    check_sfn_option(kind, A, sfn_check)
     code = downlink_code(A, E)
     outcome = Outcome(A=A, E=E, N=code.N, payload=np.zeros(A, dtype=np.int64), list_size=list_size)
     if not code.usable:
         outcome.error = True
         return outcome
-    d = recover_fixed(llrs[None, :], code)
+    d = recover()
 
     # First pass at a list of two, always stopped early
     first = None
     if adaptive:
-        decoder = ListDecoder(code, A, kind, rntis, list_size=FIRST_PASS_LIST, fast=fast)
+        decoder = ListDecoder(code, A, kind, rntis, list_size=FIRST_PASS_LIST, fast=fast, sfn_check=sfn_check)
         first = pass_outcome(code, A, E, decoder.run(d, trace=trace), decoder.trace)
         first.list_size = FIRST_PASS_LIST
         if first.winner >= 0:
             return replace(first, et_leaf=-1, first_pass=first)
 
-    decoder = ListDecoder(code, A, kind, rntis, list_size=list_size, fast=fast)
+    decoder = ListDecoder(code, A, kind, rntis, list_size=list_size, fast=fast, sfn_check=sfn_check)
     outcome = pass_outcome(code, A, E, decoder.run(d, trace=trace), decoder.trace)
     if not et:
         outcome.et_leaf = -1
