@@ -66,7 +66,7 @@ SYNTH_EQUIV ?= 0
 SYNTH_KEEP ?= $(if $(filter rsl_top,$(TOP)),rsl_host rsl_slot_seq rsl_llr_gather rsl_result_writer \
 	rsl_uci_enc rsl_dec_core)
 
-.PHONY: all setup lint test test-times coverage-times elab mutants mutants-draw coverage fer synth pnr equiv gls model formal polar-pkg clean
+.PHONY: all setup lint test test-times coverage-times elab mutants mutants-draw coverage fer fer-combine synth pnr equiv gls model formal polar-pkg clean
 
 all: lint test elab
 
@@ -158,6 +158,10 @@ endif
 # The long error-rate comparison quoted in the README, outside CI
 fer:
 	$(PYTHON) -m dv.model.fer --frames 20000 --noise-frames 20000 --agreement --adaptive --configs 4:39,4:57,8:39,8:57 --jobs $(JOBS)
+
+# The long PBCH soft-combining comparison, outside CI
+fer-combine:
+	$(PYTHON) -m dv.model.fer --configs none --combine --frames 20000 --jobs $(JOBS)
 
 synth:
 	mkdir -p $(SYNTH_DIR)

@@ -8,8 +8,10 @@ import time
 import numpy as np
 
 from .channel import LLR_SCALE, qpsk_soft, quantise
-from .decoder import decode_batch
-from .polar import DCI, encode_dci
+from .decoder import decode_batch, recover_fixed, recover_float
+from .pbch_combine import difference_code_word, difference_word, flipped_sum, pbch_code, scrambled_payload, sfn_bits
+from .polar import DCI, PBCH, encode_dci, encode_pbch
+from .tables import PBCH_A, PBCH_E, PBCH_MIB_BITS
 
 TARGET_FER = 1e-2
 GAP_LIMIT_DB = 0.2
@@ -133,6 +135,123 @@ def chunk_alarms(task):
     return alarms
 
 
+# PBCH soft combining: Es/N0 grids (dB, per burst) for one, two and four bursts
+COMBINE_GRIDS = {
+    1: (-9.0, -8.5, -8.0, -7.5),
+    2: (-12.0, -11.5, -11.0, -10.5),
+    4: (-15.0, -14.5, -14.0, -13.5),
+}
+BURST_SPACING = 2
+CELLS = 1008
+SFN_LIMIT = 1024
+COMBINE_STREAM = 77
+# combine_counts columns
+COMBINED_FIXED, COMBINED_FLOAT, WRONG_PASSES, WRONG_TRIALS = range(4)
+
+
+def combined_llrs(own, cell, half_frame, sfn, fixed):
+    """The current burst (own[0]) plus the kept ones, flipped for the hypothesis that the current SFN is sfn."""
+    flips = [difference_code_word(difference_word(cell, half_frame, (sfn - BURST_SPACING * j) % SFN_LIMIT, sfn))
+             for j in range(1, len(own))]
+    return flipped_sum(own[0], own[1:], flips, fixed=fixed)
+
+
+def combine_counts(task):
+    """Errors of the fixed and float decoders on combined bursts of one batch, and the wrong hypotheses that passed.
+
+    The current burst and the kept ones, BURST_SPACING frames apart, carry
+    one MIB per frame. The combined decodes run with the SFN-bit check of
+    the right hypothesis; a single burst is decoded without combining or
+    check. Each of the three wrong values of the SFN's 3rd and 2nd LSB is
+    decoded with its own difference words and check bits.
+    """
+    bursts, esn0, size, seed = task
+    rng = np.random.default_rng(seed)
+    code = pbch_code()
+    cell, half_frame, sfn = int(rng.integers(0, CELLS)), int(rng.integers(0, 2)), int(rng.integers(0, SFN_LIMIT))
+    mibs = rng.integers(0, 2, (size, PBCH_MIB_BITS))
+    sfns = [(sfn - BURST_SPACING * j) % SFN_LIMIT for j in range(bursts)]
+    payloads = [np.stack([scrambled_payload(cell, burst_sfn, half_frame, mib) for mib in mibs]) for burst_sfn in sfns]
+    soft = [qpsk_soft(np.stack([encode_pbch(p) for p in burst]), esn0, rng) for burst in payloads]
+    fixed_own = [recover_fixed(quantise(burst), code) for burst in soft]
+    float_own = [recover_float(burst, code) for burst in soft]
+
+    counts = np.zeros(4, dtype=np.int64)
+    options = {"recovered": True}
+    if bursts > 1:
+        options["sfn_check"] = sfn_bits(sfn)
+    _, fixed = decode_batch(combined_llrs(fixed_own, cell, half_frame, sfn, True), PBCH_A, PBCH_E, PBCH, [],
+                            **options)
+    _, floating = decode_batch(combined_llrs(float_own, cell, half_frame, sfn, False), PBCH_A, PBCH_E, PBCH, [],
+                               fixed=False, **options)
+    counts[COMBINED_FIXED] = frame_errors(fixed, payloads[0]).sum()
+    counts[COMBINED_FLOAT] = frame_errors(floating, payloads[0]).sum()
+    if bursts > 1:
+        for phase in range(4):
+            wrong = (sfn & ~6) | (phase << 1)
+            if wrong == sfn:
+                continue
+            _, result = decode_batch(combined_llrs(fixed_own, cell, half_frame, wrong, True), PBCH_A, PBCH_E, PBCH,
+                                     [], recovered=True, sfn_check=sfn_bits(wrong))
+            counts[WRONG_PASSES] += (result["ok_mask"] != 0).sum()
+            counts[WRONG_TRIALS] += size
+    return counts
+
+
+def run_combining(pool, frames, seed):
+    tasks = []
+    for bursts, grid in COMBINE_GRIDS.items():
+        for point, esn0 in enumerate(grid):
+            for index, size in enumerate(batches(frames)):
+                tasks.append(((bursts, point), (bursts, esn0, size, (seed, COMBINE_STREAM, bursts, point, index))))
+    counts_of = {}
+    for (key, _), counts in zip(tasks, pool.imap(combine_counts, [task for _, task in tasks])):
+        counts_of[key] = counts_of.get(key, 0) + counts
+    return counts_of
+
+
+def report_combining(counts_of, frames):
+    """Print the PBCH combining study and return its gap checks as (name, gap)."""
+    print(f"\nPBCH soft combining, A = {PBCH_A}, E = {PBCH_E}, bursts {BURST_SPACING} frames apart, "
+          f"{frames} frames per point, Es/N0 per burst")
+    crossings = {}
+    gaps = []
+    for bursts, grid in COMBINE_GRIDS.items():
+        print(f"\n{bursts} burst{'s' if bursts > 1 else ''}" + (", right hypothesis with the SFN-bit check"
+                                                               if bursts > 1 else ", no combining"))
+        print("  Es/N0   fixed errors  float errors  wrong hypotheses passed")
+        rates = ([], [])
+        bounds = {which: ([], []) for which in (COMBINED_FIXED, COMBINED_FLOAT)}
+        passes = trials = 0
+        for point, esn0 in enumerate(grid):
+            counts = counts_of[(bursts, point)]
+            passes += counts[WRONG_PASSES]
+            trials += counts[WRONG_TRIALS]
+            wrong = f"{counts[WRONG_PASSES]:6d} of {counts[WRONG_TRIALS]}" if bursts > 1 else "     -"
+            print(f"  {esn0:6.2f}  {counts[COMBINED_FIXED]:6d}        {counts[COMBINED_FLOAT]:6d}        {wrong}",
+                  flush=True)
+            for which, rate in zip((COMBINED_FIXED, COMBINED_FLOAT), rates):
+                rate.append(counts[which] / frames)
+                low, high = wilson(counts[which], frames)
+                bounds[which][0].append(low)
+                bounds[which][1].append(high)
+        fixed_db, float_db = crossing(grid, rates[0]), crossing(grid, rates[1])
+        crossings[bursts] = (fixed_db, float_db)
+        gap = fixed_db - float_db
+        gap_low = crossing(grid, bounds[COMBINED_FIXED][0]) - crossing(grid, bounds[COMBINED_FLOAT][1])
+        gap_high = crossing(grid, bounds[COMBINED_FIXED][1]) - crossing(grid, bounds[COMBINED_FLOAT][0])
+        print(f"  FER 1e-2 at Es/N0 {fixed_db:.2f} dB fixed, {float_db:.2f} dB float: gap {gap:+.2f} dB "
+              f"(95 % range {gap_low:+.2f} to {gap_high:+.2f})")
+        if bursts > 1:
+            single_fixed, single_float = crossings[1]
+            print(f"  gain over one burst: {single_fixed - fixed_db:.2f} dB fixed, {single_float - float_db:.2f} dB float")
+            high = wilson(passes, trials)[1]
+            print(f"  wrong hypotheses that passed the CRC and the SFN-bit check: {passes} of {trials} "
+                  f"(rate {passes / max(trials, 1):.2e}, 95 % upper bound {high:.1e})")
+            gaps.append((f"PBCH, {bursts} bursts combined", gap))
+    return gaps
+
+
 def batches(frames):
     """Sizes of the batches that make up a run of frames."""
     return [min(BATCH, frames - start) for start in range(0, frames, BATCH)]
@@ -149,9 +268,12 @@ def main(argv=None):
                         help="also run adaptive list decoding, fixed in both fast settings and float")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=1, help="worker processes")
-    parser.add_argument("--configs", default="4:39,8:57", help="level:A pairs")
+    parser.add_argument("--configs", default="4:39,8:57", help="level:A pairs, or none")
+    parser.add_argument("--combine", action="store_true",
+                        help="also run PBCH soft combining of two and four bursts against one burst")
     args = parser.parse_args(argv)
-    chosen = [tuple(int(v) for v in item.split(":")) for item in args.configs.split(",")]
+    chosen = [tuple(int(v) for v in item.split(":")) for item in args.configs.split(",")
+              if args.configs != "none"]
     start = time.time()
     print(f"QPSK over AWGN, LLR = 2*sqrt(2)*y/N0 quantised as round({LLR_SCALE:g} * LLR) clipped to +-31, "
           f"{args.frames} frames per point, seed {args.seed}")
@@ -185,6 +307,7 @@ def main(argv=None):
         alarms_of = {}
         for (level, _), alarms in zip(noise_tasks, noise_results):
             alarms_of[level] = alarms_of.get(level, 0) + alarms
+        combine_counts_of = run_combining(pool, args.frames, args.seed) if args.combine else None
 
     for level, A in chosen:
         E = 108 * level
@@ -260,6 +383,13 @@ def main(argv=None):
             if index >= 3:
                 line += f", {alarms[index + 3]} of them from the first pass"
             print(line)
+    combine_gaps = report_combining(combine_counts_of, args.frames) if args.combine else []
+    for name, gap in combine_gaps:
+        if np.isnan(gap):
+            complete = False
+        else:
+            worst = max(worst, gap)
+        gaps.append((name, None, None, gap))
     print(f"\nlargest gap {worst:+.2f} dB against a limit of {GAP_LIMIT_DB} dB, {time.time() - start:.0f} s")
     if not complete:
         print("FER 1e-2 not bracketed by the Es/N0 grid")
@@ -269,7 +399,8 @@ def main(argv=None):
     for name, level, A, gap in gaps:
         ok = not np.isnan(gap) and gap <= GAP_LIMIT_DB
         failed += not ok
-        print(f"{'PASS' if ok else 'FAIL'} gap {name}, level {level}, A = {A}: {gap:+.2f} dB, limit {GAP_LIMIT_DB} dB")
+        where = f", level {level}, A = {A}" if level is not None else ""
+        print(f"{'PASS' if ok else 'FAIL'} gap {name}{where}: {gap:+.2f} dB, limit {GAP_LIMIT_DB} dB")
     print(f"{len(gaps) - failed} passed, {failed} failed")
     return 1 if failed or not complete else 0
 

@@ -66,8 +66,6 @@ def scrambled_payload(cell, sfn, half_frame, mib=None, lmax=8):
     mib holds the 24 MIB bits in the order they enter section 7.1.1; its
     six SFN bits (1 to 6) are replaced by the MSBs of sfn.
     """
-    from py3gpp import nrPBCHPRBS
-
     if not 0 <= sfn < SFN_LIMIT or lmax not in (4, 8, 64):
         raise ValueError("SFN is 10 bits and Lmax is 4, 8 or 64")
     layout = pbch_payload_layout()
@@ -82,13 +80,22 @@ def scrambled_payload(cell, sfn, half_frame, mib=None, lmax=8):
     unscrambled = {int(layout["sfn"][7]), int(layout["sfn"][8]), layout["half_frame"]}
     if lmax == 64:
         unscrambled |= set(layout["spare"].tolist())
-    phase = (sfn >> 1) & 3
-    step = PBCH_A - (6 if lmax == 64 else 3)
+    return a ^ scrambling_bits(cell, (sfn >> 1) & 3, tuple(sorted(unscrambled)))
+
+
+@lru_cache(maxsize=256)
+def scrambling_bits(cell, phase, unscrambled):
+    """Section 7.1.2: c(j + v M) on the scrambled positions in increasing order, 0 elsewhere."""
+    from py3gpp import nrPBCHPRBS
+
+    # M is A - 3 for Lmax of 4 or 8 and A - 6 for 64, one less for each unscrambled bit
+    step = PBCH_A - len(unscrambled)
     sequence = nrPBCHPRBS(cell, 0, phase * step + PBCH_A)[phase * step:]
     positions = [i for i in range(PBCH_A) if i not in unscrambled]
-    scrambling = np.zeros(PBCH_A, dtype=np.int64)
-    scrambling[positions] = sequence[:len(positions)]
-    return a ^ scrambling
+    bits = np.zeros(PBCH_A, dtype=np.int64)
+    bits[positions] = sequence[:len(positions)]
+    bits.setflags(write=False)
+    return bits
 
 
 def sfn_bits(sfn):

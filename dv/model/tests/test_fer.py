@@ -1,6 +1,7 @@
 import numpy as np
 
-from dv.model.fer import ADAPTIVE, ADAPTIVE_FAST, FIRST_PASS, FIXED, FLOAT_ADAPTIVE, chunk_counts, crossing, wilson
+from dv.model.fer import (ADAPTIVE, ADAPTIVE_FAST, COMBINED_FIXED, COMBINED_FLOAT, FIRST_PASS, FIXED, FLOAT_ADAPTIVE,
+                          WRONG_PASSES, WRONG_TRIALS, chunk_counts, combine_counts, crossing, wilson)
 
 
 def test_crossing_interpolates_in_log_domain():
@@ -27,3 +28,13 @@ def test_adaptive_columns_leave_the_others_alone():
     for which in (ADAPTIVE, ADAPTIVE_FAST, FLOAT_ADAPTIVE):
         assert 150 <= both[FIRST_PASS[which]] <= 200
     assert abs(int(both[ADAPTIVE]) - int(both[FIXED])) <= 3
+
+
+def test_combine_counts_columns():
+    single = combine_counts((1, -7.0, 100, (3, 1)))
+    assert single[WRONG_TRIALS] == 0 and single[WRONG_PASSES] == 0
+    combined = combine_counts((4, -10.0, 100, (3, 4)))
+    assert combined[WRONG_TRIALS] == 300
+    assert combined[COMBINED_FIXED] == combined[COMBINED_FLOAT] == combined[WRONG_PASSES] == 0
+    # four bursts at a point where one burst alone fails nearly always
+    assert combine_counts((1, -13.0, 100, (3, 1)))[COMBINED_FIXED] > 90
