@@ -458,3 +458,162 @@ update leaves path 0 with β = 0 1 0 1 at metric 0 and path 1 at metric 2.
 The one split (t = 2) offers 0, 1, 2 and 7, and the survivors are path 0
 (β = 0 1 0 1, metric 0) and path 0 with positions 1 and 3 flipped
 (β = 0 0 0 0, metric 1).
+
+PBCH soft combining
+-------------------
+
+The block's RTL does not implement PBCH soft combining yet. The reference
+model does (``dv/model/pbch_combine.py`` and the SFN-bit check of its
+decoder), and this section is the rule that the RTL will follow bit for bit.
+
+A PBCH transport block is repeated in every SS burst of its 80 ms period,
+but the SFN bits of the payload and the part of the scrambling sequence
+applied to it change from burst to burst. The CRC starts from zero and the
+polar code is linear, so when d is the difference of the scrambled payloads
+a'' of two bursts, their mother code words differ by exactly the code word
+of d. We therefore keep the mother-code LLRs of earlier bursts, flip their
+signs where that code word is 1, and add them to the current burst's LLRs
+before the decode. Everything else about the decode is unchanged, in every
+mode.
+
+History
+~~~~~~~
+
+The history has four entries. Each holds 512 mother-code LLRs d(0) to
+d(511) of one burst, 8-bit, in the mother buffer's index order (after rate
+recovery, so the two copies of a repeated position are already added), a
+valid bit and an 8-bit tag. Soft and hard reset clear every valid bit, and
+nothing else clears one.
+
+A history candidate makes one pass over its mother-code buffer after rate
+recovery has filled it and before its decode starts. The pass uses:
+
+===================  ======  =====================================================
+Input                Bits    Meaning
+===================  ======  =====================================================
+own LLRs             512x8   the burst's mother-code LLRs from rate recovery
+combine mask         4       entries to add
+word k               32      difference word for entry k, d(i) in bit i
+tag k                8       tag that word k was computed against
+keep, keep entry     1, 2    write this burst to an entry
+keep tag             8       tag the kept entry takes
+SFN check            1       compare the two SFN bits in the decode
+expected SFN bits    2       a''(6) and a''(24) of the current burst
+===================  ======  =====================================================
+
+A candidate whose keep entry is in its own combine mask is answered with
+``error`` at admission and makes no pass.
+
+Difference code word
+~~~~~~~~~~~~~~~~~~~~
+
+Word k holds d(0) to d(31), the difference of a''(0) to a''(31) in the order
+in which the payload enters the CRC (section 7.1.3 of TS 38.212), with d(i)
+in bit i. Its code word x(0) to x(511) is formed as the encoder forms a
+PBCH code word, with d in place of the payload:
+
+1. The CRC24C of d is appended with an initial register of 0, giving
+   c(0) to c(55), where c(32 + j) = p(j) is the coefficient of x^(23 - j).
+2. The PBCH code is K = 56, E = 864, N = 512 (repetition, nothing
+   pre-frozen). Its 56 information positions are the 56 most reliable
+   indices below 512, by the rule of the section "Frozen set and
+   information bits". The k-th of them in increasing index order, which is
+   also the decoding order, gets u = c(Π(k)), with Π the input interleaver
+   at K = 56. All other u are 0.
+3. x = u G_512, the polar transform over all 512 positions: nine stages of
+   XOR, in stage s every x(i) whose index bit s is 0 takes x(i) xor
+   x(i + 2^s).
+
+x(n) applies to d(n) of the buffer. The interleaver and the positions are
+constants of the block, computed by constant functions and checked against
+py3gpp entry by entry. For example, the positions run 247, 253, 254, 255,
+367, ..., 510, 511, and Π starts 0, 2, 3, 5, 7, 10. The word with d(0) = 1
+alone has the CRC bits 1110 0011 0001 1000 1100 0010 and a code word of
+weight 224 whose first ones are at 0, 1, 2, 3, 5, 8, 12 and 13. A word of 0
+gives a code word of 0.
+
+The sum
+~~~~~~~
+
+The combined set is the set of entries k in the combine mask that are valid
+and hold tag k when the pass starts. Every other entry of the mask is
+skipped and left out of the reported mask. For every position n the own LLR
+and the LLR of every combined entry, negated where that entry's code word
+is 1, are added in full precision and the sum is saturated once:
+
+.. code-block:: text
+
+   s(n) = own(n) + sum over combined k of (x_k(n) = 1 ? -h_k(n) : h_k(n))
+   d(n) = min(127, max(-127, s(n)))
+
+The result does not depend on the order of the entries. For example, own
++62 with entries +62, +62 and -62 gives 124, whereas saturating after every
+entry would give 65. Note that the sum needs 11 bits: with no keep all four
+entries may be combined, and five values of ±127 reach ±635. PBCH LLRs from
+rate recovery stay within ±62, so 10 bits hold every sum that real traffic
+produces, but the rule is the full-precision sum. The decode then reads
+d(0) to d(511), and an adaptive restart reads the same combined buffer.
+
+Keeping a burst
+~~~~~~~~~~~~~~~
+
+A keep into an entry that is already valid with the keep tag writes
+nothing, so several hypotheses of one burst can all keep it. Any other keep
+clears the entry's valid bit when the pass starts, writes the own LLRs
+(never the combined ones) into the entry row by row, in 16 rows of 32 LLRs,
+and sets the valid bit and the tag at the end of the pass. The keep entry
+is never in the combined set, so a pass never reads what it writes.
+
+An abort or a deadline expiry during the pass stops it, and a keep that was
+writing leaves its entry invalid. A candidate answered without a pass
+(``error``, or ``late`` before its pass) changes no entry.
+
+The result record of a history candidate gives:
+
+================  =================================================================
+Field             Meaning
+================  =================================================================
+keep entry        the keep entry, as in the descriptor
+kept              1 when, at the end of this candidate's pass, the keep entry was
+                  valid with the keep tag, that is for every completed pass with keep
+combined mask     the combined set actually used
+================  =================================================================
+
+SFN-bit check
+~~~~~~~~~~~~~
+
+Under a wrong SFN hypothesis the flipped entry is the code word of another
+valid payload, so the sum can pass the CRC with the payload of another SFN.
+With the SFN check on, the decode therefore compares the decided payload
+bits a(6) and a(24) (original bit indices, so a''(6) and a''(24), the 3rd
+and the 2nd LSB of the SFN, which are sent unscrambled) with the expected
+bits. A path whose decided bit differs loses its alive bit, as for an RNTI
+mismatch at a CRC bit, and the bit is compared at the point where the path
+applies it to its CRC accumulator: at its information leaf (leaf 469 for
+a(6) and 441 for a(24)) or, in fast mode, when its node's bits are applied.
+The winner rule is unchanged, so a path that failed the check never wins.
+
+With early termination enabled, the two checked leaves are also check
+points of the standard decoder (fast mode already checks after every
+information bit), and a decode stops there when no active path is left
+alive. Leaf 441 comes before the first CRC leaf (446).
+Alive bits are only ever cleared, so the record is the same with and
+without early termination except for the cycle count. An adaptive decode
+applies the check in both passes. With the check off, the decode is the
+decode of the earlier sections.
+
+Firmware's difference words
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Firmware computes each hypothesis from the cell identity, the half-frame
+bit, the SFN of the kept burst and the hypothesised SFN of the current
+burst, with the MIB bits of both bursts equal. It builds both payloads a''
+by sections 7.1.1 and 7.1.2 and XORs them. The expected SFN bits are the
+hypothesis's SFN bits 2 and 1, which sit at a''(6) and a''(24) (G(7) and
+G(8) of the payload interleaver). For example, for cell 321 with bursts two
+frames apart, the hypothesis that the current SFN is 300 (kept 298) has the
+word 0xCB69C65A and expects a''(6) = 1 and a''(24) = 0, and the hypothesis
+298 (kept 296) has 0x9B92C534 and expects 0 and 1. The words of bursts in
+one 80 ms period do not depend on the MIB, but a kept burst in the previous
+period differs from the current one in SFN bit 3 and possibly in the SFN
+bits that the MIB carries, and the hypothesis must name both SFNs.
