@@ -147,7 +147,8 @@ class ListDecoder:
     traversal runs in float64 without saturation, every node is descended,
     and exact=True switches to the exact LLR update and metric. With
     fast=True rate-0, repetition, rate-1 and SPC nodes are decoded whole by
-    the fast-node rules, in fixed or floating point.
+    the fast-node rules, in fixed or floating point. sfn_check, for PBCH,
+    gives the expected a''(6) and a''(24), each one bit or one per frame.
     """
 
     def __init__(self, code, A, kind, rntis, list_size=LIST_SIZE, fixed=True, exact=False, fast=False,

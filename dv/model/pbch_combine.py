@@ -5,7 +5,7 @@ from functools import lru_cache
 
 import numpy as np
 
-from .decoder import LLR_MAX, SFN_CHECK_POSITIONS
+from .decoder import LLR_MAX
 from .polar import DL_CRC, attach_crc, downlink_code, input_interleaver, place_bits, polar_transform
 from .tables import PBCH_A, PBCH_E, PBCH_MIB_BITS, pbch_payload_layout
 
@@ -111,11 +111,10 @@ class Hypothesis:
     sfn_bits: tuple
 
 
-def difference_word(cell, half_frame, kept_sfn, sfn, lmax=8, kept_half_frame=None):
+def difference_word(cell, half_frame, kept_sfn, sfn, lmax=8):
     """The difference of a'' between a burst at sfn and the kept one, with equal MIB bits otherwise."""
-    kept_half = half_frame if kept_half_frame is None else kept_half_frame
     return bits_word(scrambled_payload(cell, sfn, half_frame, lmax=lmax)
-                     ^ scrambled_payload(cell, kept_sfn, kept_half, lmax=lmax))
+                     ^ scrambled_payload(cell, kept_sfn, half_frame, lmax=lmax))
 
 
 def hypotheses(cell, half_frame, kept_sfn, sfns, lmax=8):

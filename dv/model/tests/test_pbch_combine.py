@@ -191,6 +191,10 @@ def test_keep_rules():
     assert history.holds(1, 6) and np.array_equal(history.llrs[1], third)
     assert not np.array_equal(result.llrs, third)
 
+    # reset clears every valid bit
+    history.reset()
+    assert combine_pass(history, first, mask=0b0110, tags=(0, 6, 5, 0)).mask == 0
+
     assert descriptor_error(0b0010, keep=1) and not descriptor_error(0b0010, keep=0)
     with pytest.raises(ValueError):
         combine_pass(history, third, mask=0b0010, keep=1, keep_tag=7)
