@@ -204,6 +204,22 @@ and are ignored.
    * - ``pbch``
      - 18:16, 31:24
      - region and first unit of its 8 units (A = 32, E = 864)
+   * - ``pbch``
+     - 32, 34:33, 47:40
+     - keep, keep entry (0 to 3) and the burst tag the entry is to hold
+       (PBCH soft combining, below)
+   * - ``pbch``
+     - 51:48
+     - combine mask, bit k naming history entry k
+   * - ``pbch``
+     - 52, 53, 54
+     - SFN check, and the expected a''(6) and a''(24)
+   * - ``pbch``
+     - 71:64 to 95:88
+     - tag that the difference word of entry 0 to 3 was computed against
+   * - ``pbch``
+     - 159:128 to 255:224
+     - difference word of entry 0 to 3, d(i) in bit i of the word
    * - ``uci``
      - 73:64, 93:80, 167:128
      - A (12 to 1,012), E (up to 8,192), 16-byte aligned payload address
@@ -257,6 +273,8 @@ holds, and it still counts in its slot's ``slot_done``:
 - the RNTI count is not 1 to 4, A0 is not 1 to 140, or A1 exceeds 140
 - for a size A and the effective E (E, or 108 x AL when E is 0), A + 24 > E
   or E > 108 x AL
+- it is a ``pbch`` with keep set whose keep entry is in its own combine
+  mask
 
 A ``dci`` or ``pbch`` with no current slot, and a descriptor of an unknown
 kind, is answered with an ``error`` record with slot 0 that no ``slot_done``
@@ -402,6 +420,55 @@ that dispatch gets a decode of its own. It may then get one where a
 decoder with two buffers would have let it share, and the two decodes name
 their winners over their own RNTI sets.
 
+PBCH soft combining
+-------------------
+
+The block keeps a history of four entries, each holding the mother-code
+LLRs of one earlier PBCH burst with a valid bit and an 8-bit burst tag
+chosen by firmware. A ``pbch`` descriptor can keep its own burst in an
+entry, combine up to four entries with its own LLRs before decoding, and
+check the two SFN bits that its hypothesis assumes. The Decoding rules
+page, PBCH soft combining, gives the difference code word, the sum and the
+SFN check bit for bit. A ``pbch`` with keep, combine mask and SFN check all
+clear is decoded and reported exactly as without this feature.
+
+A ``pbch`` with keep set or a nonzero combine mask is a history candidate.
+For each of them:
+
+- The candidate never shares a decode, and neither does a ``pbch`` with
+  the SFN check set.
+- History candidates start in admission order over both open slots. One is
+  not dispatched while an older history candidate, of either slot, has been
+  neither dispatched nor answered. Its history pass therefore sees every
+  entry as every older history candidate left it.
+- After rate recovery, a pass over the mother-code buffer runs before the
+  decode. The combined set is the combine mask reduced to the entries that
+  are valid and hold the tag the descriptor names for them when the pass
+  starts. An entry named but invalid or holding another tag is skipped.
+- A keep into an entry that is valid with the keep's tag writes nothing.
+  Otherwise the entry's valid bit is cleared when the pass starts, the
+  burst's own (uncombined) LLRs are written to it, and it becomes valid with
+  the keep's tag when the pass ends.
+- An abort, a deadline expiry or a soft reset during the pass stops it and
+  leaves an entry that was being written invalid. A candidate answered
+  without a pass (``error`` at admission, ``late`` before dispatch) changes
+  no entry.
+- The decode then runs in the slot's modes on the combined buffer, and an
+  adaptive second pass reads the combined buffer again.
+
+With the SFN check set, a path whose decided a''(6) or a''(24) differs from
+the descriptor's expected bit is no longer alive, as a path that fails an
+RNTI. With early termination on, a decode stops once no path is alive, as
+usual.
+
+The ``result`` record of a ``pbch`` gives, in ``ok`` and ``nodci`` records,
+the keep entry (the descriptor's, when keep is set), the kept bit and the
+combined mask that its pass used. Kept is 1 when the keep entry was valid
+with the keep's tag at the end of the candidate's pass. ``late`` and
+``error`` records carry 0 in all three fields, even where a pass ran
+before an expiry. ``HIST_VALID`` shows the four valid bits, and no
+register writes them. Reset and soft reset clear them.
+
 Records
 -------
 
@@ -449,7 +516,20 @@ Records are 32 bytes with the kind in bits 3:0 and the status in bits 7:4
        reported modulo 2^32); 0 if no decode started
    * - 255:112
      - payload
-     - a(k) in bit 112 + k for ``ok``, otherwise 0
+     - a(k) in bit 112 + k for ``ok``, otherwise 0. For ``pbch`` (A = 32)
+       bits 255:144 hold the fields below
+   * - 145:144
+     - keep entry
+     - ``pbch`` only: the descriptor's keep entry when keep is set, 0
+       otherwise, in ``ok`` and ``nodci`` records
+   * - 146
+     - kept
+     - ``pbch`` only: the keep entry was valid with its tag at the end of the
+       pass, in ``ok`` and ``nodci`` records
+   * - 151:148
+     - combined mask
+     - ``pbch`` only: the entries that the pass combined, in ``ok`` and
+       ``nodci`` records
 
 .. list-table:: ``slot_done`` (kind 2) and ``uci_done`` (kind 3)
    :header-rows: 1
@@ -633,6 +713,11 @@ sets a bit in the cycle firmware clears it, the bit stays set.
      - RO
      - 0
      - second passes started by adaptive decodes; wraps
+   * - 0x114
+     - ``HIST_VALID``
+     - RO
+     - 0
+     - 3:0 valid bits of the PBCH history entries
 
 Ring bases, sizes and region registers are written while ``CTRL.ENABLE`` is
 0 and ``STATUS.BUSY`` is 0, and writes to them at other times are ignored.
@@ -662,7 +747,8 @@ aborts all decodes, lets an uplink packet that has started run to its
 would join the next job's bytes), and waits for every outstanding AXI
 response (read data is discarded, and records not yet issued are dropped).
 It then clears the candidate table, the open slots, the LLR buffer's valid
-bits, the rings' producer and consumer indices, the halts, ``IRQ_STATUS``,
+bits, the PBCH history's valid bits, the rings' producer and consumer
+indices, the halts, ``IRQ_STATUS``,
 ``ERR_CAUSE`` and the counters, and ``SOFT_RESET`` reads 0 again. ``CTRL``'s
 other bits, ``IRQ_ENABLE``, ring bases and sizes and the region registers
 keep their values. During a soft reset the demodulator ports hold ``TREADY``
@@ -706,3 +792,19 @@ Where requests meet
      - the new value is seen one cycle later
    * - A W1C write in the cycle hardware sets the bit
      - the bit stays set
+   * - History candidates of both open slots
+     - they start in admission order, so each pass sees the entries as
+       every older history candidate's pass left them
+   * - A keep into an entry that is valid with the keep's tag
+     - nothing is written and the entry stays valid; the record's kept bit
+       is 1
+   * - A combine naming an entry that is invalid or holds another tag
+     - the entry is skipped and left out of the record's combined mask
+   * - An abort or expiry of a history candidate before its pass
+     - no entry changes
+   * - An abort, expiry or soft reset during a pass
+     - the pass stops, and an entry it was writing is left invalid (a keep
+       that writes nothing leaves its entry as it was); a soft reset then
+       clears every valid bit
+   * - A hard reset during a pass
+     - every valid bit is cleared

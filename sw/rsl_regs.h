@@ -25,6 +25,7 @@
 #define RSL_REG_CNT_LATE        0x108u
 #define RSL_REG_CNT_DROPPED     0x10Cu
 #define RSL_REG_CNT_SECOND      0x110u
+#define RSL_REG_HIST_VALID      0x114u
 
 #define RSL_REGIONS             8u
 #define RSL_ID_VALUE            0x52534C01u
@@ -73,5 +74,9 @@
 #define RSL_REGION_BASE_MASK    0x1FFu
 #define RSL_REGION_COUNT_SHIFT  16u
 #define RSL_REGION_COUNT_MASK   (0x1FFu << 16)
+
+/* HIST_VALID */
+#define RSL_HIST_ENTRIES        4u
+#define RSL_HIST_VALID_MASK     0xFu
 
 #endif
