@@ -32,6 +32,13 @@ package rsl_pkg;
   localparam int PBCH_E = 864;
   localparam int PBCH_UNITS = 8;
 
+  // PBCH history: four entries of one burst's mother-code LLRs each
+  localparam int HIST_ENTRIES = 4;
+  localparam int HIST_ENTRY_W = 2;
+  localparam int BURST_TAG_W = 8;
+  localparam int DIFF_WORD_W = 32;
+  localparam int HIST_SUM_W = 11;
+
   // Adaptive list: a first pass at a list of two, a second at the full list.
   // Outcomes and records give the list size as a number.
   localparam int FIRST_PASS_LIST = 2;
@@ -205,14 +212,40 @@ package rsl_pkg;
   } dci_desc_t;
 
   typedef struct packed {
-    logic [223:0]             reserved1;
-    logic [REGION_UNIT_W-1:0] first_unit;
-    logic [4:0]               reserved0b;
-    logic [REGION_W-1:0]      region;
-    logic [TAG_W-1:0]         tag;
-    logic [3:0]               reserved0;
-    desc_kind_e               kind;
+    logic [HIST_ENTRIES-1:0][DIFF_WORD_W-1:0] diff_word;
+    logic [31:0]                              reserved3;
+    logic [HIST_ENTRIES-1:0][BURST_TAG_W-1:0] diff_tag;
+    logic [8:0]                               reserved2b;
+    logic [1:0]                               sfn_bits;
+    logic                                     sfn_check;
+    logic [HIST_ENTRIES-1:0]                  combine_mask;
+    logic [BURST_TAG_W-1:0]                   keep_tag;
+    logic [4:0]                               reserved2a;
+    logic [HIST_ENTRY_W-1:0]                  keep_entry;
+    logic                                     keep;
+    logic [REGION_UNIT_W-1:0]                 first_unit;
+    logic [4:0]                               reserved0b;
+    logic [REGION_W-1:0]                      region;
+    logic [TAG_W-1:0]                         tag;
+    logic [3:0]                               reserved0;
+    desc_kind_e                               kind;
   } pbch_desc_t;
+
+  // History request of a pbch decode; sfn_bits[0] is a''(6), [1] a''(24)
+  typedef struct packed {
+    logic                                     keep;
+    logic [HIST_ENTRY_W-1:0]                  keep_entry;
+    logic [BURST_TAG_W-1:0]                   keep_tag;
+    logic [HIST_ENTRIES-1:0]                  combine_mask;
+    logic [HIST_ENTRIES-1:0][BURST_TAG_W-1:0] diff_tag;
+    logic [HIST_ENTRIES-1:0][DIFF_WORD_W-1:0] diff_word;
+  } hist_request_t;
+
+  // What a history pass did, for the record
+  typedef struct packed {
+    logic                    kept;
+    logic [HIST_ENTRIES-1:0] combined_mask;
+  } hist_report_t;
 
   typedef struct packed {
     logic [87:0]             reserved3;
@@ -310,6 +343,7 @@ package rsl_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_LATE    = 12'h108;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_DROPPED = 12'h10C;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_SECOND  = 12'h110;
+  localparam logic [APB_ADDR_W-1:0] REG_HIST_VALID  = 12'h114;
 
   localparam logic [31:0] RSL_ID_VALUE = 32'h5253_4C01;
 
