@@ -404,6 +404,9 @@ package rsl_pkg;
     logic                              early_term;
     logic                              fast_nodes;
     logic                              adaptive_list;
+    logic                              sfn_check;
+    logic [1:0]                        sfn_bits;
+    hist_request_t                     hist;
   } dec_job_t;
 
   typedef enum logic [1:0] {

@@ -446,6 +446,9 @@ module rsl_seq_table
       job_nxt.early_term = i_early_term;
       job_nxt.fast_nodes = i_slot_fast_nodes[ctx_r[load_entry]];
       job_nxt.adaptive_list = i_slot_adaptive_list[ctx_r[load_entry]];
+      job_nxt.sfn_check = 1'b0;
+      job_nxt.sfn_bits = '0;
+      job_nxt.hist = '0;
       in_flight_nxt[ctx_r[load_entry]] = in_flight_r[ctx_r[load_entry]] + 1'b1;
 
       // first decode start of every candidate answered by this decode
