@@ -1219,6 +1219,32 @@ module tb_seq #(
     return -1;
   endfunction
 
+  // A job carries a decode of the model when key, A and RNTI set are equal
+  function automatic bit job_is_decode(dec_job_t j, int ring, int size);
+    admitted_t a;
+    geometry_t g;
+    int count;
+    a = admitted[ring];
+    g = a.geometry;
+    if ((g.kind != j.kind) || (g.region != 3'(j.base_unit / REGION_UNITS)) ||
+        (g.first_unit != 8'(j.base_unit % REGION_UNITS)) || (g.level != j.units) ||
+        (g.e != j.e) || (g.link_en != j.link_en) || (a.a[size] != int'(j.a)))
+      return 0;
+    if (j.link_en && ((g.link_region != 3'(j.link_base_unit / REGION_UNITS)) ||
+                      (g.link_unit != 8'(j.link_base_unit % REGION_UNITS))))
+      return 0;
+    count = 0;
+    for (int m = 0; m < RNTI_SLOTS; m++) begin
+      bit found;
+      if (!j.rnti_valid[m]) continue;
+      count++;
+      found = 0;
+      for (int k = 0; k < a.dec_count[size]; k++) if (a.dec_rnti[size][k] == j.rnti[m]) found = 1;
+      if (!found) return 0;
+    end
+    return count == a.dec_count[size];
+  endfunction
+
   // Outcome of a job from the truth: one winner, ok for the RNTI slots it is alive for
   function automatic dec_outcome_t outcome_of(dec_job_t j, int slot_id);
     dec_outcome_t o;
@@ -1723,6 +1749,11 @@ module tb_seq #(
         if ((job_owner < 0) || !admitted[job_owner].dec_pending[job.tag.size_index]) begin
           fail($sformatf("job of entry %0d size %0d matches no pending decode of the model",
                          job.tag.entry, job.tag.size_index));
+          job_owner = -1;
+        end else if (!job_is_decode(job, job_owner, int'(job.tag.size_index))) begin
+          fail($sformatf("job of entry %0d size %0d does not carry the key and RNTIs of ring %0d",
+                         job.tag.entry, job.tag.size_index, job_owner));
+          job_owner = -1;
         end else begin
           admitted[job_owner].dec_pending[job.tag.size_index] = 0;
         end
@@ -1772,27 +1803,11 @@ module tb_seq #(
         if ((mode == "order" || mode == "reverse") && slot_id >= 0) begin
           int owner_ring;
           int owner_size;
-          owner_ring = -1;
-          owner_size = 0;
-          foreach (admitted[ring]) begin
-            admitted_t a;
-            a = admitted[ring];
-            if (owner_ring >= 0 || a.recorded || a.error || a.slot_id != slot_id) continue;
-            if ((a.geometry.region == 3'(job.base_unit / REGION_UNITS)) &&
-                (a.geometry.first_unit == 8'(job.base_unit % REGION_UNITS)) &&
-                (a.geometry.level == job.units) && (a.geometry.e == job.e) &&
-                (a.geometry.kind == job.kind) && (a.geometry.link_en == job.link_en)) begin
-              for (int z = 0; z < a.sizes; z++) begin
-                if (owner_ring < 0 && a.a[z] == int'(job.a) && a.finish_cycle[z] < 0) begin
-                  owner_ring = ring;
-                  owner_size = z;
-                end
-              end
-            end
-          end
+          owner_ring = job_owner;
+          owner_size = int'(job.tag.size_index);
           if (mode == "reverse") begin
             check_reverse_start(owner_ring, owner_size);
-          end else if (last_dispatch_ring.exists(
+          end else if ((owner_ring >= 0) && last_dispatch_ring.exists(
                   slot_id
               ) && ((owner_ring < last_dispatch_ring[slot_id]) ||
                     ((owner_ring == last_dispatch_ring[slot_id]) &&
