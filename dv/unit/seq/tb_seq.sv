@@ -631,6 +631,9 @@ module tb_seq #(
           end
           p.bits = DESC_W'(d);
         end
+        // A single slot can draw no passing candidate, so the first one is
+        // pool entry 0. It replaces the draw to leave the later ones as they were.
+        if (mode == "result_full" && c == 0) p.bits = DESC_W'(pool[0]);
         p.slot_id = s;
         program_q.push_back(p);
       end
@@ -1416,6 +1419,10 @@ module tb_seq #(
     int clears;
     int first_clear;
     slot_open_desc_t head_open;
+
+    // Seed this process ourselves under Verilator, whose seed option left the
+    // stimulus of this testbench the same for every seed
+    if ($value$plusargs("verilator+seed+%d", seed)) process::self().srandom(seed);
 
     mode = "random";
     void'($value$plusargs("mode=%s", mode));
