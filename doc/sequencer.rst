@@ -108,6 +108,16 @@ per slot context from the job register to the outcome. A pick that waits
 for room in flight keeps its place, so an older decode that becomes ready
 meanwhile goes next.
 
+A decode's age is that of the entry that owns it, which is the oldest
+candidate it answers, because a candidate attaches only to a decode that
+already exists. One key can have two decodes in a slot: a candidate whose
+RNTIs would take the oldest match past four gets its own, and so does a
+candidate admitted after the match was dispatched. Each decode then goes in
+the order of its own entry. For example, the candidates at ring indices 11,
+13 and 19 share a key but have four RNTIs each that do not fit together,
+so each owns a decode, and with every ready bit set the three decodes start
+in the order 11, 13, 19.
+
 Readiness is cached. Each cycle we pick the next entry and part (own units
 or partner units) that still needs a query after the last one, read its
 fields a cycle later, and send one range query to gather, whose
@@ -748,10 +758,15 @@ Tests
        cycle, the regions of a slot must not be released while one of its
        decodes is in the core and not aborted, and at least one job must
        have waited at expiry.
-   * - ``seq_order``
+   * - ``seq_order``, ``seq_order_seed2`` to ``seq_order_seed5``
      - units valid at the claim and a pause before ``slot_close``, so every
-       ready bit is set. Decodes of a slot must start in admission order,
-       size 0 before size 1.
+       ready bit is set. Decodes of a slot must start in the order of their
+       owning entries, size 0 before size 1. The testbench names each job's
+       decode by its tag, and the job must carry that decode's key, A and
+       RNTI set as the test's own deduplication built them, so two decodes
+       of one key are told apart. Seeds 4 and 5 start a second decode of a
+       key while the first is still in the core. The deliberate test bugs
+       m979 (youngest entry first) and m980 (size 1 first) fail this check.
    * - ``seq_reverse``, ``seq_reverse_seed2``, ``seq_full_reverse``
      - 40 slots of 6 to 12 candidates with distinct units, some with
        partners, closed at once, and decodes of 4 to 12 cycles. The units

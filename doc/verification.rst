@@ -53,6 +53,13 @@ test``) and in Verilator (``make test SIM=verilator``). A test that fails
 stays in ``dv/tests.list``. It is also listed with its reason in
 ``dv/known_issues.list``, which keeps it from failing CI.
 
+Verilator's seed option (``+verilator+seed+``) did not reach the random
+stimulus of the sequencer testbench, so every seed of a ``tb_seq`` test ran
+the same program there (seeds 1 to 5 of ``seq_order`` gave the same 103
+descriptors). That testbench now seeds its stimulus process from the
+option itself. The two simulators still draw different programs for one
+seed. The other testbenches have not been checked for this.
+
 Most tests start from unknown register values, so a check must fail when a
 design value has unknown bits. A plain ``!=`` inside an ``if`` does not,
 because the comparison is unknown and the ``if`` is not taken. We therefore
