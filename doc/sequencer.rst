@@ -786,8 +786,8 @@ Tests
      - the ring halts before the last slot's ``slot_close``. That slot's
        candidates must still be decoded and reported.
    * - ``seq_result_full``
-     - one slot of 8 to 12 candidates with a deadline of 8,000 cycles,
-       and a host that takes no record for the first 30,000 cycles. At
+     - one slot of 8 to 12 candidates with a deadline of 8,000 cycles, the
+       first of them one that passes, and a host that takes no record for the first 30,000 cycles. At
        least four entries must be held when the host resumes, and no
        record may be ``late``, because every decode finishes long before
        the deadline.
