@@ -320,6 +320,7 @@ module tb_seq #(
   int max_seen_delay = 0;
   int order_checks = 0;
   int unseen_passes = 0;
+  int second_decodes = 0;
   int crowded_until = 0;
   logic [UNIT_W-1:0] answer_base;
   logic [AL_W-1:0] answer_count;
@@ -1829,6 +1830,22 @@ module tb_seq #(
           end
           last_dispatch_ring[slot_id] = owner_ring;
           last_dispatch_size[slot_id] = owner_size;
+
+          // Starts of a key that an older candidate of the slot also owns a decode of
+          if (owner_ring >= 0) begin
+            bit second;
+            second = 0;
+            foreach (admitted[ring]) begin
+              if ((ring >= owner_ring) || (admitted[ring].slot_id != slot_id) ||
+                  (admitted[ring].geometry != admitted[owner_ring].geometry)) continue;
+              for (int z = 0; z < admitted[ring].sizes; z++) begin
+                if ((admitted[ring].link_ring[z] == ring) &&
+                    (admitted[ring].a[z] == admitted[owner_ring].a[owner_size]))
+                  second = 1;
+              end
+            end
+            if (second) second_decodes++;
+          end
         end
         jobs_taken++;
         e.job = job;
@@ -1929,6 +1946,10 @@ module tb_seq #(
             fail("no candidate decoded while the uplink stalled");
           if (mode == "clear" && clears == 0) fail("no soft reset happened");
           if (mode == "no_close" && implicit_closes == 0) fail("no slot was closed by a slot_open");
+          if (mode == "order") begin
+            $display("tb_seq order: %0d starts of a key that an older candidate owns a decode of",
+                     second_decodes);
+          end
           if (mode == "reverse") begin
             if (status_counts[STATUS_LATE] != 0) fail("late record in a slot with time to spare");
             if (order_checks == 0) fail("no dispatch was free to be checked for its order");
