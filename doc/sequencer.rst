@@ -764,9 +764,11 @@ Tests
        owning entries, size 0 before size 1. The testbench names each job's
        decode by its tag, and the job must carry that decode's key, A and
        RNTI set as the test's own deduplication built them, so two decodes
-       of one key are told apart. Seeds 4 and 5 start a second decode of a
-       key while the first is still in the core. The deliberate test bugs
-       m979 (youngest entry first) and m980 (size 1 first) fail this check.
+       of one key are told apart. The test prints how many starts were of
+       a key that an older candidate owns a decode of. In the simulator
+       seeds 3 to 5 have such starts, and in seeds 4 and 5 the older decode
+       is still in the core at the time. The deliberate test bugs m979
+       (youngest entry first) and m980 (size 1 first) fail this check.
    * - ``seq_reverse``, ``seq_reverse_seed2``, ``seq_full_reverse``
      - 40 slots of 6 to 12 candidates with distinct units, some with
        partners, closed at once, and decodes of 4 to 12 cycles. The units
