@@ -56,9 +56,13 @@ stays in ``dv/tests.list``. It is also listed with its reason in
 Verilator's seed option (``+verilator+seed+``) did not reach the random
 stimulus of the sequencer testbench, so every seed of a ``tb_seq`` test ran
 the same program there (seeds 1 to 5 of ``seq_order`` gave the same 103
-descriptors). That testbench now seeds its stimulus process from the
-option itself. The two simulators still draw different programs for one
-seed. The other testbenches have not been checked for this.
+descriptors). In Verilator 5.052 a call of ``$random`` with a seed
+variable, which the testbench makes for the slot modes, seeds the
+generator that ``$urandom`` draws from when the process has none of its
+own. The testbench therefore gives its stimulus process a generator seeded
+from the option. The two simulators still draw different programs for one
+seed. No other testbench calls ``$random`` with a seed variable, and
+``tb_writer`` gets a different program for each seed.
 
 Most tests start from unknown register values, so a check must fail when a
 design value has unknown bits. A plain ``!=`` inside an ``if`` does not,

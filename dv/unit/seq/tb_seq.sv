@@ -1421,8 +1421,8 @@ module tb_seq #(
     int first_clear;
     slot_open_desc_t head_open;
 
-    // Seed this process ourselves under Verilator, whose seed option left the
-    // stimulus of this testbench the same for every seed
+    // Under Verilator, $random(mode_seed) reseeds the generator that $urandom
+    // uses unless this process has its own, so give it one from the run's seed
     if ($value$plusargs("verilator+seed+%d", seed)) process::self().srandom(seed);
 
     mode = "random";
