@@ -320,6 +320,7 @@ module tb_seq #(
   int max_seen_delay = 0;
   int order_checks = 0;
   int unseen_passes = 0;
+  int second_decodes = 0;
   int crowded_until = 0;
   logic [UNIT_W-1:0] answer_base;
   logic [AL_W-1:0] answer_count;
@@ -631,6 +632,9 @@ module tb_seq #(
           end
           p.bits = DESC_W'(d);
         end
+        // A single slot can draw no passing candidate, so the first one is
+        // pool entry 0. It replaces the draw to leave the later ones as they were.
+        if (mode == "result_full" && c == 0) p.bits = DESC_W'(pool[0]);
         p.slot_id = s;
         program_q.push_back(p);
       end
@@ -1219,6 +1223,32 @@ module tb_seq #(
     return -1;
   endfunction
 
+  // A job carries a decode of the model when key, A and RNTI set are equal
+  function automatic bit job_is_decode(dec_job_t j, int ring, int size);
+    admitted_t a;
+    geometry_t g;
+    int count;
+    a = admitted[ring];
+    g = a.geometry;
+    if ((g.kind != j.kind) || (g.region != 3'(j.base_unit / REGION_UNITS)) ||
+        (g.first_unit != 8'(j.base_unit % REGION_UNITS)) || (g.level != j.units) ||
+        (g.e != j.e) || (g.link_en != j.link_en) || (a.a[size] != int'(j.a)))
+      return 0;
+    if (j.link_en && ((g.link_region != 3'(j.link_base_unit / REGION_UNITS)) ||
+                      (g.link_unit != 8'(j.link_base_unit % REGION_UNITS))))
+      return 0;
+    count = 0;
+    for (int m = 0; m < RNTI_SLOTS; m++) begin
+      bit found;
+      if (!j.rnti_valid[m]) continue;
+      count++;
+      found = 0;
+      for (int k = 0; k < a.dec_count[size]; k++) if (a.dec_rnti[size][k] == j.rnti[m]) found = 1;
+      if (!found) return 0;
+    end
+    return count == a.dec_count[size];
+  endfunction
+
   // Outcome of a job from the truth: one winner, ok for the RNTI slots it is alive for
   function automatic dec_outcome_t outcome_of(dec_job_t j, int slot_id);
     dec_outcome_t o;
@@ -1390,6 +1420,10 @@ module tb_seq #(
     int clears;
     int first_clear;
     slot_open_desc_t head_open;
+
+    // Under Verilator, $random(mode_seed) reseeds the generator that $urandom
+    // uses unless this process has its own, so give it one from the run's seed
+    if ($value$plusargs("verilator+seed+%d", seed)) process::self().srandom(seed);
 
     mode = "random";
     void'($value$plusargs("mode=%s", mode));
@@ -1723,6 +1757,11 @@ module tb_seq #(
         if ((job_owner < 0) || !admitted[job_owner].dec_pending[job.tag.size_index]) begin
           fail($sformatf("job of entry %0d size %0d matches no pending decode of the model",
                          job.tag.entry, job.tag.size_index));
+          job_owner = -1;
+        end else if (!job_is_decode(job, job_owner, int'(job.tag.size_index))) begin
+          fail($sformatf("job of entry %0d size %0d does not carry the key and RNTIs of ring %0d",
+                         job.tag.entry, job.tag.size_index, job_owner));
+          job_owner = -1;
         end else begin
           admitted[job_owner].dec_pending[job.tag.size_index] = 0;
         end
@@ -1772,27 +1811,11 @@ module tb_seq #(
         if ((mode == "order" || mode == "reverse") && slot_id >= 0) begin
           int owner_ring;
           int owner_size;
-          owner_ring = -1;
-          owner_size = 0;
-          foreach (admitted[ring]) begin
-            admitted_t a;
-            a = admitted[ring];
-            if (owner_ring >= 0 || a.recorded || a.error || a.slot_id != slot_id) continue;
-            if ((a.geometry.region == 3'(job.base_unit / REGION_UNITS)) &&
-                (a.geometry.first_unit == 8'(job.base_unit % REGION_UNITS)) &&
-                (a.geometry.level == job.units) && (a.geometry.e == job.e) &&
-                (a.geometry.kind == job.kind) && (a.geometry.link_en == job.link_en)) begin
-              for (int z = 0; z < a.sizes; z++) begin
-                if (owner_ring < 0 && a.a[z] == int'(job.a) && a.finish_cycle[z] < 0) begin
-                  owner_ring = ring;
-                  owner_size = z;
-                end
-              end
-            end
-          end
+          owner_ring = job_owner;
+          owner_size = int'(job.tag.size_index);
           if (mode == "reverse") begin
             check_reverse_start(owner_ring, owner_size);
-          end else if (last_dispatch_ring.exists(
+          end else if ((owner_ring >= 0) && last_dispatch_ring.exists(
                   slot_id
               ) && ((owner_ring < last_dispatch_ring[slot_id]) ||
                     ((owner_ring == last_dispatch_ring[slot_id]) &&
@@ -1807,6 +1830,22 @@ module tb_seq #(
           end
           last_dispatch_ring[slot_id] = owner_ring;
           last_dispatch_size[slot_id] = owner_size;
+
+          // Starts of a key that an older candidate of the slot also owns a decode of
+          if (owner_ring >= 0) begin
+            bit second;
+            second = 0;
+            foreach (admitted[ring]) begin
+              if ((ring >= owner_ring) || (admitted[ring].slot_id != slot_id) ||
+                  (admitted[ring].geometry != admitted[owner_ring].geometry)) continue;
+              for (int z = 0; z < admitted[ring].sizes; z++) begin
+                if ((admitted[ring].link_ring[z] == ring) &&
+                    (admitted[ring].a[z] == admitted[owner_ring].a[owner_size]))
+                  second = 1;
+              end
+            end
+            if (second) second_decodes++;
+          end
         end
         jobs_taken++;
         e.job = job;
@@ -1907,6 +1946,10 @@ module tb_seq #(
             fail("no candidate decoded while the uplink stalled");
           if (mode == "clear" && clears == 0) fail("no soft reset happened");
           if (mode == "no_close" && implicit_closes == 0) fail("no slot was closed by a slot_open");
+          if (mode == "order") begin
+            $display("tb_seq order: %0d starts of a key that an older candidate owns a decode of",
+                     second_decodes);
+          end
           if (mode == "reverse") begin
             if (status_counts[STATUS_LATE] != 0) fail("late record in a slot with time to spare");
             if (order_checks == 0) fail("no dispatch was free to be checked for its order");
