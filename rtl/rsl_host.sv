@@ -77,6 +77,7 @@ module rsl_host
 
     // Decoder core
     input logic i_second_pass,
+    input logic [HIST_ENTRIES-1:0] i_hist_valid,
 
     // Region registers
     output logic [REGIONS-1:0][UNIT_W-1:0] o_region_base,
@@ -267,6 +268,7 @@ module rsl_host
       .i_cnt_shared(i_decode_shared),
       .i_cnt_late(written && (written_kind == REC_RESULT) && (written_status == STATUS_LATE)),
       .i_cnt_second(i_second_pass),
+      .i_hist_valid(i_hist_valid),
       .i_cnt_dropped(i_drop),
       .o_irq(o_irq)
   );

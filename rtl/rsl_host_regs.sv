@@ -44,6 +44,7 @@ module rsl_host_regs
     input logic             i_res_halted,
     input logic [ENTRY_W:0] i_table_used,
     input logic [      1:0] i_open_slots,
+    input logic [HIST_ENTRIES-1:0] i_hist_valid,
 
     // Events
     input logic [IRQ_BITS-1:0] i_irq_set,
@@ -116,6 +117,7 @@ module rsl_host_regs
   logic [            APB_DATA_W-1:0]                 cnt_late_r;
   logic [            APB_DATA_W-1:0]                 cnt_dropped_r;
   logic [            APB_DATA_W-1:0]                 cnt_second_r;
+  logic [          HIST_ENTRIES-1:0]                 hist_valid_r;
   logic                                              decode_event_r;
   logic                                              shared_event_r;
   logic                                              second_event_r;
@@ -236,6 +238,7 @@ module rsl_host_regs
       REG_CNT_LATE:    read_value = cnt_late_r;
       REG_CNT_DROPPED: read_value = cnt_dropped_r;
       REG_CNT_SECOND:  read_value = cnt_second_r;
+      REG_HIST_VALID:  read_value = 32'(hist_valid_r);
       default: begin
         if (addr[APB_ADDR_W-1:5] == REG_REGION0[APB_ADDR_W-1:5]) begin
           read_value = region_value[addr[4:2]];
@@ -422,6 +425,16 @@ module rsl_host_regs
       cnt_late_r     <= cnt_late_r + 32'(i_cnt_late);
       cnt_dropped_r  <= cnt_dropped_r + 32'(i_cnt_dropped[0]) + 32'(i_cnt_dropped[1]);
       cnt_second_r   <= cnt_second_r + 32'(second_event_r);
+    end
+  end
+
+  // History valid bits, registered near the APB read mux. Rate recovery
+  // clears them itself on a soft reset.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_valid_r <= '0;
+    end else begin
+      hist_valid_r <= i_hist_valid;
     end
   end
 

@@ -60,6 +60,7 @@ module rsl_result_writer
     logic [A_MAX-1:0]        payload;
     logic                    started;
     logic [TIME_W-1:0]       start_time;
+    logic                    history;
   } stage_word_t;
 
   // Record order: a table entry, or the head of the direct queue
@@ -156,6 +157,22 @@ module rsl_result_writer
   slot_counts_t  [ SLOT_CONTEXTS-1:0] counts_nxt;
   logic                               handoff_valid_r;
   handoff_t                           handoff_r;
+
+  // The history fields of a pbch record (bits 151:144) are payload bits 39:32.
+  // A pbch payload has 32 bits, so the staging word keeps the fields there
+  // and grows by the history flag only, to 256 bits and four macro columns.
+  localparam int HIST_BYTE_LSB = PBCH_A;
+  localparam int HIST_BYTE_W = 8;
+
+  function automatic logic [HIST_BYTE_W-1:0] hist_byte(input logic [HIST_ENTRY_W-1:0] keep_entry,
+                                                        input hist_report_t report);
+    logic [HIST_BYTE_W-1:0] value;
+    value = '0;
+    value[HIST_ENTRY_W-1:0] = keep_entry;
+    value[HIST_ENTRY_W] = report.kept;
+    value[HIST_BYTE_W-1-:HIST_ENTRIES] = report.combined_mask;
+    return value;
+  endfunction
 
   // Payload bits at and above A are cleared
   function automatic logic [A_MAX-1:0] payload_mask(input logic [A_W-1:0] a);
@@ -267,6 +284,10 @@ module rsl_result_writer
       wr_data = rd_data;
       wr_data.started = command_r.started;
       wr_data.start_time = command_r.start_time;
+      if (command_r.hist.history) begin
+        wr_data.history = 1'b1;
+        wr_data.payload[HIST_BYTE_LSB+:HIST_BYTE_W] = hist_byte(command_r.hist.keep_entry, command_r.hist.report);
+      end
     end
   end
 
@@ -429,6 +450,9 @@ module rsl_result_writer
       result.cycles = rd_data.started ? elapsed_cycles(time_r, rd_data.start_time) : '0;
       result.payload = rd_data.ok ? PAYLOAD_FIELD_W'(rd_data.payload & payload_mask(rd_data.a)) :
           '0;
+      if (rd_data.history && (status != STATUS_LATE)) begin
+        result.payload[HIST_BYTE_LSB+:HIST_BYTE_W] = rd_data.payload[HIST_BYTE_LSB+:HIST_BYTE_W];
+      end
       rec_valid_nxt = 1'b1;
       rec_nxt = DESC_W'(result);
       rec_handoff_nxt = '0;

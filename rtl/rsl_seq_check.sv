@@ -128,6 +128,9 @@ module rsl_seq_check
         DESC_PBCH: begin
           bad = !i_regions[i_current][pbch_desc.region] ||
               !units_fit(pbch_desc.first_unit, AL_W'(PBCH_UNITS), i_region_count[pbch_desc.region]);
+          bad = bad || (pbch_desc.keep && pbch_desc.combine_mask[pbch_desc.keep_entry]);
+          candidate_nxt.history = pbch_desc.keep || (pbch_desc.combine_mask != '0);
+          candidate_nxt.solo = candidate_nxt.history || pbch_desc.sfn_check;
           candidate_nxt.geometry.kind = DEC_PBCH;
           candidate_nxt.geometry.region = pbch_desc.region;
           candidate_nxt.geometry.first_unit = pbch_desc.first_unit;
@@ -197,6 +200,11 @@ module rsl_seq_check
       i_check |=> ((action_r == ACTION_DECODE) ->
       ((candidate_r.rnti_count != 3'd0) && (candidate_r.rnti_count <= 3'(RNTI_SLOTS)))))
   else $error("rsl_seq_check: decode with an RNTI count out of range");
+
+  a_history_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_check |=> (candidate_r.history -> (candidate_r.solo && !candidate_r.two_sizes)))
+  else $error("rsl_seq_check: history candidate that may share or has two sizes");
 
   a_decode_two_sizes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -19,6 +19,7 @@ module rsl_seq_complete
     input logic [ENTRIES-1:0] i_ok_seen,
     input logic [ENTRIES-1:0] i_started,
     input logic [ENTRIES-1:0][TIME_W-1:0] i_start_time,
+    input hist_fields_t [ENTRIES-1:0] i_hist_fields,
     // Entry whose command the channel took this cycle
     output logic o_taken,
     output logic [INDEX_W-1:0] o_entry,
@@ -39,6 +40,7 @@ module rsl_seq_complete
   logic               complete_offer_r;
   logic               complete_started_r;
   logic [ TIME_W-1:0] complete_start_r;
+  hist_fields_t       complete_hist_r;
 
   always_comb begin
     complete_valid_nxt = complete_valid_r;
@@ -82,6 +84,7 @@ module rsl_seq_complete
     if (complete_valid_r && !complete_fetch_r && !complete_offer_r) begin
       complete_started_r <= i_started[complete_entry_r];
       complete_start_r   <= i_start_time[complete_entry_r];
+      complete_hist_r    <= i_hist_fields[complete_entry_r];
     end
   end
 
@@ -95,6 +98,7 @@ module rsl_seq_complete
     o_complete.rule = i_cut[complete_entry_r] ? RULE_LATE_UNLESS_OK : RULE_BEST;
     o_complete.started = complete_started_r;
     o_complete.start_time = complete_start_r;
+    o_complete.hist = complete_hist_r;
   end
 
   assign o_complete_valid = complete_offer_r;

@@ -4,7 +4,9 @@
 // slot context in the first cycle. The second picks the oldest match, the
 // third reads that decode's RNTI set, the fourth compares RNTIs and the fifth
 // forms the union with the candidate's RNTIs. A size attaches when there is a match and the union has
-// at most four members, otherwise it gets the candidate's own RNTI set.
+// at most four members, otherwise it gets the candidate's own RNTI set. A
+// solo candidate (a PBCH history candidate or one with the SFN check) matches
+// nothing and no other candidate matches a solo decode.
 module rsl_seq_dedup
   import rsl_seq_pkg::*;
 #(
@@ -18,6 +20,7 @@ module rsl_seq_dedup
     input  candidate_t                                                          i_candidate,
     input  logic        [  ENTRIES-1:0][DEC_SIZES-1:0]                          i_pending,
     input  logic        [  ENTRIES-1:0]                                         i_ctx,
+    input  logic        [  ENTRIES-1:0]                                         i_solo,
     input  geometry_t   [  ENTRIES-1:0]                                         i_geometry,
     input  logic        [  ENTRIES-1:0][DEC_SIZES-1:0][       rsl_pkg::A_W-1:0] i_a,
     input  logic        [  ENTRIES-1:0][  ENTRIES-1:0]                          i_older,
@@ -160,7 +163,8 @@ module rsl_seq_dedup
       for (int n = 0; n < DEC_SIZES; n++) begin
         for (int i = 0; i < ENTRIES; i++) begin
           for (int s = 0; s < DEC_SIZES; s++) begin
-            match_r[n][i][s] <= i_pending[i][s] && (i_ctx[i] == i_candidate.slot_ctx) &&
+            match_r[n][i][s] <= i_pending[i][s] && !i_solo[i] && !i_candidate.solo &&
+                (i_ctx[i] == i_candidate.slot_ctx) &&
                 (i_geometry[i] == i_candidate.geometry) && (i_a[i][s] == i_candidate.a[n]) &&
                 ((n == 0) || i_candidate.two_sizes);
           end
@@ -263,6 +267,11 @@ module rsl_seq_dedup
          (i_geometry[entry_r[n]] == candidate_r.geometry) &&
          (i_a[entry_r[n]][size_r[n]] == candidate_r.a[n])))
     else $error("rsl_seq_dedup: size %0d attached to a decode of another key or context", n);
+
+    a_solo_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+        (o_done && o_attach[n]) |-> (!candidate_r.solo && !i_solo[entry_r[n]]))
+    else $error("rsl_seq_dedup: size %0d of a solo candidate or decode shared", n);
 
     a_second_size_only :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -28,9 +28,12 @@ package rsl_seq_pkg;
     logic [REGION_UNIT_W-1:0] link_unit;
   } geometry_t;
 
-  // Candidate handed from admission to the table
+  // Candidate handed from admission to the table. A history candidate keeps
+  // or combines PBCH history, and a solo candidate never shares a decode.
   typedef struct packed {
     logic                              slot_ctx;
+    logic                              history;
+    logic                              solo;
     geometry_t                         geometry;
     logic                              two_sizes;
     logic [DEC_SIZES-1:0][A_W-1:0]     a;
@@ -47,6 +50,20 @@ package rsl_seq_pkg;
     ACTION_UCI,
     ACTION_UCI_ERROR
   } action_e;
+
+  // History request and SFN check of a pbch decode, as stored per entry
+  typedef struct packed {
+    logic          sfn_check;
+    logic [1:0]    sfn_bits;
+    hist_request_t request;
+  } hist_job_t;
+
+  // History fields of a record: the keep entry and the report of the pass
+  typedef struct packed {
+    logic                    history;
+    logic [HIST_ENTRY_W-1:0] keep_entry;
+    hist_report_t            report;
+  } hist_fields_t;
 
   // Staging commands from the sequencer to the result writer
   typedef enum logic [2:0] {
@@ -83,6 +100,7 @@ package rsl_seq_pkg;
     logic [RNTI_SLOT_W-1:0]  rnti_slot;
     logic                    started;
     logic [TIME_W-1:0]       start_time;
+    hist_fields_t            hist;
     logic [A_MAX-1:0]        payload;
   } stage_cmd_t;
 

@@ -8,7 +8,8 @@
 // We pick the oldest entry through an age matrix for dispatch and for
 // deduplication (rsl_seq_dedup), and dispatch only decodes whose units
 // rsl_seq_ready has found valid. A completed entry is not reused until the
-// writer reports that its record has been taken by the host.
+// writer reports that its record has been taken by the host. PBCH history
+// candidates are flagged and ordered by rsl_seq_hist.
 module rsl_seq_table
   import rsl_seq_pkg::*;
 #(
@@ -30,6 +31,7 @@ module rsl_seq_table
     // Deduplication and allocation
     input logic i_dedup_start,
     input candidate_t i_dedup_candidate,
+    input hist_job_t i_commit_hist,
     output logic o_dedup_done,
     input logic i_commit,
     output logic o_commit_shared,
@@ -52,6 +54,10 @@ module rsl_seq_table
     input logic i_outcome_valid,
     output logic o_outcome_ready,
     input rsl_pkg::dec_outcome_t i_outcome,
+    // Reports of history passes
+    input logic i_hist_report_valid,
+    input rsl_pkg::dec_tag_t i_hist_report_tag,
+    input rsl_pkg::hist_report_t i_hist_report,
     // Merge and complete commands for the stage channel
     output logic o_merge_valid,
     output stage_cmd_t o_merge,
@@ -168,6 +174,16 @@ module rsl_seq_table
   logic                                                               job_load;
   logic                                                               job_taken_r;
 
+  // History
+  logic        [TABLE_ENTRIES-1:0]                                    history;
+  logic        [TABLE_ENTRIES-1:0]                                    solo;
+  logic        [TABLE_ENTRIES-1:0]                                    start_hold;
+  logic        [TABLE_ENTRIES-1:0]                                    start_open;
+  hist_job_t                                                          select_hist;
+  hist_fields_t [TABLE_ENTRIES-1:0]                                   hist_fields;
+  logic                                                               report_live;
+  logic                                                               report_take;
+
   assign in_flight_total = (IN_FLIGHT_W + 1)'(in_flight_r[0]) + (IN_FLIGHT_W + 1)'(in_flight_r[1]);
   assign outcome_accept = i_outcome_valid && !merge_held && !i_clear;
 
@@ -219,7 +235,7 @@ module rsl_seq_table
       for (int s = 0; s < DEC_SIZES; s++) begin
         eligible[i][s] = busy_r[i] && own_r[i][s] && (state_r[i][s] == DEC_PENDING) &&
             entry_ready[i][0] && (entry_ready[i][1] || !geometry_r[i].link_en) &&
-            i_slot_eligible[ctx_r[i]];
+            i_slot_eligible[ctx_r[i]] && !start_hold[i];
       end
       dispatch_request[i] = |eligible[i];
     end
@@ -246,6 +262,7 @@ module rsl_seq_table
       .i_cut           (cut_r),
       .i_ok_seen       (ok_seen),
       .i_started       (started_r),
+      .i_hist_fields   (hist_fields),
       .i_start_time    (start_time_r),
       .o_taken         (complete_taken),
       .o_entry         (complete_entry),
@@ -274,6 +291,7 @@ module rsl_seq_table
       for (int s = 0; s < DEC_SIZES; s++) begin
         pending_decode[i][s] = busy_r[i] && own_r[i][s] && (state_r[i][s] == DEC_PENDING);
       end
+      start_open[i] = pending_decode[i][0];
     end
   end
 
@@ -288,6 +306,7 @@ module rsl_seq_table
       .i_candidate   (i_dedup_candidate),
       .i_pending     (pending_decode),
       .i_ctx         (ctx_r),
+      .i_solo        (solo),
       .i_geometry    (geometry_r),
       .i_a           (a_r),
       .i_older       (older_r),
@@ -299,6 +318,45 @@ module rsl_seq_table
       .o_target_entry(dedup_entry),
       .o_target_size (dedup_size),
       .o_union       (dedup_union)
+  );
+
+  // PBCH history: flags, start order, requests and reports. A report is
+  // taken by tag as an outcome is, so one from a dropped decode is discarded.
+  always_comb begin
+    dec_tag_t tag;
+    logic [INDEX_W-1:0] entry;
+    tag = i_hist_report_tag;
+    entry = INDEX_W'(tag.entry);
+    report_live = busy_r[entry] && (ctx_r[entry] == tag.slot_ctx) && (gen_r[entry] == tag.gen) &&
+        own_r[entry][tag.size_index] && (state_r[entry][tag.size_index] == DEC_RUNNING) &&
+        history[entry];
+  end
+
+  assign report_take = i_hist_report_valid && report_live && !i_clear;
+
+  rsl_seq_hist #(
+      .ENTRIES(TABLE_ENTRIES),
+      .INDEX_W(INDEX_W)
+  ) u_hist (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_clear         (i_clear),
+      .i_commit        (i_commit),
+      .i_commit_entry  (free_index_r),
+      .i_commit_history(dedup_candidate.history),
+      .i_commit_solo   (dedup_candidate.solo),
+      .i_commit_job    (i_commit_hist),
+      .i_start_open    (start_open),
+      .i_older         (older_r),
+      .o_history       (history),
+      .o_solo          (solo),
+      .o_start_hold    (start_hold),
+      .i_read_entry    (select_entry_nxt),
+      .o_read_job      (select_hist),
+      .i_report_take   (report_take),
+      .i_report_entry  (INDEX_W'(i_hist_report_tag.entry)),
+      .i_report        (i_hist_report),
+      .o_fields        (hist_fields)
   );
 
   // Readiness of each entry's units
@@ -446,9 +504,9 @@ module rsl_seq_table
       job_nxt.early_term = i_early_term;
       job_nxt.fast_nodes = i_slot_fast_nodes[ctx_r[load_entry]];
       job_nxt.adaptive_list = i_slot_adaptive_list[ctx_r[load_entry]];
-      job_nxt.sfn_check = 1'b0;
-      job_nxt.sfn_bits = '0;
-      job_nxt.hist = '0;
+      job_nxt.sfn_check = select_hist.sfn_check;
+      job_nxt.sfn_bits = select_hist.sfn_bits;
+      job_nxt.hist = select_hist.request;
       in_flight_nxt[ctx_r[load_entry]] = in_flight_r[ctx_r[load_entry]] + 1'b1;
 
       // first decode start of every candidate answered by this decode
@@ -662,6 +720,12 @@ module rsl_seq_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       job_load |-> (state_r[select_entry_r][select_size_r] != DEC_IDLE))
   else $error("rsl_seq_table: decode loaded from an idle size");
+
+  // No history candidate starts while an older one is still pending
+  a_history_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      (job_load && history[select_entry_r]) |-> !start_hold[select_entry_r])
+  else $error("rsl_seq_table: history candidate dispatched ahead of an older one");
 
   a_dispatch_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -49,6 +49,10 @@ module rsl_slot_seq
     input logic i_outcome_valid,
     output logic o_outcome_ready,
     input rsl_pkg::dec_outcome_t i_outcome,
+    // Reports of history passes from rate recovery
+    input logic i_hist_report_valid,
+    input rsl_pkg::dec_tag_t i_hist_report_tag,
+    input rsl_pkg::hist_report_t i_hist_report,
     // Result writer
     output logic o_stage_valid,
     input logic i_stage_ready,
@@ -184,7 +188,9 @@ module rsl_slot_seq
   slot_open_desc_t                                        open_desc;
   slot_close_desc_t                                       close_desc;
   uci_desc_t                                              uci_desc;
+  pbch_desc_t                                             pbch_desc;
   /* verilator lint_on UNUSEDSIGNAL */
+  hist_job_t                                              commit_hist;
   logic                                                   entry_room;
   logic             [SLOT_CONTEXTS-1:0]                   context_reusable;
   logic                                                   open_possible;
@@ -194,6 +200,22 @@ module rsl_slot_seq
   assign open_desc  = slot_open_desc_t'(desc_r);
   assign close_desc = slot_close_desc_t'(desc_r);
   assign uci_desc   = uci_desc_t'(desc_r);
+  assign pbch_desc  = pbch_desc_t'(desc_r);
+
+  // History request of a pbch, taken from the held descriptor at commit
+  always_comb begin
+    commit_hist = '0;
+    if (pbch_desc.kind == DESC_PBCH) begin
+      commit_hist.sfn_check = pbch_desc.sfn_check;
+      commit_hist.sfn_bits = pbch_desc.sfn_bits;
+      commit_hist.request.keep = pbch_desc.keep;
+      commit_hist.request.keep_entry = pbch_desc.keep_entry;
+      commit_hist.request.keep_tag = pbch_desc.keep_tag;
+      commit_hist.request.combine_mask = pbch_desc.combine_mask;
+      commit_hist.request.diff_tag = pbch_desc.diff_tag;
+      commit_hist.request.diff_word = pbch_desc.diff_word;
+    end
+  end
 
   for (genvar c = 0; c < SLOT_CONTEXTS; c++) begin : g_slot_tag
     assign slot_tag[c] = slot_r[c][SLOT_TAG_W-1:0];
@@ -551,6 +573,7 @@ module rsl_slot_seq
       .i_slot_adaptive_list(adaptive_list_r),
       .i_dedup_start       (dedup_start),
       .i_dedup_candidate   (candidate_r),
+      .i_commit_hist       (commit_hist),
       .o_dedup_done        (dedup_done),
       .i_commit            (commit),
       .o_commit_shared     (commit_shared),
@@ -570,6 +593,9 @@ module rsl_slot_seq
       .i_outcome_valid     (i_outcome_valid),
       .o_outcome_ready     (o_outcome_ready),
       .i_outcome           (i_outcome),
+      .i_hist_report_valid (i_hist_report_valid),
+      .i_hist_report_tag   (i_hist_report_tag),
+      .i_hist_report       (i_hist_report),
       .o_merge_valid       (merge_valid),
       .o_merge             (merge_cmd),
       .i_merge_grant       (merge_grant),

@@ -88,6 +88,10 @@ module rsl_top
   logic                                                             fast_nodes;
   logic                                                             adaptive_list;
   logic                                                             second_pass;
+  logic                    [       HIST_ENTRIES-1:0]                hist_valid;
+  logic                                                             hist_report_valid;
+  dec_tag_t                                                         hist_report_tag;
+  hist_report_t                                                     hist_report;
   logic                    [            REGIONS-1:0][   UNIT_W-1:0] region_base;
   logic                    [            REGIONS-1:0][   UNIT_W-1:0] region_count;
   logic                                                             seq_busy;
@@ -222,6 +226,7 @@ module rsl_top
       .i_decode_start (count_decode),
       .i_decode_shared(count_shared),
       .i_second_pass  (second_pass),
+      .i_hist_valid   (hist_valid),
       .o_region_base  (region_base),
       .o_region_count (region_count),
       .i_rec_valid    (rec_valid),
@@ -275,6 +280,9 @@ module rsl_top
       .i_outcome_valid  (outcome_valid),
       .o_outcome_ready  (outcome_ready),
       .i_outcome        (outcome),
+      .i_hist_report_valid(hist_report_valid),
+      .i_hist_report_tag(hist_report_tag),
+      .i_hist_report    (hist_report),
       .o_stage_valid    (stage_valid),
       .i_stage_ready    (stage_ready),
       .o_stage          (stage),
@@ -330,6 +338,13 @@ module rsl_top
       .o_llr            (llr),
       .o_llr_last       (llr_last)
   );
+
+  // The decoder core has no history ports yet, so its valid bits and pass
+  // reports are held at zero here until it does
+  assign hist_valid = '0;
+  assign hist_report_valid = 1'b0;
+  assign hist_report_tag = '0;
+  assign hist_report = '0;
 
   // Decoder core
   rsl_dec_core u_dec_core (
