@@ -28,6 +28,7 @@ module rsl_seq_hist
     output logic [ENTRIES-1:0] o_solo,
     output logic [ENTRIES-1:0] o_start_hold,
     // Request of the picked entry, one cycle after the read
+    input logic i_read,
     input logic [INDEX_W-1:0] i_read_entry,
     output hist_job_t o_read_job,
     // Report of a history pass, already checked against the entry
@@ -95,7 +96,7 @@ module rsl_seq_hist
       .i_wr_en  (i_commit),
       .i_wr_addr(i_commit_entry),
       .i_wr_data(i_commit_job),
-      .i_rd_en  (1'b1),
+      .i_rd_en  (i_read),
       .i_rd_addr(i_read_entry),
       .o_rd_data(o_read_job)
   );

@@ -90,11 +90,16 @@ module rsl_seq_merge
     merge_entry_nxt = merge_entry_r;
     merge_size_nxt  = merge_size_r;
 
-    if (i_take && (|merge_hit)) begin
-      held_valid_nxt = 1'b1;
+    // The held fields follow the port while nothing is held, which keeps the
+    // tag check out of their enables. They are read only while held.
+    if (!held_valid_r) begin
       held_nxt = i_outcome;
       held_rnti_nxt = i_outcome_rnti;
       held_a_nxt = i_outcome_a;
+    end
+
+    if (i_take && (|merge_hit)) begin
+      held_valid_nxt = 1'b1;
     end
 
     if (merge_valid_r && i_merge_grant) begin

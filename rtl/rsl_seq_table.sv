@@ -351,6 +351,7 @@ module rsl_seq_table
       .o_history       (history),
       .o_solo          (solo),
       .o_start_hold    (start_hold),
+      .i_read          (select_valid_nxt),
       .i_read_entry    (select_entry_nxt),
       .o_read_job      (select_hist),
       .i_report_take   (report_take),

@@ -11,6 +11,7 @@ rtl/rsl_seq_ready.sv
 rtl/rsl_seq_merge.sv
 rtl/rsl_seq_complete.sv
 rtl/rsl_seq_check.sv
+rtl/rsl_seq_hist.sv
 rtl/rsl_seq_table.sv
 rtl/rsl_slot_seq.sv
 rtl/rsl_result_writer.sv

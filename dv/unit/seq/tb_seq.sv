@@ -43,6 +43,7 @@ module tb_seq #(
   int mode_seed = 1;
   bit plain_slots;
   bit gather_stalls;
+  bit history_mode;
   int gather_stall_until = 0;
   int jobs_waiting_at_expiry = 0;
 
@@ -85,6 +86,9 @@ module tb_seq #(
   logic                                        outcome_valid;
   logic                                        outcome_ready;
   dec_outcome_t                                outcome;
+  logic                                        hist_report_valid;
+  dec_tag_t                                    hist_report_tag;
+  hist_report_t                                hist_report;
   logic                                        stage_valid;
   logic                                        stage_ready;
   stage_cmd_t                                  stage;
@@ -144,6 +148,9 @@ module tb_seq #(
       .i_outcome_valid  (outcome_valid),
       .o_outcome_ready  (outcome_ready),
       .i_outcome        (outcome),
+      .i_hist_report_valid(hist_report_valid),
+      .i_hist_report_tag(hist_report_tag),
+      .i_hist_report    (hist_report),
       .o_stage_valid    (stage_valid),
       .i_stage_ready    (stage_ready),
       .o_stage          (stage),
@@ -226,6 +233,11 @@ module tb_seq #(
     logic [15:0]      dec_rnti[2][4];
     bit               recorded;
     bit               dropped;
+    bit               history;
+    bit               solo;
+    hist_job_t        hist_job;
+    hist_report_t     report;
+    bit               reported;
   } admitted_t;
 
   admitted_t admitted[int];
@@ -264,7 +276,31 @@ module tb_seq #(
     int       serial;
     int       owner_ring;
     bit       aborting;
+    int       report_serial;
   } engine_job_t;
+
+  // History pass reports waiting for the report port. A stale one carries the
+  // tag of a decode that is no longer running and must be discarded.
+  typedef struct {
+    int           due_cycle;
+    dec_tag_t     tag;
+    hist_report_t report;
+    int           owner_ring;
+    bit           stale;
+    int           serial;
+  } report_t;
+
+  report_t report_q[$];
+  int report_serial = 0;
+  bit report_done[int];
+  int stale_reports_sent = 0;
+  int history_errors = 0;
+  int solo_refused = 0;
+  int cross_waits = 0;
+  int expiry_releases = 0;
+  int history_records = 0;
+  int history_starts = 0;
+  bit cross_waited[int];
 
   engine_job_t engine_q[$];
   engine_job_t presented;
@@ -535,6 +571,47 @@ module tb_seq #(
     program_q.push_back(p);
   endtask
 
+  // A pbch of the history runs: plain, SFN check only, keeping or combining,
+  // or keeping into an entry of its own combine mask (an admission error).
+  // Two first units per region make equal keys common.
+  function automatic pbch_desc_t history_pbch(pbch_desc_t b);
+    int kind;
+    b.first_unit = 8'(8 * $urandom_range(0, 1));
+    kind = $urandom_range(0, 9);
+    b.sfn_bits = 2'($urandom_range(0, 3));
+    b.keep_tag = 8'($urandom);
+    b.keep_entry = 2'($urandom_range(0, 3));
+    for (int k = 0; k < HIST_ENTRIES; k++) begin
+      b.diff_tag[k]  = 8'($urandom);
+      b.diff_word[k] = $urandom;
+    end
+    case (kind)
+      0, 1, 2: begin
+        b.keep = 1'b0;
+        b.combine_mask = '0;
+        b.sfn_check = 1'b0;
+      end
+      3: begin
+        b.keep = 1'b0;
+        b.combine_mask = '0;
+        b.sfn_check = 1'b1;
+      end
+      9: begin
+        b.keep = 1'b1;
+        b.combine_mask = 4'($urandom_range(0, 15)) | (4'b1 << b.keep_entry);
+        b.sfn_check = 1'($urandom_range(0, 1));
+      end
+      default: begin
+        b.keep = 1'($urandom_range(0, 1));
+        b.combine_mask = 4'($urandom_range(0, 15));
+        if (b.keep) b.combine_mask[b.keep_entry] = 1'b0;
+        if (!b.keep && b.combine_mask == '0) b.combine_mask = 4'b1 << $urandom_range(0, 3);
+        b.sfn_check = 1'($urandom_range(0, 1));
+      end
+    endcase
+    return b;
+  endfunction
+
   // Build the whole firmware program with its truths
   task automatic build_program();
     int slot_number;
@@ -556,7 +633,8 @@ module tb_seq #(
       longint deadline;
       dci_desc_t pool[8];
       regions = masks[$urandom_range(0, 2)];
-      if (mode == "order" || mode == "reverse" || mode == "modes") regions = masks[s%2];
+      if (mode == "order" || mode == "reverse" || mode == "modes" || history_mode)
+        regions = masks[s%2];
       if (mode == "reverse") begin
         add_reverse_slot(s, slot_number, regions);
         slot_number++;
@@ -598,7 +676,7 @@ module tb_seq #(
           u.address = 40'($urandom) << 4;
           if ($urandom_range(0, 3) == 0) u.address[3:0] = 4'h8;
           p.bits = DESC_W'(u);
-        end else if (pick < 13) begin
+        end else if (pick < (history_mode ? 50 : 13)) begin
           pbch_desc_t b;
           int region;
           b = '0;
@@ -607,6 +685,7 @@ module tb_seq #(
           do region = $urandom_range(0, REGIONS - 1); while (!regions[region]);
           b.region = 3'(region);
           b.first_unit = 8'(8 * $urandom_range(0, REGION_UNITS / 8 - 1));
+          if (history_mode) b = history_pbch(b);
           p.bits = DESC_W'(b);
           if ($urandom_range(0, 1) == 0) begin
             truth_t t;
@@ -804,13 +883,19 @@ module tb_seq #(
       int count;
       logic [15:0] joined[4];
 
-      // Oldest pending match
+      // Oldest pending match. A solo candidate (history or SFN check) takes
+      // no decode of another and gives its own to none.
       owner = -1;
       owner_size = 0;
       foreach (admitted[r]) begin
         if ((r == ring) || (admitted[r].slot_id != c.slot_id) ||
             (admitted[r].geometry != c.geometry)) continue;
         for (int z = 0; z < admitted[r].sizes; z++) begin
+          if (admitted[r].dec_pending[z] && (admitted[r].a[z] == c.a[s]) &&
+              (c.solo || admitted[r].solo)) begin
+            solo_refused++;
+            continue;
+          end
           if (admitted[r].dec_pending[z] && (admitted[r].a[z] == c.a[s]) &&
               ((owner < 0) || (admitted[r].admit_cycle < admitted[owner].admit_cycle))) begin
             owner = r;
@@ -912,6 +997,18 @@ module tb_seq #(
         a.link_ring = '{-1, -1};
         a.geometry = geometry_of(bits);
         if (o.kind == DESC_PBCH) begin
+          pbch_desc_t b;
+          b = pbch_desc_t'(bits);
+          a.history = b.keep || (b.combine_mask != '0);
+          a.solo = a.history || b.sfn_check;
+          a.hist_job.sfn_check = b.sfn_check;
+          a.hist_job.sfn_bits = b.sfn_bits;
+          a.hist_job.request.keep = b.keep;
+          a.hist_job.request.keep_entry = b.keep_entry;
+          a.hist_job.request.keep_tag = b.keep_tag;
+          a.hist_job.request.combine_mask = b.combine_mask;
+          a.hist_job.request.diff_tag = b.diff_tag;
+          a.hist_job.request.diff_word = b.diff_word;
           a.sizes = 1;
           a.a[0] = PBCH_A;
           a.rnti_count = 1;
@@ -934,7 +1031,9 @@ module tb_seq #(
           a.counted = 1;
           if (o.kind == DESC_PBCH) begin
             a.error = !slots[current_slot].regions[b.region] ||
-                (int'(b.first_unit) + 8 > REGION_UNITS);
+                (int'(b.first_unit) + 8 > REGION_UNITS) ||
+                (b.keep && b.combine_mask[b.keep_entry]);
+            if (b.keep && b.combine_mask[b.keep_entry]) history_errors++;
           end else begin
             a.error = dci_error(d, slots[current_slot].regions);
           end
@@ -974,6 +1073,21 @@ module tb_seq #(
       end
     endcase
   endtask
+
+  // History fields of a record (bits 151:144, payload bits 39:32) from the
+  // interface page: keep entry when keep is set, kept and the combined mask
+  // of the pass, in ok and nodci records of a history candidate only
+  function automatic logic [PAYLOAD_FIELD_W-1:0] history_field(admitted_t a, status_e status);
+    logic [PAYLOAD_FIELD_W-1:0] field;
+    field = '0;
+    if (!a.history || !((status == STATUS_OK) || (status == STATUS_NODCI))) return field;
+    if (a.hist_job.request.keep) field[33:32] = a.hist_job.request.keep_entry;
+    if (a.reported) begin
+      field[34] = a.report.kept;
+      field[39:36] = a.report.combined_mask;
+    end
+    return field;
+  endfunction
 
   // Expected best outcome over finished sizes and the candidate's RNTIs
   task automatic expected_result(input admitted_t a, input bit only_finished, input longint expiry,
@@ -1099,7 +1213,8 @@ module tb_seq #(
                            list_size));
           end
           if ((r.rnti !== a.rnti[slot]) || (r.a !== 8'(a.a[size])) || (r.metric !== best.metric) ||
-              (r.payload !== PAYLOAD_FIELD_W'(best.payload & mask))) begin
+              (r.payload !== (PAYLOAD_FIELD_W'(best.payload & mask) |
+                              history_field(a, expected_status)))) begin
             fail($sformatf(
                  "ring %0d ok record rnti %0h A %0d metric %0d, expected %0h %0d %0d",
                  a.ring,
@@ -1113,13 +1228,14 @@ module tb_seq #(
           end
         end else if (a.kind != DESC_UCI && a.kind != 0 && a.kind < 6) begin
           if ((r.rnti !== a.rnti[0]) || (r.a !== 8'(a.a[0])) || (r.metric !== 0) ||
-              (r.payload !== 0)) begin
+              (r.payload !== history_field(a, expected_status))) begin
             fail($sformatf(
-                 "ring %0d record without ok carries rnti %0h A %0d metric %0d",
+                 "ring %0d record without ok carries rnti %0h A %0d metric %0d payload %0h",
                  a.ring,
                  r.rnti,
                  r.a,
-                 r.metric
+                 r.metric,
+                 r.payload
                  ));
           end
         end
@@ -1135,6 +1251,11 @@ module tb_seq #(
                "ring %0d cycles %0d outside (0, %0d]", a.ring, r.cycles, cycle - a.admit_cycle));
         end
 
+        if (a.history && (r.status == expected_status) && (history_field(a, expected_status) != 0))
+          history_records++;
+        if (a.history && (r.status == expected_status) &&
+            ((expected_status == STATUS_OK) || (expected_status == STATUS_NODCI)) && !a.reported)
+          fail($sformatf("ring %0d history candidate recorded without a pass report", a.ring));
         if (a.counted && a.slot_id >= 0) slots[a.slot_id].counts[r.status]++;
         status_counts[r.status]++;
         if ((r.status == STATUS_OK || r.status == STATUS_NODCI) && cycle < 60000) decoded_early++;
@@ -1408,6 +1529,59 @@ module tb_seq #(
     end
   endtask
 
+  // A history candidate starts only once every older history candidate, of
+  // either slot, has started or been answered. An expiry answers a pending one
+  // at its expiry cycle, and the younger one can then show three cycles later.
+  task automatic check_history_start(input int owner_ring);
+    admitted_t h;
+    h = admitted[owner_ring];
+    if ((h.hist_job !== {job.sfn_check, job.sfn_bits, job.hist})) begin
+      fail($sformatf("job of ring %0d carries history request %0h, expected %0h", owner_ring,
+                     {job.sfn_check, job.sfn_bits, job.hist}, h.hist_job));
+    end
+    if (!h.history) return;
+    history_starts++;
+    foreach (admitted[ring]) begin
+      admitted_t o;
+      longint expiry;
+      o = admitted[ring];
+      if (ring >= owner_ring || !o.history || o.error || o.late_at_once || o.dropped) continue;
+      if (!o.dec_pending[0]) continue;
+      expiry = slots[o.slot_id].expiry_cycle;
+      if (longint'(cycle) <= expiry + 2) begin
+        fail($sformatf(
+             "history candidate ring %0d started while older ring %0d of slot %0d waits (expiry %0d)",
+             owner_ring, ring, o.slot_id, expiry));
+      end else if (units_ready(h) < expiry) begin
+        expiry_releases++;
+      end
+    end
+  endtask
+
+  // A history candidate whose units are ready and whose slot is closed, held
+  // by an older one of the other slot whose units are not
+  task automatic note_cross_waits();
+    foreach (admitted[young]) begin
+      admitted_t y;
+      y = admitted[young];
+      if (!y.history || y.error || y.late_at_once || y.dropped || !y.dec_pending[0]) continue;
+      if (cross_waited.exists(young) || !slots[y.slot_id].closed) continue;
+      if (units_ready(y) > cycle) continue;
+      foreach (admitted[old]) begin
+        admitted_t o;
+        o = admitted[old];
+        if (old >= young || !o.history || o.error || o.late_at_once || o.dropped) continue;
+        if (!o.dec_pending[0] || o.slot_id == y.slot_id) continue;
+        if (longint'(cycle) >= slots[o.slot_id].expiry_cycle) continue;
+        if (units_ready(o) > cycle) begin
+          cross_waited[young] = 1;
+          cross_waits++;
+          break;
+        end
+      end
+    end
+  endtask
+
   // Everything of the environment, once per cycle between clock edges
   initial begin
     int program_index;
@@ -1476,6 +1650,16 @@ module tb_seq #(
       big_slot_percent = 0;
     end
     plain_slots = (mode == "order") || (mode == "result_full");
+    // History candidates over two open slots, with short deadlines and
+    // regions whose units come late
+    history_mode = (mode == "history");
+    if (history_mode) begin
+      deadline_min = 1500;
+      deadline_span = 4000;
+      big_slot_percent = 0;
+      latency_min = 20;
+      latency_span = 200;
+    end
 
     for (int r = 0; r < REGIONS; r++) begin
       region_base[r]  = UNIT_W'(r * REGION_UNITS);
@@ -1536,6 +1720,7 @@ module tb_seq #(
         end
         current_slot = -1;
         engine_q.delete();
+        report_q.delete();
         presented_valid = 0;
         jobs_in_flight  = 0;
         uci_q.delete();
@@ -1606,7 +1791,9 @@ module tb_seq #(
       end
       if (!presented_valid) begin
         foreach (engine_q[k]) begin
-          if (!presented_valid && engine_q[k].done_cycle <= cycle) begin
+          if (!presented_valid && engine_q[k].done_cycle <= cycle &&
+              ((engine_q[k].report_serial < 0) ||
+               report_done.exists(engine_q[k].report_serial + 1))) begin
             presented = engine_q[k];
             presented_valid = 1;
             presented_stale = engine_q[k].aborting;
@@ -1618,6 +1805,35 @@ module tb_seq #(
       outcome_valid = presented_valid;
       outcome = presented_valid ? outcome_of(presented.job, presented.slot_id) : '0;
       abort_busy = (cycle <= abort_busy_until);
+
+      // History pass reports, the earliest due first
+      hist_report_valid = 0;
+      hist_report_tag = '0;
+      hist_report = '0;
+      begin
+        int first;
+        first = -1;
+        foreach (report_q[k]) begin
+          if (report_q[k].due_cycle <= cycle &&
+              (first < 0 || report_q[k].serial < report_q[first].serial)) first = k;
+        end
+        if (first >= 0 && !clear) begin
+          report_t rp;
+          rp = report_q[first];
+          report_q.delete(first);
+          hist_report_valid = 1;
+          hist_report_tag = rp.tag;
+          hist_report = rp.report;
+          report_done[rp.serial] = 1;
+          if (rp.stale) begin
+            stale_reports_sent++;
+          end else if (rp.owner_ring >= 0 &&
+                       longint'(cycle) <= slots[admitted[rp.owner_ring].slot_id].expiry_cycle) begin
+            admitted[rp.owner_ring].report = rp.report;
+            admitted[rp.owner_ring].reported = 1;
+          end
+        end
+      end
 
       job_ready = ($urandom_range(0, 99) >= stall_percent) && !clear;
       if (gather_stalls && cycle > gather_stall_until && $urandom_range(0, 399) == 0) begin
@@ -1705,6 +1921,17 @@ module tb_seq #(
             end
           end
         end
+        if (history_mode) begin
+          for (int r = 0; r < REGIONS; r++) begin
+            int region_delay;
+            if (!claim_regions[r]) continue;
+            region_delay = ($urandom_range(0, 2) == 0) ? $urandom_range(1500, 4500) :
+                $urandom_range(0, 60);
+            for (int u = 0; u < REGION_UNITS; u++) begin
+              unit_valid_cycle[r*REGION_UNITS+u] = cycle + 1 + region_delay;
+            end
+          end
+        end
         if (mode == "reverse") begin
           geometry_t geometries[$];
           int offsets[$];
@@ -1763,6 +1990,7 @@ module tb_seq #(
                          job.tag.entry, job.tag.size_index, job_owner));
           job_owner = -1;
         end else begin
+          check_history_start(job_owner);
           admitted[job_owner].dec_pending[job.tag.size_index] = 0;
         end
       end
@@ -1855,6 +2083,28 @@ module tb_seq #(
         job_shown = 0;
         e.aborting = 0;
         e.done_cycle = cycle + latency_min + $urandom_range(0, latency_span);
+        e.report_serial = -1;
+        if (job.hist.keep || (job.hist.combine_mask != '0)) begin
+          report_t rp;
+          rp.due_cycle = cycle + 1 + $urandom_range(0, latency_min);
+          rp.tag = job.tag;
+          rp.report.kept = job.hist.keep && 1'($urandom_range(0, 1));
+          rp.report.combined_mask = job.hist.combine_mask & 4'($urandom_range(0, 15));
+          rp.owner_ring = job_owner;
+          rp.stale = 0;
+          rp.serial = report_serial++;
+          e.report_serial = rp.serial;
+          report_q.push_back(rp);
+          // The same entry under another generation, after the real report and
+          // while the decode still runs, so only the generation tells them apart
+          rp.due_cycle++;
+          rp.tag.gen = rp.tag.gen + 1'b1;
+          rp.report.kept = !rp.report.kept;
+          rp.report.combined_mask = ~rp.report.combined_mask;
+          rp.stale = 1;
+          rp.serial = report_serial++;
+          report_q.push_back(rp);
+        end
         engine_q.push_back(e);
         jobs_in_flight++;
         if (jobs_in_flight > IN_FLIGHT_MAX)
@@ -1919,6 +2169,8 @@ module tb_seq #(
 
       if (rec_valid && rec_ready) on_record(rec);
 
+      if (history_mode) note_cross_waits();
+
       // The dispatch order is checked only where nothing else could have held a pick
       if (jobs_in_flight >= IN_FLIGHT_MAX - 1 || (desc_valid && (head_open.kind == DESC_DCI))) begin
         crowded_until = cycle;
@@ -1946,6 +2198,18 @@ module tb_seq #(
             fail("no candidate decoded while the uplink stalled");
           if (mode == "clear" && clears == 0) fail("no soft reset happened");
           if (mode == "no_close" && implicit_closes == 0) fail("no slot was closed by a slot_open");
+          if (history_mode) begin
+            if (history_errors == 0) fail("no pbch kept into an entry of its own combine mask");
+            if (solo_refused == 0) fail("no history or SFN-check candidate met a decode of its key");
+            if (cross_waits == 0) fail("no history candidate waited for an older one of the other slot");
+            if (expiry_releases == 0) fail("no expiry released a waiting history candidate");
+            if (stale_reports_sent == 0) fail("no stale pass report was sent");
+            if (history_records == 0) fail("no record carried history fields");
+            $display(
+                "tb_seq history: %0d history starts, %0d admission errors, %0d refused shares, %0d cross-slot waits, %0d expiry releases, %0d stale reports, %0d records with history fields",
+                history_starts, history_errors, solo_refused, cross_waits, expiry_releases,
+                stale_reports_sent, history_records);
+          end
           if (mode == "order") begin
             $display("tb_seq order: %0d starts of a key that an older candidate owns a decode of",
                      second_decodes);
