@@ -81,6 +81,7 @@ module tb_host;
   logic fast_nodes;
   logic adaptive_list;
   logic second_pass = 1'b0;
+  logic [HIST_ENTRIES-1:0] hist_valid = '0;
   logic clear;
   logic seq_busy = 1'b0;
   logic [ENTRY_W:0] table_used = '0;
@@ -164,6 +165,7 @@ module tb_host;
       .i_decode_start (pulses[1]),
       .i_decode_shared(pulses[2]),
       .i_second_pass  (second_pass),
+      .i_hist_valid   (hist_valid),
       .o_region_base  (region_base),
       .o_region_count (region_count),
       .i_rec_valid    (rec_valid),
@@ -547,7 +549,8 @@ module tb_host;
       '{REG_CNT_SHARED, 0},
       '{REG_CNT_LATE, 0},
       '{REG_CNT_DROPPED, 0},
-      '{REG_CNT_SECOND, 0}
+      '{REG_CNT_SECOND, 0},
+      '{REG_HIST_VALID, 0}
   };
 
   logic [APB_ADDR_W-1:0] unmapped[] = '{
@@ -560,11 +563,18 @@ module tb_host;
       12'h07c,
       12'h0a0,
       12'h0fc,
-      12'h114,
+      12'h118,
       12'h200,
       12'h800,
       12'hffc
   };
+
+  logic [HIST_ENTRIES-1:0] hist_patterns[] = '{4'b0001, 4'b1010, 4'b0101, 4'b1111, 4'b0110};
+
+  // Rate recovery clears its valid bits while the soft reset's clear is high
+  always @(posedge clk) begin
+    if (clear) hist_valid <= '0;
+  end
 
   task automatic configure_rings();
     reg_write(REG_JOB_BASE_LO, JOB_BASE[31:0]);
@@ -643,7 +653,17 @@ module tb_host;
     reg_write(REG_CNT_DECODES, 7);
     reg_write(REG_CNT_DROPPED, 7);
     reg_write(REG_CNT_SECOND, 7);
+    reg_write(REG_HIST_VALID, 32'hf);
     foreach (registers[i]) reg_expect(registers[i].addr, registers[i].reset_value, "read-only");
+
+    // History valid bits as rate recovery shows them, and a write that changes none
+    foreach (hist_patterns[i]) begin
+      @(negedge clk);
+      hist_valid = hist_patterns[i];
+      reg_expect(REG_HIST_VALID, 32'(hist_patterns[i]), "history valid bits");
+      reg_write(REG_HIST_VALID, ~32'(hist_patterns[i]));
+      reg_expect(REG_HIST_VALID, 32'(hist_patterns[i]), "history valid bits after a write");
+    end
 
     // Field widths and byte strobes
     reg_write(REG_JOB_BASE_LO, '1);
@@ -1087,6 +1107,8 @@ module tb_host;
     @(negedge clk);
     second_pass = 1'b0;
     reg_expect(REG_CNT_SECOND, 1, "before soft reset");
+    hist_valid = 4'b0110;
+    reg_expect(REG_HIST_VALID, 32'h6, "before soft reset");
     post_descriptors(30);
     for (int i = 0; i < 10; i++) send_record(REC_RESULT, STATUS_OK);
     fork
@@ -1148,7 +1170,7 @@ module tb_host;
       if (registers[i].addr inside {REG_JOB_PROD, REG_JOB_CONS, REG_RES_PROD, REG_RES_CONS,
                                     REG_IRQ_STATUS, REG_ERR_CAUSE, REG_CNT_DECODES,
                                     REG_CNT_SHARED, REG_CNT_LATE, REG_CNT_DROPPED, REG_CNT_SECOND,
-                                    REG_STATUS}) begin
+                                    REG_HIST_VALID, REG_STATUS}) begin
         reg_expect(registers[i].addr, 0, "cleared by soft reset");
       end
     end

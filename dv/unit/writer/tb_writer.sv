@@ -96,6 +96,7 @@ module tb_writer;
   int first_pass_ok = 0;
   int first_pass_beaten = 0;
   int records = 0;
+  int history_records[4] = '{0, 0, 0, 0};
 
   task automatic fail(input string message);
     errors++;
@@ -145,7 +146,7 @@ module tb_writer;
         c.slot = 16'($urandom);
         c.ring_index = 16'($urandom);
         c.rnti = 16'($urandom);
-        c.a = 8'($urandom_range(1, 140));
+        c.a = ($urandom_range(0, 3) == 0) ? 8'(PBCH_A) : 8'($urandom_range(1, 140));
       end else if (pick < 85) begin
         c.op = STAGE_RECORD;
         c.status = ($urandom_range(0, 1) == 0) ? STATUS_ERROR : STATUS_LATE;
@@ -174,7 +175,7 @@ module tb_writer;
       c.op = STAGE_MERGE;
       c.status = STATUS_OK;
       c.rnti = 16'($urandom);
-      c.a = 8'($urandom_range(1, 140));
+      c.a = (staged[entry].a0 == 8'(PBCH_A)) ? 8'(PBCH_A) : 8'($urandom_range(1, 140));
       c.metric = PM_W'(($urandom_range(0, 1) == 0) ? 300 : $urandom_range(0, 1023));
       c.list_size = ($urandom_range(0, 1) == 0) ? LIST_FIELD_W'(FIRST_PASS_LIST) :
           LIST_FIELD_W'(LIST_SIZE);
@@ -189,6 +190,13 @@ module tb_writer;
       c.started = ($urandom_range(0, 3) != 0);
       c.start_time = time_now -
           TIME_W'(($urandom_range(0, 3) == 0) ? $urandom : $urandom_range(0, 5000));
+      // A pbch of a history candidate brings its keep entry and pass report
+      if ((staged[entry].a0 == 8'(PBCH_A)) && ($urandom_range(0, 1) == 0)) begin
+        c.hist.history = 1'b1;
+        c.hist.keep_entry = 2'($urandom_range(0, 3));
+        c.hist.report.kept = 1'($urandom_range(0, 1));
+        c.hist.report.combined_mask = 4'($urandom_range(0, 15));
+      end
     end
     return c;
   endfunction
@@ -253,6 +261,14 @@ module tb_writer;
         r.a = s.ok ? s.a : s.a0;
         r.metric = s.ok ? s.metric : '0;
         r.payload = s.ok ? PAYLOAD_FIELD_W'(s.payload & low_bits(int'(s.a))) : '0;
+        // Record bits 145:144 keep entry, 146 kept, 151:148 combined mask, in
+        // ok and nodci records only (payload bit k is record bit 112 + k)
+        if (c.hist.history && (r.status != STATUS_LATE)) begin
+          r.payload[145-112-:2] = c.hist.keep_entry;
+          r.payload[146-112] = c.hist.report.kept;
+          r.payload[151-112-:4] = c.hist.report.combined_mask;
+        end
+        if (c.hist.history) history_records[r.status]++;
         r.fast_nodes = c.fast_nodes;
         r.adaptive_list = c.adaptive_list;
         r.list_size = s.ok ? LIST_FIELD_W'(s.list_size) : 4'd8;
@@ -765,6 +781,12 @@ module tb_writer;
     if (merges == 0 || replaced == merges) fail("merges never kept an earlier outcome");
     if (first_pass_ok == 0) fail("no ok record decided by a first pass");
     if (first_pass_beaten == 0) fail("no merge of one list size ever replaced the other");
+    if (history_records[STATUS_OK] == 0 || history_records[STATUS_NODCI] == 0 ||
+        history_records[STATUS_LATE] == 0) begin
+      fail($sformatf("history records not of every status: ok %0d, nodci %0d, late %0d",
+                     history_records[STATUS_OK], history_records[STATUS_NODCI],
+                     history_records[STATUS_LATE]));
+    end
     if (errors == 0) begin
       $display(
           "PASS tb_writer: %0d commands, %0d records, %0d merges of which %0d replaced the best",
