@@ -14,7 +14,9 @@ module cover_seq
     input logic                                open_admit,
     input slot_open_desc_t                     open_desc,
     input logic                                ctrl_fast_nodes,
-    input logic                                ctrl_adaptive_list
+    input logic                                ctrl_adaptive_list,
+    input logic                                error_admit,
+    input pbch_desc_t                          pbch_desc
 );
 
   // A decode carrying both RNTIs of the pair
@@ -56,6 +58,10 @@ module cover_seq
   cover property (@(posedge i_clk) disable iff (!i_rst_n) outcome_take && expire[outcome_ctx]);
   outcome_after_expiry :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) outcome_take && expire_r[outcome_ctx]);
+  history_keep_in_mask_error :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      error_admit && (pbch_desc.kind == DESC_PBCH) && pbch_desc.keep &&
+      pbch_desc.combine_mask[pbch_desc.keep_entry]);
   descriptor_mode_over_ctrl :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       open_admit && open_desc.mode_valid &&
@@ -76,5 +82,7 @@ bind rsl_slot_seq cover_seq u_cover (
     .open_admit        (admit_take && (action_r == rsl_seq_pkg::ACTION_OPEN) && !i_clear),
     .open_desc         (open_desc),
     .ctrl_fast_nodes   (i_fast_nodes),
-    .ctrl_adaptive_list(i_adaptive_list)
+    .ctrl_adaptive_list(i_adaptive_list),
+    .error_admit       (admit_grant && (admit_cmd.status == STATUS_ERROR) && !i_clear),
+    .pbch_desc         (pbch_desc)
 );
