@@ -39,11 +39,11 @@ module rsl_host_regs
     output logic [REGIONS-1:0][UNIT_W-1:0] o_region_count,
 
     // Status
-    input logic             i_busy,
-    input logic             i_job_halted,
-    input logic             i_res_halted,
-    input logic [ENTRY_W:0] i_table_used,
-    input logic [      1:0] i_open_slots,
+    input logic                    i_busy,
+    input logic                    i_job_halted,
+    input logic                    i_res_halted,
+    input logic [       ENTRY_W:0] i_table_used,
+    input logic [             1:0] i_open_slots,
     input logic [HIST_ENTRIES-1:0] i_hist_valid,
 
     // Events

@@ -165,7 +165,7 @@ module rsl_result_writer
   localparam int HIST_BYTE_W = 8;
 
   function automatic logic [HIST_BYTE_W-1:0] hist_byte(input logic [HIST_ENTRY_W-1:0] keep_entry,
-                                                        input hist_report_t report);
+                                                       input hist_report_t report);
     logic [HIST_BYTE_W-1:0] value;
     value = '0;
     value[HIST_ENTRY_W-1:0] = keep_entry;
@@ -286,7 +286,8 @@ module rsl_result_writer
       wr_data.start_time = command_r.start_time;
       if (command_r.hist.history) begin
         wr_data.history = 1'b1;
-        wr_data.payload[HIST_BYTE_LSB+:HIST_BYTE_W] = hist_byte(command_r.hist.keep_entry, command_r.hist.report);
+        wr_data.payload[HIST_BYTE_LSB+:HIST_BYTE_W] =
+            hist_byte(command_r.hist.keep_entry, command_r.hist.report);
       end
     end
   end

@@ -32,15 +32,15 @@ module rsl_seq_complete
 
   import rsl_pkg::*;
 
-  logic               complete_valid_r;
-  logic               complete_valid_nxt;
-  logic [INDEX_W-1:0] complete_entry_r;
-  logic [INDEX_W-1:0] complete_entry_nxt;
-  logic               complete_fetch_r;
-  logic               complete_offer_r;
-  logic               complete_started_r;
-  logic [ TIME_W-1:0] complete_start_r;
-  hist_fields_t       complete_hist_r;
+  logic                       complete_valid_r;
+  logic                       complete_valid_nxt;
+  logic         [INDEX_W-1:0] complete_entry_r;
+  logic         [INDEX_W-1:0] complete_entry_nxt;
+  logic                       complete_fetch_r;
+  logic                       complete_offer_r;
+  logic                       complete_started_r;
+  logic         [ TIME_W-1:0] complete_start_r;
+  hist_fields_t               complete_hist_r;
 
   always_comb begin
     complete_valid_nxt = complete_valid_r;
