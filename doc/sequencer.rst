@@ -237,6 +237,61 @@ is reused by a new ``slot_open`` only after its abort has finished and while
 no outcome of that context waits at the core's outcome port. Model checking
 found this rule necessary, see below.
 
+PBCH history candidates
+-----------------------
+
+A ``pbch`` with keep set or a nonzero combine mask is a history candidate.
+Admission answers one whose keep entry is in its own combine mask with
+``error``, like any other malformed candidate, so it pulses ``o_bad_desc``
+and takes no entry. The check builds two flags for the table, history and
+solo (history, or the SFN check set), and ``rsl_seq_hist`` keeps them per
+entry.
+
+A solo candidate never shares a decode. Deduplication leaves every pending
+decode of a solo entry out of the compare, and a solo candidate compares
+with nothing, so it always gets its own decode and no later candidate
+attaches to it. A ``pbch`` with all history fields clear still shares as
+before.
+
+History candidates start in admission order over both slot contexts,
+because each history pass must see the entries as every older pass left
+them. A history candidate is not eligible while an older history candidate
+of either context still has its decode pending, that is neither dispatched
+(loaded into the job register) nor answered by an expiry. We find this
+with the age matrix that the dispatch pick already uses: the hold of entry
+i is the OR over j of pending history at j and ``older[j][i]``. All terms are
+registered, so the hold sits beside the other eligibility terms and adds no
+search. A newly committed entry is always the youngest, so no hold can
+appear between the pick and the load. For example, slot A (context 0)
+admits history candidate H1 at ring index 20, whose units come late, and
+slot B (context 1) admits H2 at ring index 31, whose units are ready. H2
+waits until H1 is loaded into the job register or until slot A expires,
+which marks H1 late and releases H2 in the next cycle. DCI candidates and
+plain ``pbch`` are not held and still pass a waiting history candidate.
+
+The job carries the descriptor's history request (keep, keep entry and
+tag, combine mask, the four difference tags and words) and the SFN check
+with its two bits, 178 bits in all, and zero for every other candidate. We
+keep them in a 64 x 178 request store behind ``rsl_ram_1r1w``, written at
+commit from the held descriptor and read with the dispatch pick. Flops
+would cost 11,392 registers and a 64-way select of 178 bits, and the
+table needs none of these fields before dispatch. The store is three
+64 x 64 register-file macros. It is read at the address the pick register
+takes in the same cycle, so the word is ready in the cycle the job is
+loaded, with no added latency.
+
+Rate recovery reports each history pass (kept and the combined mask) with
+the decode's tag before the decode's outcome. The table takes a report as
+it takes an outcome: the tag must name a busy history entry with the same
+context and generation whose decode is running. Anything else, for example
+a report of a decode that an expiry has already dropped, is discarded. An
+accepted report is kept per entry in the table (five flops per entry)
+beside the keep entry, and the complete command carries both to the writer
+as ``hist``. We keep the report in the table rather than in the writer's
+staging word because only the table knows the generation and the running
+mark, and a write into the staging store would take its read port from
+merges and emission. Kept is cleared for a candidate without keep.
+
 UCI jobs
 --------
 
@@ -317,6 +372,11 @@ Ports
      - in/out/in
      - ``dec_outcome_t``
      - decode outcomes
+   * - ``i_hist_report_valid``, ``i_hist_report_tag``, ``i_hist_report``
+     - in
+     - 1, ``dec_tag_t``, ``hist_report_t``
+     - report of a history pass from rate recovery, taken without
+       backpressure
    * - ``o_stage_valid``, ``i_stage_ready``, ``o_stage``
      - out/in/out
      - ``stage_cmd_t``
@@ -393,9 +453,10 @@ Result writer
 -------------
 
 The staging store has one word per table entry behind ``rsl_ram_1r1w``
-(255 bits, so it maps to four columns of register-file macros): the open
+(256 bits, so it maps to four columns of register-file macros): the open
 fields (tag, slot, ring index, RNTI 0, A0), the best ``ok`` so far (RNTI, A,
-metric, list size, size index, RNTI slot, payload) and the start time. An open writes the word. A merge reads it and
+metric, list size, size index, RNTI slot, payload), the start time and a
+history flag. An open writes the word. A merge reads it and
 writes it back one cycle later if the new outcome is better: an ``ok`` with
 a smaller metric, then the smaller size index, then the smaller RNTI slot.
 The writer takes no command in the write-back cycle, so a following command
@@ -403,6 +464,14 @@ for the same entry reads the new word (the wrapper returns the old word for
 a read of the address written in the same cycle). A complete reads the word
 too and writes it back with the start time. Merges and completes therefore
 cost two cycles and every other command one.
+
+The complete of a history candidate also writes its history fields into
+payload bits 39:32 of the word (keep entry, kept, combined mask), which are
+record bits 151:144. A ``pbch`` payload has 32 bits, so these bits are
+otherwise unused and the word grows by the flag only. The record takes the
+byte from the word in ``ok`` and ``nodci`` records of a flagged word and
+leaves it 0 in ``late`` records. Error and late records of admission have
+no word and carry 0.
 
 The writer takes commands whether or not the host takes records. Every
 command that makes a record puts a token into the record queue, in the
@@ -718,8 +787,10 @@ seq.sby``. Bounded model checking finds no violation to depth 30, which is
 not a full proof. The cover task runs to the same depth and reaches a
 region release at step 11, a full open to complete round trip at step 19
 and an entry opened again after its hand-off at step 26.
-The UCI queue is a one-entry stand-in in the proof, because the proof
-front end rejects the assertions of its RAM wrapper.
+The UCI queue is a one-entry stand-in in the proof, and the history
+request store a flop stand-in, because the proof front end rejects the
+assertions of their RAM wrapper. History reports are free inputs, and the
+descriptor is free, so history and solo candidates take part in the run.
 The same checks are concurrent assertions in ``rsl_seq_table``,
 ``rsl_seq_merge`` and ``rsl_slot_seq`` and run in every simulation.
 
@@ -807,6 +878,24 @@ Tests
        are idle afterwards.
    * - ``seq_full_random``, ``seq_full_expiry``
      - 30 slots at the full table size of 64.
+   * - ``seq_history``, ``seq_history_seed2``, ``seq_full_history``
+     - 30 slots on alternating region masks, so two slots are often open
+       at once, with deadlines of 1,500 to 5,500 cycles. Half of the
+       candidates are ``pbch`` on two first units per region: plain, with
+       the SFN check only, keeping or combining, or keeping into an entry
+       of their own combine mask. A third of the regions get their units
+       1,500 to 4,500 cycles after the claim. Every job must carry the
+       descriptor's history request, no solo candidate may share, and a
+       history candidate must not show in the job register while an older
+       one of either slot is pending, up to two cycles after that slot's
+       expiry. Each history job gets a pass report before its outcome,
+       followed by a stale report with the next generation, and the records
+       must carry the keep entry and the first report in ``ok`` and
+       ``nodci`` and 0 in ``late`` and ``error``. The run fails unless it
+       saw admission errors, refused shares, a history candidate held by an
+       older one of the other slot whose units were late, a hold released
+       by an expiry, stale reports and records with history fields. The
+       deliberate test bugs m1021 to m1025 fail it.
    * - ``writer_unit``, ``writer_unit_seed2``
      - 20,000 random staging commands and UCI completions with bursts of
        merges into one entry, ties of metric and size, phases of record
@@ -825,7 +914,9 @@ Tests
        0, 0, 255 and 20. The next ``slot_done`` of that context, after one
        ``late`` record, must report 0, 0, 1 and 0. Complete, record and
        ``slot_done`` commands carry random mode bits, which each record
-       must repeat.
+       must repeat. Half of the completes of entries opened with A = 32
+       carry history fields, which ``ok`` and ``nodci`` records must show
+       in bits 151:144 and ``late`` records must not (m1026).
 
 Top-level test cases from the model checking, for the top-level tests:
 
@@ -863,19 +954,26 @@ Open points
 - A decode that the constructor answers with ``OUTCOME_ERROR`` is treated
   like ``nodci``. Admission checks make it unreachable.
 - Synthesis of ``rsl_slot_seq`` at 64 entries (``make synth
-  TOP=rsl_slot_seq``) gives 128,072 cells, of them 24,170 registers, and a
-  worst setup slack of +197.4 ps at the slow corner before layout, in the
-  range query's pick. The outcome tag input (given 30 percent of the
+  TOP=rsl_slot_seq``) gives 133,612 cells, of them 25,149 registers, and a
+  worst setup slack of +86.1 ps at the slow corner before layout, from the
+  outcome tag to the merge's held flag (128,072, 24,170 and +197.4 ps in
+  the range query's pick before the history candidates). The first run
+  with the history candidates gave +29.3 ps into the merge's held fields,
+  which now follow the outcome port while nothing is held, so the tag
+  check no longer enables them. The outcome tag input (given 30 percent of the
   period as input delay) into the decode states has moved with the way
   synthesis builds the unit: -24.2 ps and +123.5 ps in earlier runs, +206
   ps before the mode flag and -18.0 ps with it. The expiry update now tests
   the registered state, which takes the tag check off that path, and the
   path's endpoints are no longer among the worst 20.
-  ``rsl_result_writer`` gives 11,183 cells, of them 2,911 registers, and
-  +176.0 ps (10,623, 2,771 and +156.4 ps before the mode bits), from the staging store's read through the cycles
-  subtraction to the record register. The unchanged writer gave +256 ps on
-  the same path, so this margin moves by about 85 ps with the way synthesis
-  builds the 32-bit subtractor. The dedup compare, the oldest pick over the
+  ``rsl_result_writer`` gives 11,596 cells, of them 3,063 registers, and
+  +133.9 ps from the soft-reset clear input into the token queue
+  (11,183, 2,911 and +176.0 ps before the history fields, and 10,623, 2,771
+  and +156.4 ps before the mode bits, both from the staging store's read
+  through the cycles subtraction to the record register). The unchanged
+  writer gave +256 ps on that path, so its margin moves by about 85 ps with
+  the way synthesis builds the 32-bit subtractor. ``rsl_host`` gives 13,325
+  cells, of them 3,250 registers, and +195.0 ps with ``HIST_VALID``. The dedup compare, the oldest pick over the
   64 x 64 age matrix and the merge match across the table each fill a
   cycle. The range query sweep had come out 124 ps short in one run before
   its position was kept as a mask, so its margin depends on the run.
