@@ -736,8 +736,25 @@ def adaptive_isolation_set(rng):
             rng, A, E, DCI, threshold(A, E) + rng.uniform(-3.0, 0.0), 1, fast=True,
             signal=bool(rng.integers(0, 2))),
             lambda case: case["second_pass"] and case["first_stop"] in ends))
+
+    # Last, a clean standard decode of a long code beside a noise decode whose first pass stops at the
+    # first bit of a pair of information bits. The testbench starts the second at a sweep of offsets
+    # (+stagger). Where the older frame takes the sorter in the cycle in which the younger frame's
+    # first bit comes back, the chained sort of the second bit goes a cycle later and is still in
+    # flight at the stop. This pair of codes did so at the most offsets of the pairs tried.
+    cases.append(adaptive_search(rng, "adaptive_isolation older", lambda: adaptive_case(
+        rng, 100, 864, DCI, threshold(100, 864) + 6.0, 1), passes_first))
+    pairs = information_pairs(downlink_code(64, 128))
+    cases.append(adaptive_search(rng, "adaptive_isolation pair", lambda: adaptive_case(
+        rng, 64, 128, DCI, 0.0, 1, signal=False),
+        lambda case: case["second_pass"] and case["first_stop"] in pairs))
     adaptive_summary("adaptive_isolation", cases)
     return cases
+
+
+def information_pairs(code):
+    """First leaves of the stage-1 nodes whose two bits are both information bits."""
+    return [leaf for leaf in range(0, code.N, 2) if not code.frozen[leaf] and not code.frozen[leaf + 1]]
 
 
 def node_ends_before_leaf(code):

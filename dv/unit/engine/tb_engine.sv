@@ -317,8 +317,11 @@ module tb_engine #(
 
   // First-pass work still in flight when a first pass ends and its frame
   // waits to restart: a leaf sort or a node split in the sorter, a node row
-  // in the node unit or a group, and CRC work queued. A sort's kind is kept
-  // from its issue until its result.
+  // in the node unit or a group, and CRC work queued. A sort is told apart at
+  // the unit ports. It is a leaf sort when the frame's last leaf or node
+  // fetch before it went to the leaf unit, and its kind is kept per frame
+  // from the sorter's request to its result, as a frame has at most one sort
+  // in flight.
   typedef enum int {
     FLIGHT_LEAF_SORT,
     FLIGHT_SPLIT,
@@ -328,16 +331,22 @@ module tb_engine #(
   } flight_e;
 
   int                             flight_count[FLIGHTS];
-  logic [FRAMES-1:0]              node_mode;
   logic [FRAMES-1:0]              first_stop;
-  logic [     1:0]                sort_split_pipe;
+  logic [FRAMES-1:0]              fetch_leaf;
+  logic [FRAMES-1:0]              fetch_node;
+  logic [FRAMES-1:0]              leaf_walk;
+  logic [FRAMES-1:0]              sort_is_leaf;
   logic [FRAMES-1:0]              wait_seen;
   logic [FRAMES-1:0][FLIGHTS-1:0] flight_mask;
 
   for (genvar f = 0; f < FRAMES; f++) begin : g_walk_probe
     assign node_started[f]       = u_dut.g_frame[f].u_frame.node_start;
     assign node_started_stage[f] = u_dut.g_frame[f].u_frame.node_stage;
-    assign node_mode[f] = u_dut.g_frame[f].u_frame.in_node_r || u_dut.g_frame[f].u_frame.in_node_sort_r;
+    assign fetch_leaf[f] = u_dut.g_frame[f].u_frame.o_req_valid && u_dut.g_frame[f].u_frame.i_grant &&
+        !u_dut.g_frame[f].u_frame.o_req_sort && u_dut.g_frame[f].u_frame.o_req_leaf;
+    assign fetch_node[f] = u_dut.g_frame[f].u_frame.o_req_valid && u_dut.g_frame[f].u_frame.i_grant &&
+        !u_dut.g_frame[f].u_frame.o_req_sort &&
+        (u_dut.g_frame[f].u_frame.o_fetch_node || u_dut.g_frame[f].u_frame.o_fetch_rep);
     assign first_stop[f] = u_dut.g_frame[f].u_frame.et_stop && u_dut.list_two[f];
   end
 
@@ -544,11 +553,31 @@ module tb_engine #(
   int     both_ready_cycles = 0;
   longint ready_cycle      [FRAMES];
 
+  // Last two cases, the second loaded offset cycles after the first
+  task automatic run_last_pair(input int offset, output bit timed_out);
+    longint limit;
+    timed_out = 1'b0;
+    while (mother_full != '0 || tables_valid != '0 || frames_busy != '0) @(negedge i_clk);
+    finished[case_count-2] = 1'b0;
+    finished[case_count-1] = 1'b0;
+    ready_cycle = '{0, 0};
+    load(0, case_count - 2);
+    repeat (offset) @(negedge i_clk);
+    load(1, case_count - 1);
+    limit = cycle + TIMEOUT;
+    while (!(finished[case_count-2] && finished[case_count-1]) && cycle < limit) @(negedge i_clk);
+    if (cycle >= limit) begin
+      $display("FAIL time-out at offset %0d", offset);
+      errors++;
+      timed_out = 1'b1;
+    end
+  endtask
+
   task automatic run_offsets(input int count);
     int count_before;
     int expected_before;
     int gap;
-    longint limit;
+    bit timed_out;
     count_before = second_count;
     expected_before = second_expected;
     gap = 0;
@@ -556,20 +585,8 @@ module tb_engine #(
       int offset;
       offset = (step == 0) ? 0 : gap - count / 2 + step - 1;
       if (offset < 0) continue;
-      while (mother_full != '0 || tables_valid != '0 || frames_busy != '0) @(negedge i_clk);
-      finished[case_count-2] = 1'b0;
-      finished[case_count-1] = 1'b0;
-      ready_cycle = '{0, 0};
-      load(0, case_count - 2);
-      repeat (offset) @(negedge i_clk);
-      load(1, case_count - 1);
-      limit = cycle + TIMEOUT;
-      while (!(finished[case_count-2] && finished[case_count-1]) && cycle < limit) @(negedge i_clk);
-      if (cycle >= limit) begin
-        $display("FAIL time-out at offset %0d", offset);
-        errors++;
-        return;
-      end
+      run_last_pair(offset, timed_out);
+      if (timed_out) return;
       if (step == 0) gap = int'(ready_cycle[0] - ready_cycle[1]);
     end
     $display("%0d cycles with both frames ready to restart over %0d offsets around %0d", both_ready_cycles,
@@ -578,6 +595,30 @@ module tb_engine #(
       $display("FAIL the frames were never ready to restart in the same cycle");
       errors++;
     end
+    check_second_passes(count_before, expected_before);
+  endtask
+
+  // The last two cases at every offset from 0 to count - 1, so that the
+  // younger frame meets the older one's unit requests at many phases
+  task automatic run_stagger(input int count);
+    int count_before;
+    int expected_before;
+    int leaf_before;
+    int hits;
+    string offsets;
+    bit timed_out;
+    count_before = second_count;
+    expected_before = second_expected;
+    leaf_before = flight_count[FLIGHT_LEAF_SORT];
+    offsets = "";
+    for (int offset = 0; offset < count; offset++) begin
+      hits = flight_count[FLIGHT_LEAF_SORT];
+      run_last_pair(offset, timed_out);
+      if (timed_out) return;
+      if (flight_count[FLIGHT_LEAF_SORT] > hits) offsets = {offsets, $sformatf(" %0d", offset)};
+    end
+    $display("%0d offsets of the last two cases: %0d restarts with a leaf sort in flight, at offsets%s",
+             count, flight_count[FLIGHT_LEAF_SORT] - leaf_before, offsets);
     check_second_passes(count_before, expected_before);
   endtask
 
@@ -659,6 +700,7 @@ module tb_engine #(
     string phase_name;
     int    isolation_min;
     int    offsets;
+    int    stagger;
     int    abort_delay;
     int    abort_from;
     int    delay;
@@ -695,6 +737,7 @@ module tb_engine #(
     if ($test$plusargs("pairs")) run_pairs();
     if ($test$plusargs("refill")) run_refill();
     if ($value$plusargs("offsets=%d", offsets)) run_offsets(offsets);
+    if ($value$plusargs("stagger=%d", stagger)) run_stagger(stagger);
     run(2);
     for (int round = 0; round < 24; round++) begin
       int first;
@@ -722,11 +765,7 @@ module tb_engine #(
     $display("%0d second passes; at first-pass ends in flight: %0d leaf sorts, %0d splits, %0d node rows, %0d CRC queues",
              second_count, flight_count[FLIGHT_LEAF_SORT], flight_count[FLIGHT_SPLIT],
              flight_count[FLIGHT_NODE_ROW], flight_count[FLIGHT_CRC]);
-    // A leaf sort is rarely in flight at a first pass's early stop, because
-    // the stop after a leaf bit comes in the cycle in which a chained second
-    // sort returns. Only a node whose CRC bits are applied after the frame
-    // has gone on to a leaf sort leaves one in flight, so no minimum is set.
-    for (int k = FLIGHT_SPLIT; k < FLIGHTS; k++) begin
+    for (int k = 0; k < FLIGHTS; k++) begin
       if (flight_count[k] < isolation_min) begin
         flight_e kind;
         kind = flight_e'(k);
@@ -780,14 +819,22 @@ module tb_engine #(
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sort_split_pipe <= '0;
+      leaf_walk       <= '1;
+      sort_is_leaf    <= '0;
       wait_seen       <= '0;
       flight_mask     <= '0;
     end else begin
-      sort_split_pipe <= {sort_split_pipe[0], u_dut.sort_issue && node_mode[u_dut.sort_frame]};
       for (int f = 0; f < FRAMES; f++) begin
         logic [FLIGHTS-1:0] seen;
+        logic               sorted;
         seen = wait_seen[f] ? flight_mask[f] : '0;
+        sorted = u_dut.u_sort.o_valid && u_dut.u_sort.o_frame == FRAME_W'(f);
+
+        // Kind of the frame's sort in flight
+        if (fetch_leaf[f]) leaf_walk[f] <= 1'b1;
+        else if (fetch_node[f]) leaf_walk[f] <= 1'b0;
+        if (u_dut.u_sort.i_valid && u_dut.u_sort.i_frame == FRAME_W'(f)) sort_is_leaf[f] <= leaf_walk[f];
+
         wait_seen[f] <= u_dut.restart_wait[f] || first_stop[f];
         if (first_stop[f]) begin
           if (u_dut.node_load[f] || u_dut.unit_valid[f] || u_dut.u_node.pending_r[f] ||
@@ -797,9 +844,9 @@ module tb_engine #(
           if (!u_dut.crc_idle[f]) seen[FLIGHT_CRC] = 1'b1;
         end
         if (u_dut.restart_wait[f]) begin
-          if (u_dut.sorted_valid && u_dut.sorted_frame == FRAME_W'(f)) begin
-            if (sort_split_pipe[1]) seen[FLIGHT_SPLIT] = 1'b1;
-            else seen[FLIGHT_LEAF_SORT] = 1'b1;
+          if (sorted) begin
+            if (sort_is_leaf[f]) seen[FLIGHT_LEAF_SORT] = 1'b1;
+            else seen[FLIGHT_SPLIT] = 1'b1;
           end
           if (u_dut.node_load[f] || u_dut.unit_valid[f] || u_dut.u_node.pending_r[f]) begin
             seen[FLIGHT_NODE_ROW] = 1'b1;
