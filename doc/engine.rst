@@ -1225,9 +1225,28 @@ A restart cycle that meets the abort still pulses ``o_second_pass``.
 
 A leaf sort is rarely in flight at a first pass's early stop. The stop that
 follows a leaf bit comes two cycles after its result, in the very cycle in
-which a chained second sort returns, so that result still counts. Only a node
-whose CRC bits are applied after the frame has gone on to a leaf sort leaves
-one in flight, and ``engine_adaptive_two_frames`` has a single such restart.
-``engine_adaptive_isolation`` counts, over its restarts, the splits, node rows
-and CRC queue work that are in flight and fails below four of each.
+which a chained second sort returns, so that result still counts. In every
+such restart seen in the tests, the younger frame's chained sort had lost
+the sorter to a request of the older frame. It was then requested a cycle
+later from the frame's own registers and returned in the wait. For example,
+the younger frame sorts the first bit of a pair of information bits in cycle
+100 and gets it back in cycle 102, when the older frame takes the sorter.
+The second bit's sort issues in cycle 103, the CRC unit applies the first
+bit in cycle 104 and finds no path alive, and the second bit comes back in
+cycle 105, in the wait, where it is dropped.
 
+``engine_adaptive_isolation`` counts, over its restarts, the leaf sorts,
+splits, node rows and CRC queue work in flight at the stop, and fails below
+four of each (``+isolation_min``). The bench tells a leaf sort from a split
+at the unit ports: a sort is a leaf sort when the frame's last fetch of a
+leaf or of a node's rows before it went to the leaf unit. The last two cases
+of the test are a clean standard decode of A = 100, E = 864 and a noise
+decode of A = 64, E = 128 whose first pass stops at leaf 70, the first bit
+of a pair of information bits. With ``+stagger=64`` the bench starts the
+second 0 to 63 cycles after the first. Offsets 9 to 22 leave a leaf sort in
+flight, and the other decodes of the test leave none. The sweep is wide, so
+the count does not hang on one exact cycle of the unit arbitration. In the
+simulator the test counts 14 leaf sorts, 13 splits, 17 node rows and 119 CRC
+queues in flight over 293 second passes. ``engine_adaptive_two_frames``
+leaves a leaf sort in flight in one restart, of a standard decode of A = 39,
+E = 108, in the same way.

@@ -1676,6 +1676,21 @@ hand-off that way 14 times a run, and the old check fails there. The
 deliberate test bug m456 changes a waiting hand-off, and the check still
 fires.
 
+Restart isolation
+-----------------
+
+A first pass that stops can leave work of its own in the shared units, and
+the restart must see none of it. ``engine_adaptive_isolation`` requires at
+least four restarts with each kind of work in flight at the stop: a leaf
+sort, a split, a node row and CRC queue work. A leaf sort is left in flight
+where the younger frame's chained sort loses the sorter to the older frame,
+so the test sweeps the start of its last decode over 64 offsets behind a
+long decode in the other frame. The SC tree engine page (Restart) gives the
+cases and the counts. The leaf-sort requirement fails as it should on the
+case file without the two swept decodes, which leaves no leaf sort in flight
+with or without the sweep, and with the minimum raised to 15 on the current
+cases, where the test reaches 14.
+
 Top level in adaptive mode
 --------------------------
 
