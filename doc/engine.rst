@@ -1247,6 +1247,8 @@ second 0 to 63 cycles after the first. Offsets 9 to 22 leave a leaf sort in
 flight, and the other decodes of the test leave none. The sweep is wide, so
 the count does not hang on one exact cycle of the unit arbitration. In the
 simulator the test counts 14 leaf sorts, 13 splits, 17 node rows and 119 CRC
-queues in flight over 293 second passes. ``engine_adaptive_two_frames``
-leaves a leaf sort in flight in one restart, of a standard decode of A = 39,
-E = 108, in the same way.
+queues in flight over 293 second passes, and in Verilator 14, 17, 20 and
+117, because its abort rounds draw other decodes.
+``engine_adaptive_two_frames`` leaves a leaf sort in flight in one restart
+in the simulator, a standard decode of A = 39, E = 108 whose chained sort
+lost the sorter, and in two restarts in Verilator.

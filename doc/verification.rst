@@ -1689,7 +1689,11 @@ long decode in the other frame. The SC tree engine page (Restart) gives the
 cases and the counts. The leaf-sort requirement fails as it should on the
 case file without the two swept decodes, which leaves no leaf sort in flight
 with or without the sweep, and with the minimum raised to 15 on the current
-cases, where the test reaches 14.
+cases, where the test reaches 14. With the deliberate test bug m972, which
+takes every sorter result outside a node as a leaf bit, the test fails on
+the engine's assertion that a leaf bit reaches the CRC unit only in a pass,
+and every outcome still matches the model, because the restart clears what
+the stale bits changed.
 
 Top level in adaptive mode
 --------------------------
