@@ -1860,6 +1860,25 @@ bench's watchdog. The same copy also trips the write assertion in the
 abort-at-start sweep. Two lines make no row of the mutant table, so ``make mutants`` does not repeat
 that run.
 
+Restart isolation
+-----------------
+
+A first pass that stops can leave work of its own in the shared units, and
+the restart must see none of it. ``engine_adaptive_isolation`` requires at
+least four restarts with each kind of work in flight at the stop: a leaf
+sort, a split, a node row and CRC queue work. A leaf sort is left in flight
+where the younger frame's chained sort loses the sorter to the older frame,
+so the test sweeps the start of its last decode over 64 offsets behind a
+long decode in the other frame. The SC tree engine page (Restart) gives the
+cases and the counts. The leaf-sort requirement fails as it should on the
+case file without the two swept decodes, which leaves no leaf sort in flight
+with or without the sweep, and with the minimum raised to 15 on the current
+cases, where the test reaches 14. With the deliberate test bug m972, which
+takes every sorter result outside a node as a leaf bit, the test fails on
+the engine's assertion that a leaf bit reaches the CRC unit only in a pass,
+and every outcome still matches the model, because the restart clears what
+the stale bits changed.
+
 Top level in adaptive mode
 --------------------------
 
