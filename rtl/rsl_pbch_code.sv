@@ -105,7 +105,9 @@ module rsl_pbch_code
   else $error("rsl_pbch_code: i_valid unknown out of reset");
 
   a_word_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(i_word))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_valid |-> !$isunknown(
+      i_word
+  ))
   else $error("rsl_pbch_code: unknown input word");
 
   a_valid_known :
@@ -113,7 +115,8 @@ module rsl_pbch_code
   else $error("rsl_pbch_code: o_valid unknown out of reset");
 
   a_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##PBCH_CODE_LATENCY o_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rst_n && i_valid |-> ##PBCH_CODE_LATENCY o_valid)
   else $error("rsl_pbch_code: code word missing");
 
   a_no_extra :
@@ -128,7 +131,7 @@ module rsl_pbch_code
 
   a_zero_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid && i_word == '0 |-> ##PBCH_CODE_LATENCY o_code == '0)
+                   i_rst_n && i_valid && i_word == '0 |-> ##PBCH_CODE_LATENCY o_code == '0)
   else $error("rsl_pbch_code: a zero word gives a nonzero code word");
 `endif
 

@@ -1,0 +1,5 @@
+rtl/rsl_pkg.sv
+rtl/rsl_polar_pkg.sv
+rtl/rsl_pbch_pkg.sv
+rtl/rsl_pbch_code.sv
+dv/unit/pbch_code/tb_pbch_code.sv
