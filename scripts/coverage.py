@@ -27,7 +27,7 @@ UNITS = [
     ("slot sequencer", ["rsl_slot_seq", "rsl_seq_*"]),
     ("LLR gather", ["rsl_llr_gather", "rsl_gather_*"]),
     ("decoder core", ["rsl_dec_core", "rsl_rate_recover", "rsl_code_*", "rsl_sc_*", "rsl_path_mem",
-                      "rsl_metric_sort", "rsl_crc_et*"]),
+                      "rsl_metric_sort", "rsl_crc_et*", "rsl_pbch_*"]),
     ("result writer", ["rsl_result_writer"]),
     ("UCI encoder", ["rsl_uci_*"]),
     ("shared", ["rsl_pkg", "rsl_polar_pkg", "rsl_fifo", "rsl_ram_sp", "rsl_ram_1r1w"]),
