@@ -250,3 +250,91 @@ CRC and early termination (``rsl_crc_et``)
    after its ``i_bit_valid``, which is when the engine looks. Then
    ``i_final_valid`` with the frame, metrics and active mask returns the
    winner's ok mask, metric and payload one or two cycles later.
+
+PBCH difference code word (``rsl_pbch_code``)
+---------------------------------------------
+
+The PBCH history pass flips the signs of a kept burst's LLRs wherever the
+code word of its difference word is 1 (Decoding rules page, PBCH soft
+combining). ``rsl_pbch_code`` forms that code word. It takes one 32-bit word
+a cycle and gives the 512-bit code word ``PBCH_CODE_LATENCY`` (2) cycles
+later, with no handshake and no stall. The unit is written for the history
+pass and is not yet part of the shipped builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_clk``, ``i_rst_n``
+     - in
+     - logic
+     - clock, synchronous active-low reset
+   * - ``i_valid``, ``i_word``
+     - in
+     - ``logic [DIFF_WORD_W-1:0]``
+     - a difference word, d(i) in bit i
+   * - ``o_valid``, ``o_code``
+     - out
+     - ``logic [N_MAX-1:0]``
+     - its code word, x(n) in bit n, exactly ``PBCH_CODE_LATENCY`` cycles
+       after ``i_valid``
+
+The PBCH code never changes, so its tables are constants of
+``rsl_pbch_pkg``. Constant functions work them out at elaboration from the
+tables of ``rsl_polar_pkg``, so nothing is typed in twice:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Entries
+     - Contents
+   * - ``PBCH_INTERLEAVER``
+     - 56
+     - Π at K = 56, the entries of the 164-entry interleaver from 108 up,
+       less 108
+   * - ``PBCH_INFO_POSITION``
+     - 56
+     - the 56 most reliable indices below 512, in increasing order
+   * - ``PBCH_CRC_ROW``
+     - 32
+     - row i is x^(55 - i) mod g(x), the CRC24C remainder that d(i) adds
+       from a zero register, with p(j) in bit 23 - j
+
+The first stage XORs the CRC rows of the set word bits into the remainder
+and picks the 56 bits c(Π(k)) of the word and its CRC into a 56-bit
+register. The second places them at their information positions and runs
+the nine XOR stages of the transform into the 512-bit output register.
+Both data registers load only with a word, so ``o_code`` holds the last code
+word until the next one. The two valid bits are reset and the data
+registers are not, so a reset drops the words in flight. For example, the
+word with only d(0) set has the CRC bits ``e318c2`` and a code word of
+weight 224.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build (``make synth TOP=rsl_pbch_code``)
+     - Cells (of them registers)
+     - Cell area
+     - Worst setup slack, slow corner, 2,604 ps clock
+   * - two stages
+     - 2,795 (570)
+     - 386 µm²
+     - +804.8 ps
+
+The worst path runs from the information register through the transform
+into the output register. The slack is taken before layout.
+
+The test ``pbch_code_unit`` (seeds 1 and 2, and seed 3 from a random
+register state) reads ``dv/tests/cases/pbch/code.txt``, which
+``dv/model/gen_pbch_cases.py`` writes from the model after checking Π and
+the positions against py3gpp entry by entry. It checks the three tables of
+the package entry by entry, and the code words of 341 words (zero, all
+ones, every single bit and random words) back to back, then in random order
+with gaps of up to four cycles and random values on ``i_word`` between
+words, and then around twelve resets in mid-traffic, each followed by a
+word in its first cycle. It ran in the simulator and in Verilator.
