@@ -294,8 +294,8 @@ tables of ``rsl_polar_pkg``, so nothing is typed in twice:
      - Contents
    * - ``PBCH_INTERLEAVER``
      - 56
-     - Π at K = 56, the entries of the 164-entry interleaver from 108 up,
-       less 108
+     - Π at K = 56, the entries of 108 and above of the 164-entry
+       interleaver, in its order, less 108
    * - ``PBCH_INFO_POSITION``
      - 56
      - the 56 most reliable indices below 512, in increasing order
