@@ -8,11 +8,12 @@
 // in order. A payload bit adds its generator row, and a CRC bit clears the
 // alive bit of every slot whose expected value it contradicts. At the end we
 // pick one winner, the smallest metric among the paths alive for any slot.
-// A restart clears a frame's paths and queue as a start does but keeps the
-// decode's code, RNTIs and interleaver table.
+// A node's bit indices are looked up in the frame's own interleaver table,
+// two a cycle, through a read port of the frame. A restart clears a frame's
+// paths and queue as a start does but keeps the decode's code and RNTIs.
 module rsl_crc_et
   import rsl_pkg::A_MAX, rsl_pkg::A_W, rsl_pkg::CRC_ROWS, rsl_pkg::CRC_W, rsl_pkg::FRAMES;
-  import rsl_pkg::FRAME_W, rsl_pkg::K_MAX, rsl_pkg::K_W, rsl_pkg::NODE_LLRS, rsl_pkg::PM_W;
+  import rsl_pkg::FRAME_W, rsl_pkg::K_W, rsl_pkg::NODE_LLRS, rsl_pkg::PM_W;
   import rsl_pkg::RNTI_SLOTS, rsl_pkg::RNTI_W;
   import rsl_pkg::dec_kind_e, rsl_pkg::DEC_PBCH;
   import rsl_polar_pkg::CRC24C_ROW;
@@ -38,7 +39,6 @@ module rsl_crc_et
     input logic      [     CRC_W-1:0]             i_crc_init,
     input logic      [RNTI_SLOTS-1:0][RNTI_W-1:0] i_rnti,
     input logic      [RNTI_SLOTS-1:0]             i_rnti_valid,
-    input logic      [     K_MAX-1:0][   K_W-1:0] i_info_index,
 
     // Second pass of a frame's decode
     input logic [FRAMES-1:0] i_restart,
@@ -60,6 +60,11 @@ module rsl_crc_et
     input  logic [   LIST_SIZE-1:0][   PATH_W-1:0] i_node_parent,
     input  logic [   LIST_SIZE-1:0]                i_node_active,
     output logic [      FRAMES-1:0]                o_node_ready,
+
+    // Each frame's interleaver table, read at the node's next two bits
+    output logic [FRAMES-1:0][    1:0]          o_lookup_valid,
+    output logic [FRAMES-1:0][K_W-1:0]          o_lookup_first,
+    input  logic [FRAMES-1:0][    1:0][K_W-1:0] i_lookup_index,
 
     output logic [FRAMES-1:0][LIST_SIZE-1:0] o_alive_any,
     output logic [FRAMES-1:0]                o_applied,
@@ -131,31 +136,32 @@ module rsl_crc_et
     rsl_crc_et_queue #(
         .LIST_SIZE(LIST_SIZE)
     ) u_queue (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_drop       (drop[f] || pass_now[f]),
-        .i_start      (start_now[f]),
-        .i_info_index (i_info_index),
-        .i_node_valid (i_node_valid && i_node_frame == FRAME_W'(f)),
-        .i_node_first (i_node_first),
-        .i_node_count (i_node_count),
-        .i_node_bits  (i_node_bits),
-        .i_node_parent(i_node_parent),
-        .i_node_active(i_node_active),
-        .o_node_ready (o_node_ready[f]),
-        .i_bit_valid  (i_bit_valid && i_bit_frame == FRAME_W'(f)),
-        .i_bit_parent (i_parent),
-        .i_bit        (i_bit),
-        .i_bit_active (i_active),
-        .i_bit_index  (i_index),
-        .o_step_valid (step_valid[f]),
-        .o_step_last  (step_last[f]),
-        .o_step_second(step_second[f]),
-        .o_step_index (step_index[f]),
-        .o_step_bit   (step_bit[f]),
-        .o_step_parent(step_parent[f]),
-        .o_step_active(step_active[f]),
-        .o_busy       (queue_busy[f])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_drop        (drop[f] || pass_now[f]),
+        .i_node_valid  (i_node_valid && i_node_frame == FRAME_W'(f)),
+        .i_node_first  (i_node_first),
+        .i_node_count  (i_node_count),
+        .i_node_bits   (i_node_bits),
+        .i_node_parent (i_node_parent),
+        .i_node_active (i_node_active),
+        .o_node_ready  (o_node_ready[f]),
+        .o_lookup_valid(o_lookup_valid[f]),
+        .o_lookup_first(o_lookup_first[f]),
+        .i_lookup_index(i_lookup_index[f]),
+        .i_bit_valid   (i_bit_valid && i_bit_frame == FRAME_W'(f)),
+        .i_bit_parent  (i_parent),
+        .i_bit         (i_bit),
+        .i_bit_active  (i_active),
+        .i_bit_index   (i_index),
+        .o_step_valid  (step_valid[f]),
+        .o_step_last   (step_last[f]),
+        .o_step_second (step_second[f]),
+        .o_step_index  (step_index[f]),
+        .o_step_bit    (step_bit[f]),
+        .o_step_parent (step_parent[f]),
+        .o_step_active (step_active[f]),
+        .o_busy        (queue_busy[f])
     );
   end
 
@@ -434,6 +440,16 @@ module rsl_crc_et
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      step_valid[f] |-> step_index[f][0] <= first_row_r[f] &&
                                        (!step_second[f] || step_index[f][1] <= first_row_r[f]));
+  end
+
+  // Every index looked up is a bit of the decode's K
+  for (genvar f = 0; f < FRAMES; f++) begin : g_lookup_checks
+    a_lookup_in_code :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_lookup_valid[f][0] |-> i_lookup_index[f][0] <= first_row_r[f] &&
+                                              (!o_lookup_valid[f][1] ||
+                                               i_lookup_index[f][1] <= first_row_r[f]))
+    else $error("rsl_crc_et: frame %0d looked up an index outside its code", f);
   end
 
   // A frame restarts only while no start of its own and no winner of it is

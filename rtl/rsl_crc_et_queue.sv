@@ -1,7 +1,7 @@
 // One frame's CRC work queue: one fast node, a few leaf bits behind it, and the step register.
 //
 // A node's information bits are consecutive in decoding order, so we walk them
-// two at a time, looking each index up in the frame's copy of the interleaver
+// two at a time, looking both indices up through the frame's interleaver
 // table, and hand the apply stage one step a cycle. The first step carries the
 // node's survivor map and the later ones keep every path in place. Leaf bits
 // that arrive while a node or older leaf bits are queued wait in a small FIFO,
@@ -21,10 +21,6 @@ module rsl_crc_et_queue
     // Drop everything queued or in the step register
     input logic i_drop,
 
-    // Interleaver table of a new decode
-    input logic                      i_start,
-    input logic [K_MAX-1:0][K_W-1:0] i_info_index,
-
     // One fast node
     input  logic                                   i_node_valid,
     input  logic [         K_W-1:0]                i_node_first,
@@ -33,6 +29,11 @@ module rsl_crc_et_queue
     input  logic [   LIST_SIZE-1:0][   PATH_W-1:0] i_node_parent,
     input  logic [   LIST_SIZE-1:0]                i_node_active,
     output logic                                   o_node_ready,
+
+    // Lookups of the node's next two bits in the frame's interleaver table
+    output logic [    1:0]          o_lookup_valid,
+    output logic [K_W-1:0]          o_lookup_first,
+    input  logic [    1:0][K_W-1:0] i_lookup_index,
 
     // One leaf bit, its index already mapped to the original bit
     input logic                             i_bit_valid,
@@ -62,13 +63,6 @@ module rsl_crc_et_queue
     logic [LIST_SIZE-1:0]             active;
     logic [K_W-1:0]                   index;
   } leaf_entry_t;
-
-  // Interleaver table
-  logic [K_MAX-1:0][K_W-1:0] info_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_start) info_r <= i_info_index;
-  end
 
   // Node register
   logic                                   node_valid_r;
@@ -156,15 +150,8 @@ module rsl_crc_et_queue
   assign o_busy = node_valid_r || leaf_count_r != '0;
 
   // Index lookups of the node's next two bits
-  logic [K_W-1:0] lookup_second;
-  logic [K_W-1:0] node_index[2];
-
-  assign lookup_second = node_first_r + K_W'(1);
-
-  always_comb begin
-    node_index[0] = (32'(node_first_r) < K_MAX) ? info_r[node_first_r] : '0;
-    node_index[1] = (32'(lookup_second) < K_MAX) ? info_r[lookup_second] : '0;
-  end
+  assign o_lookup_valid = {node_valid_r && node_left_r >= NODE_COUNT_W'(2), node_valid_r};
+  assign o_lookup_first = node_first_r;
 
   // Step register
   leaf_entry_t leaf_head;
@@ -183,7 +170,7 @@ module rsl_crc_et_queue
     if (node_valid_r) begin
       o_step_last   <= node_last;
       o_step_second <= node_left_r >= NODE_COUNT_W'(2);
-      o_step_index  <= {node_index[1], node_index[0]};
+      o_step_index  <= i_lookup_index;
       for (int p = 0; p < LIST_SIZE; p++) begin
         o_step_bit[0][p] <= node_bits_r[p][0];
         o_step_bit[1][p] <= node_bits_r[p][1];
@@ -220,6 +207,14 @@ module rsl_crc_et_queue
   a_node_or_bit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_node_valid && i_bit_valid))
   else $error("rsl_crc_et_queue: node and leaf bit in one cycle");
+
+  a_lookup_in_table :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_lookup_valid[0] |-> 32'(o_lookup_first) + 32'(o_lookup_valid[1]) < K_MAX)
+  else $error("rsl_crc_et_queue: lookup past the interleaver table");
+
+  a_lookup_with_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lookup_valid[1] |-> o_lookup_valid[0]);
 
   a_leaf_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

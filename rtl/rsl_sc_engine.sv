@@ -103,6 +103,9 @@ module rsl_sc_engine
   next_cost_t   [    FRAMES-1:0]                                sort_next_cost;
   logic         [    FRAMES-1:0][CANDIDATES-1:0]                sort_next_cost_bit;
   logic         [    FRAMES-1:0][       K_W-1:0]                info_index;
+  logic         [    FRAMES-1:0][         1:0]                  crc_lookup_valid;
+  logic         [    FRAMES-1:0][       K_W-1:0]                crc_lookup_first;
+  logic         [    FRAMES-1:0][         1:0][      K_W-1:0]   crc_lookup_index;
   logic         [    FRAMES-1:0]                                leaf_sort;
   logic         [    FRAMES-1:0]                                node_drop;
   logic         [    FRAMES-1:0]                                pm_init;
@@ -337,6 +340,9 @@ module rsl_sc_engine
         .i_final_ok_mask     (crc_final_ok_mask),
         .i_final_metric      (crc_final_metric),
         .i_final_payload     (crc_final_payload),
+        .i_crc_lookup_valid  (crc_lookup_valid[f]),
+        .i_crc_lookup_first  (crc_lookup_first[f]),
+        .o_crc_lookup_index  (crc_lookup_index[f]),
         .o_done              (done[f]),
         .o_outcome           (outcome[f]),
         .i_taken             (taken[f])
@@ -658,7 +664,6 @@ module rsl_sc_engine
       .i_crc_init          (start_tables.crc_init),
       .i_rnti              (start_job.rnti),
       .i_rnti_valid        (start_job.rnti_valid),
-      .i_info_index        (start_tables.info_index),
       .i_restart           (restart),
       .i_bit_valid         (crc_bit_valid),
       .i_bit_frame         (crc_bit_frame),
@@ -674,6 +679,9 @@ module rsl_sc_engine
       .i_node_parent       (node_crc_map[crc_node_frame]),
       .i_node_active       (node_crc_active[crc_node_frame]),
       .o_node_ready        (crc_node_ready),
+      .o_lookup_valid      (crc_lookup_valid),
+      .o_lookup_first      (crc_lookup_first),
+      .i_lookup_index      (crc_lookup_index),
       .o_alive_any         (crc_alive_any),
       .o_applied           (crc_applied),
       .o_idle              (crc_idle),

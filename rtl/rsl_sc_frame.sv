@@ -139,6 +139,11 @@ module rsl_sc_frame
     input  logic [      PM_W-1:0]                i_final_metric,
     input  logic [     A_MAX-1:0]                i_final_payload,
 
+    // CRC unit's lookups of a node's next two bits in the interleaver table
+    input  logic [    1:0]          i_crc_lookup_valid,
+    input  logic [K_W-1:0]          i_crc_lookup_first,
+    output logic [    1:0][K_W-1:0] o_crc_lookup_index,
+
     // Outcome
     output logic         o_done,
     output dec_outcome_t o_outcome,
@@ -157,6 +162,7 @@ module rsl_sc_frame
   localparam int INFO_SLOTS = (N_MAX < K_MAX) ? N_MAX : 1 << K_W;
   localparam int INFO_INDEX_W = $clog2(INFO_SLOTS);
   localparam int INFO_ROWS = (K_MAX < INFO_SLOTS) ? K_MAX : INFO_SLOTS;
+  localparam int INFO_PAIRS = INFO_SLOTS / 2;
   localparam int SUM_W = rsl_pkg::NODE_SUM_W;
 
   typedef enum logic [3:0] {
@@ -495,8 +501,46 @@ module rsl_sc_frame
       a_r          <= i_tables.a;
       tag_r        <= i_job.tag;
       early_term_r <= i_job.early_term;
+    end
+  end
+
+  // Interleaver table. A start with a code error leaves it alone, as the CRC
+  // unit does not take that start and can still be working through nodes of
+  // the previous decode.
+  always_ff @(posedge i_clk) begin
+    if (i_start && !i_tables.error) begin
       info_index_r <= '0;
       for (int k = 0; k < INFO_ROWS; k++) info_index_r[k] <= i_tables.info_index[k];
+    end
+  end
+
+  // Two read ports for the CRC unit's queue, at an index and the next. One of
+  // the two is even and the other odd, so each port reads only its half of the
+  // table and the results are swapped on an odd first index.
+  logic [INFO_PAIRS-1:0][K_W-1:0] info_even;
+  logic [INFO_PAIRS-1:0][K_W-1:0] info_odd;
+  logic [       K_W-1:0]          even_pair;
+  logic [       K_W-2:0]          odd_pair;
+  logic [       K_W-1:0]          even_index;
+  logic [       K_W-1:0]          odd_index;
+
+  always_comb begin
+    for (int pair = 0; pair < INFO_PAIRS; pair++) begin
+      info_even[pair] = info_index_r[2*pair];
+      info_odd[pair]  = info_index_r[2*pair+1];
+    end
+  end
+
+  assign odd_pair    = i_crc_lookup_first[K_W-1:1];
+  assign even_pair   = {1'b0, odd_pair} + K_W'(i_crc_lookup_first[0]);
+  assign even_index  = (32'(even_pair) < INFO_PAIRS) ? info_even[even_pair] : '0;
+  assign odd_index   = (32'(odd_pair) < INFO_PAIRS) ? info_odd[odd_pair] : '0;
+
+  always_comb begin
+    if (i_crc_lookup_first[0]) begin
+      o_crc_lookup_index = {even_index, odd_index};
+    end else begin
+      o_crc_lookup_index = {odd_index, even_index};
     end
   end
 
@@ -756,6 +800,13 @@ module rsl_sc_frame
   a_info_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    leaf_result |-> info_count_r < K_W'(K_MAX));
+
+  // The CRC unit looks up only bits of nodes already handed over in this pass
+  a_crc_lookup_handed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (in_pass_r && i_crc_lookup_valid[0]) |->
+                   32'(i_crc_lookup_first) + 32'(i_crc_lookup_valid[1]) < 32'(info_count_r))
+  else $error("rsl_sc_frame: CRC lookup of an information bit not yet handed over");
 
   a_node_info_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -49,6 +49,28 @@ module crc_alive_formal
   logic [FRAMES-1:0]                node_ready;
   logic [FRAMES-1:0][LIST_SIZE-1:0] alive_any;
 
+  // Each frame's interleaver table, loaded at its start, with the frame's two
+  // read ports
+  logic [ K_MAX-1:0][K_W-1:0]          info_r       [FRAMES];
+  logic [FRAMES-1:0][K_W-1:0]          lookup_first;
+  logic [FRAMES-1:0][    1:0][K_W-1:0] lookup_index;
+
+  always_ff @(posedge clk) begin
+    for (int f = 0; f < FRAMES; f++) begin
+      if (in_start && !in_clear && in_start_frame == FRAME_W'(f)) info_r[f] <= in_info_index;
+    end
+  end
+
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      for (int b = 0; b < 2; b++) begin
+        logic [K_W:0] address;
+        address = {1'b0, lookup_first[f]} + (K_W + 1)'(b);
+        lookup_index[f][b] = (32'(address) < K_MAX) ? info_r[f][address] : '0;
+      end
+    end
+  end
+
   // The winner does not touch the alive bits, so its inputs are tied off
   rsl_crc_et #(
       .LIST_SIZE(LIST_SIZE)
@@ -66,7 +88,6 @@ module crc_alive_formal
       .i_crc_init          (in_crc_init),
       .i_rnti              (in_rnti),
       .i_rnti_valid        (in_rnti_valid),
-      .i_info_index        (in_info_index),
       .i_restart           (in_restart),
       .i_bit_valid         (in_bit_valid),
       .i_bit_frame         (in_bit_frame),
@@ -82,6 +103,9 @@ module crc_alive_formal
       .i_node_parent       (in_node_parent),
       .i_node_active       (in_node_active),
       .o_node_ready        (node_ready),
+      .o_lookup_valid      (),
+      .o_lookup_first      (lookup_first),
+      .i_lookup_index      (lookup_index),
       .o_alive_any         (alive_any),
       .o_applied           (),
       .o_idle              (),

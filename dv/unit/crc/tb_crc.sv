@@ -115,6 +115,7 @@ module tb_crc;
     end
   end
 
+  // Leaf bits only, so the table lookups of a node are never made
   rsl_crc_et u_dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
@@ -129,7 +130,6 @@ module tb_crc;
       .i_crc_init          (start_crc_init),
       .i_rnti              (start_rnti),
       .i_rnti_valid        (start_rnti_valid),
-      .i_info_index        ('0),
       .i_restart           ('0),
       .i_bit_valid         (bit_valid),
       .i_bit_frame         (bit_frame),
@@ -145,6 +145,9 @@ module tb_crc;
       .i_node_parent       ('0),
       .i_node_active       ('0),
       .o_node_ready        (),
+      .o_lookup_valid      (),
+      .o_lookup_first      (),
+      .i_lookup_index      ('0),
       .o_alive_any         (alive_any),
       .o_applied           (),
       .o_idle              (),

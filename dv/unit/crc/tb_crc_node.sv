@@ -167,6 +167,27 @@ module tb_crc_node;
     end
   end
 
+  // Each frame's interleaver table, loaded at its start and kept over a
+  // restart, with the frame's two read ports
+  logic [ K_MAX-1:0][K_W-1:0]          frame_info   [FRAMES];
+  logic [FRAMES-1:0][    1:0]          lookup_valid;
+  logic [FRAMES-1:0][K_W-1:0]          lookup_first;
+  logic [FRAMES-1:0][    1:0][K_W-1:0] lookup_index;
+
+  always @(posedge clk) begin
+    if (start && !clear) frame_info[start_frame] <= start_info;
+  end
+
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      for (int b = 0; b < 2; b++) begin
+        int address;
+        address = int'(lookup_first[f]) + b;
+        lookup_index[f][b] = (address < K_MAX) ? frame_info[f][address] : '0;
+      end
+    end
+  end
+
   rsl_crc_et u_dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
@@ -181,7 +202,6 @@ module tb_crc_node;
       .i_crc_init          (start_crc_init),
       .i_rnti              (start_rnti),
       .i_rnti_valid        (start_rnti_valid),
-      .i_info_index        (start_info),
       .i_restart           (restart),
       .i_bit_valid         (bit_valid),
       .i_bit_frame         (bit_frame),
@@ -197,6 +217,9 @@ module tb_crc_node;
       .i_node_parent       (node_parent),
       .i_node_active       (node_active),
       .o_node_ready        (node_ready),
+      .o_lookup_valid      (lookup_valid),
+      .o_lookup_first      (lookup_first),
+      .i_lookup_index      (lookup_index),
       .o_alive_any         (alive_any),
       .o_applied           (applied),
       .o_idle              (idle),
