@@ -204,14 +204,16 @@ its last split is done. Its information bits are consecutive in decoding
 order, so the frame gives only the first information index and the count,
 with each final path's u bits, the survivor map composed over the node's
 splits and the active mask. The queue (``rsl_crc_et_queue``) holds one node
-per frame and walks its bits two at a time. In every step it looks the two
-indices up in the frame's own copy of the interleaver table, loaded at the
-frame's start, and loads the step register. The first step carries the
-node's map and the later ones keep every path in place. The apply stage
-copies each path from its source and then applies the two bits in order, so
-a node of n bits takes ceil(n/2) steps, 8 for 16 bits. When the first bit of
-a step is a payload bit and the second a CRC bit, the second is compared with
-the accumulator that already holds the first bit's generator row.
+per frame and walks its bits two at a time. In every step it sends the
+information index of the step's first bit to its frame (``o_lookup_first``),
+gets the original indices of that bit and the next back from the frame's
+interleaver table in the same cycle (``i_lookup_index``), and loads the step
+register. The first step carries the node's map and the later ones keep
+every path in place. The apply stage copies each path from its source and
+then applies the two bits in order, so a node of n bits takes ceil(n/2)
+steps, 8 for 16 bits. When the first bit of a step is a payload bit and the
+second a CRC bit, the second is compared with the accumulator that already
+holds the first bit's generator row.
 
 .. list-table::
    :header-rows: 1
@@ -223,10 +225,6 @@ the accumulator that already holds the first bit's generator row.
      - 2
      - drops that frame's work like an abort of it, for any number of frames
        in one cycle
-   * - ``i_info_index``
-     - 164 x 8
-     - original bit of every information index in decoding order (the code
-       tables' ``info_index``), sampled with ``i_start``
    * - ``i_node_valid``, ``i_node_frame``
      - 1, 1
      - one node for that frame, only in a cycle in which the frame's
@@ -252,6 +250,20 @@ the accumulator that already holds the first bit's generator row.
      - 2
      - high while the frame's queue holds no node and no waiting leaf bit,
        from flops
+   * - ``o_lookup_valid``
+     - 2 x 2
+     - per frame, bit 0 high while the queue issues a step of a node and bit
+       1 high when that step has a second bit, from flops
+   * - ``o_lookup_first``
+     - 2 x 8
+     - per frame, information index of the step's first bit in decoding
+       order, from flops
+   * - ``i_lookup_index``
+     - 2 x 2 x 8
+     - per frame, original bit index at ``o_lookup_first`` and at the next
+       information index, from the frame's table in the same cycle. Only
+       the indices that ``o_lookup_valid`` flags are used, and each must be
+       below K.
    * - ``o_applied``
      - 2
      - one-cycle pulse when a leaf bit or the last step of a node has been
@@ -352,11 +364,27 @@ An abort, a flush, a clear, the frame's next start or its restart
 register in that cycle. No ``o_applied``
 follows, and ``o_idle`` and ``o_node_ready`` are high in the next cycle.
 
-Each frame's copy of the interleaver table is 1,312 flops. The abort port
-names one frame, so when both frames are flushed in one cycle the engine's
-abort drops only frame 0's CRC work. That was enough while a frame's CRC work
-ended two cycles after its last bit, but a node can keep the queue busy for
-longer, so the engine also gives ``i_flush`` every flushed frame.
+The frame keeps the interleaver table (164 entries of 8 bits, the code
+tables' ``info_index``) for its own leaf bits and gives the CRC unit two
+read ports on it (``i_crc_lookup_first`` and ``o_crc_lookup_index``). An
+index and the next are always one even and one odd, so one port reads only
+the even entries and the other only the odd ones, each through a mux of 82
+entries, and the two results are swapped when the first index is odd. The
+read is combinational from the queue's node register through the frame into
+the step register, as the lookup in the queue's own copy of the table used
+to be. For example, a step at index 37 reads odd entry 18 (index 37) and
+even entry 19 (index 38), and a step at index 36 reads even entry 18 and
+odd entry 18. A start with a code error leaves the frame's table as it was,
+because the CRC unit does not take that start and can still be applying
+nodes of the frame's previous decode. Every other start of the frame is
+also a start of the CRC unit, which drops the frame's queue in that cycle,
+so a queued node never reads a table that changed under it.
+
+The abort port names one frame, so when both frames are flushed in one
+cycle the engine's abort drops only frame 0's CRC work. That was enough
+while a frame's CRC work ended two cycles after its last bit, but a node can
+keep the queue busy for longer, so the engine also gives ``i_flush`` every
+flushed frame.
 
 .. list-table::
    :header-rows: 1
@@ -370,11 +398,25 @@ longer, so the engine also gives ``i_flush`` every flushed frame.
    * - with the node queues
      - 45,533 (6,606)
      - +467.4 ps
+   * - with the node queues, reading the frames' tables
+     - 34,696 (3,990)
+     - +275.4 ps
 
-The unit grows by the two interleaver tables and their lookups, the node and
-leaf registers, and an apply stage per frame with two bits a step. Its worst
+The unit grows by the node and leaf registers and an apply stage per frame
+with two bits a step. It used to hold a copy of the interleaver table per
+frame as well, and the RTL just before the change gave 45,666 cells (6,614
+registers) at +453.2 ps. Reading the frames' tables saves 10,970 cells, the
+2,624 flops of the two copies and their load and lookup logic. The worst
 path runs from a step register's index through the row subtraction, the
-generator-row table and the second bit's comparison into the alive bits.
+generator-row table and the second bit's comparison into the alive bits,
+both before the change and after it. No logic on that path changed, and its
+slack moves with how synthesis buffers the row subtraction's fan-out of
+about 110.
+The frame grows by its two read ports, from 35,328 to 35,695 cells with the
+same 5,764 registers (``make synth TOP=rsl_sc_frame``). Its worst path lies
+elsewhere (+64.2 ps against +51.3 ps before), and the read ports' path from
+``i_crc_lookup_first`` to ``o_crc_lookup_index`` has +134.0 ps with the
+ports' delays of 30 percent of the clock at both ends.
 With the node inputs tied off, before the frames handed over nodes,
 ``make synth TOP=rsl_sc_engine`` gave 569,327
 cells (95,945 registers) at +183.6 ps, and the reduced build 153,372 cells
@@ -780,11 +822,15 @@ Assertions
        served in the next cycle, and no LLR inside the node is −128
    * - ``rsl_crc_et_queue``
      - a node arrives only while the queue is ready, with 1 to 16 bits inside
-       the interleaver table and never with a leaf bit, and no leaf bit finds
-       the FIFO full
+       the interleaver table and never with a leaf bit, no leaf bit finds
+       the FIFO full, and no lookup reaches past the table
    * - ``rsl_crc_et``
      - the winner is requested only when none of the frame's CRC work is
-       queued or in the step register
+       queued or in the step register, and every index that a lookup
+       returns is below the decode's K
+   * - ``rsl_sc_frame``
+     - during a pass the CRC unit looks up only information indices of nodes
+       that the frame has already handed over
    * - ``rsl_dec_core``
      - ``o_abort_busy`` is never high for more than 8 cycles in a row
    * - ``rsl_sc_frame``
