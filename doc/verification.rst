@@ -675,6 +675,22 @@ reads, which gives three error points.
      - ``rsl_slot_seq``
      - all 64 entries in use
      - ``top_two_slots_full``, ``seq_full_expiry``
+   * - ``history_keep_in_mask_error``
+     - ``rsl_slot_seq``
+     - a ``pbch`` answered with ``error`` because its keep entry is in its own combine mask
+     - ``seq_history``
+   * - ``history_waits_other_slot``
+     - ``rsl_seq_table``
+     - a history candidate with ready units in an eligible slot held by an older history candidate of the other slot context
+     - ``seq_history``, whose own count of such waits must be nonzero
+   * - ``history_report_stale``
+     - ``rsl_seq_table``
+     - a history pass report discarded because its tag names no running history decode
+     - ``seq_history``
+   * - ``history_record_ok``, ``history_record_nodci``, ``history_record_late``
+     - ``rsl_result_writer``
+     - a record of a history candidate formatted as ``ok``, ``nodci`` and ``late``
+     - ``writer_unit``, ``seq_history``
    * - ``result_ring_full``
      - ``rsl_host_res_writer``
      - a record waits because the ring has no free entry
