@@ -14,4 +14,5 @@ rtl/rsl_sc_frame_metric.sv
 rtl/rsl_sc_frame.sv
 rtl/rsl_sc_engine_groups.sv
 rtl/rsl_sc_engine_start.sv
+rtl/rsl_sc_engine_arbiter.sv
 rtl/rsl_sc_engine.sv

@@ -58,7 +58,6 @@ module rsl_sc_engine
   localparam int SORT_SOURCES = FRAMES + 1;
   localparam logic [UNIT_W-1:0] UNIT_LEAF = UNIT_W'(GROUPS);
   localparam logic [UNIT_W-1:0] UNIT_SORT = UNIT_W'(GROUPS + 1);
-  localparam logic [UNIT_W-1:0] UNIT_FINAL = UNIT_W'(GROUPS + 2);
 
   typedef logic [LIST_SIZE-1:0][ROW_LLRS-1:0][LLR_W-1:0] row_t;
   typedef logic [CANDIDATES-1:0][COST_W-1:0] next_cost_t;
@@ -130,6 +129,9 @@ module rsl_sc_engine
   row_t         [    FRAMES-1:0]                                wr_data;
   logic         [    FRAMES-1:0][ LIST_SIZE-1:0][ ROW_LLRS-1:0] ps_bits;
   logic         [    FRAMES-1:0][ LIST_SIZE-1:0]                pm_active;
+  logic         [    FRAMES-1:0]                                psum_valid;
+  logic         [    FRAMES-1:0][   N_LOG_W-1:0]                psum_stage;
+  logic         [    FRAMES-1:0][   N_LOG_W-1:0]                psum_target;
 
   // Unit results per frame
   logic         [    FRAMES-1:0]                                leaf_valid;
@@ -365,33 +367,48 @@ module rsl_sc_engine
         .i_ps_stage    (wr_stage[f]),
         .i_ps_row      (wr_row[f]),
         .o_ps_bits     (ps_bits[f]),
-        .i_done_valid  (pm_done_valid[f]),
-        .i_done_stage  (pm_done_stage[f]),
-        .i_done_target (pm_done_target[f]),
+        .i_done_valid  (psum_valid[f]),
+        .i_done_stage  (psum_stage[f]),
+        .i_done_target (psum_target[f]),
         .i_done_beta   (pm_done_beta[f]),
         .o_active      (pm_active[f])
     );
   end
 
-  // Restarts, one a cycle, the older frame first
-  for (genvar f = 0; f < FRAMES; f++) begin : g_restart_grant
-    assign restart_grant[f] = restart_ready[f] &&
-                              !(restart_ready[FRAMES-1-f] && older_frame == FRAME_W'(FRAMES - 1 - f));
-  end
-
   assign o_second_pass = |restart;
 
-  // Unit arbitration, first-started frame wins
-  always_comb begin
-    for (int f = 0; f < FRAMES; f++) begin
-      grant[f] = req_valid[f];
-      for (int o = 0; o < FRAMES; o++) begin
-        if (o != f && req_valid[o] && req_unit[o] == req_unit[f] && older_frame == FRAME_W'(o)) begin
-          grant[f] = 1'b0;
-        end
-      end
-    end
-  end
+  // Unit arbitration, restarts and the rate-0 partial-sum writes
+  rsl_sc_engine_arbiter #(
+      .LIST_SIZE(LIST_SIZE),
+      .ROW_LLRS (ROW_LLRS)
+  ) u_arbiter (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_older        (older_frame),
+      .i_req_valid    (req_valid),
+      .i_req_unit     (req_unit),
+      .i_req_leaf     (req_leaf),
+      .o_grant        (grant),
+      .o_leaf_issue   (leaf_issue),
+      .o_leaf_frame   (leaf_frame),
+      .o_final_issue  (final_issue),
+      .o_final_frame  (final_frame),
+      .i_restart_ready(restart_ready),
+      .o_restart_grant(restart_grant),
+      .i_fetch_last   (fetch_last),
+      .i_fetch_rate0  (fetch_rate0),
+      .i_fetch_rep    (fetch_rep),
+      .i_n_log2       (n_log2),
+      .i_flush        (flush),
+      .i_init         (pm_init),
+      .i_done_valid   (pm_done_valid),
+      .i_done_stage   (pm_done_stage),
+      .i_done_target  (pm_done_target),
+      .i_done_beta    (pm_done_beta),
+      .o_done_valid   (psum_valid),
+      .o_done_stage   (psum_stage),
+      .o_done_target  (psum_target)
+  );
 
   // PE groups
   logic [FRAMES-1:0]                                          node_load;
@@ -459,20 +476,8 @@ module rsl_sc_engine
       .o_magnitude(unit_mag)
   );
 
-  // Leaf unit
-  // The leaf rows are picked by the frames' leaf requests, which start at
-  // flops, rather than by the grant, which settles late. The older frame
-  // wins as it does in the grant.
-  logic [FRAMES-1:0] leaf_wins;
-
+  // Leaf unit, fed from the frame of the arbiter's leaf pick
   always_comb begin
-    leaf_issue = 1'b0;
-    leaf_frame = '0;
-    for (int f = 0; f < FRAMES; f++) begin
-      if (grant[f] && req_unit[f] == UNIT_LEAF) leaf_issue = 1'b1;
-      leaf_wins[f] = req_leaf[f] && (!req_leaf[FRAMES-1-f] || older_frame == FRAME_W'(f));
-      if (leaf_wins[f]) leaf_frame = FRAME_W'(f);
-    end
     for (int p = 0; p < LIST_SIZE; p++) begin
       leaf_first[p]  = rd_low[leaf_frame][p][0];
       leaf_second[p] = rd_high[leaf_frame][p][0];
@@ -580,17 +585,6 @@ module rsl_sc_engine
   );
 
   // CRC, alive bits and the winner
-  always_comb begin
-    final_issue = 1'b0;
-    final_frame = '0;
-    for (int f = 0; f < FRAMES; f++) begin
-      if (grant[f] && req_unit[f] == UNIT_FINAL) begin
-        final_issue = 1'b1;
-        final_frame = FRAME_W'(f);
-      end
-    end
-  end
-
 
   // Selected by comparison rather than by index, because with three buffers
   // an index read could pass the last one
@@ -713,10 +707,6 @@ module rsl_sc_engine
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    sort_issue |-> (grant[sort_frame] && req_unit[sort_frame] == UNIT_SORT));
 
-  a_leaf_select :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   leaf_issue |-> (grant[leaf_frame] && req_unit[leaf_frame] == UNIT_LEAF));
-
   // A fast node reaches the CRC unit only while its frame's queue is free
   a_node_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -766,10 +756,6 @@ module rsl_sc_engine
 
   a_restart_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(restart));
-
-  a_grant_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !(grant[0] && grant[1] && req_unit[0] == req_unit[1]));
 
   // Top-stage reads only from an owned buffer, and the path memory agrees
   // with its frame on the active paths

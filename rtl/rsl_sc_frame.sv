@@ -732,6 +732,13 @@ module rsl_sc_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_req_leaf == (o_req_valid && o_req_unit == UNIT_LEAF));
 
+  // The engine's arbiter knows a rate-0 completion from the grant and the
+  // fetch flags alone, and writes its partial sums
+  a_rate0_seen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (op_grant && view_last && view_rate0) == (i_grant && o_req_unit < UNIT_LEAF &&
+                   o_fetch_last && o_fetch_rate0 && !o_fetch_rep));
+
   // Metric users wait for rate-0 penalties and a node's penalty
   a_sort_after_penalty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

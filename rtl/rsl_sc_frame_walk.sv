@@ -249,27 +249,22 @@ module rsl_sc_frame_walk
   // climb starts from the operation registers.
   logic [N_LOG_W-1:0] pair_climb;
   logic               rate0_complete;
-  logic               op_complete;
   logic [N_LOG_W-1:0] op_climb;
   logic [N_LOG_W-1:0] op_top;
   logic               op_root_done;
   logic [N_LOG_W-1:0] op_next_stage;
   logic [INDEX_W-1:0] op_next_index;
-  logic               complete;
   logic               root_done;
 
   assign pair_climb = trailing_ones(view_index);
 
   always_comb begin
     rate0_complete = op_grant && view_last && view_rate0;
-    op_complete    = rate0_complete || i_node_complete;
     op_climb       = trailing_ones(op_index_r);
     op_top         = op_stage_r - 1'b1 + op_climb;
     op_root_done   = op_top >= n_log2_r;
     op_next_stage  = op_top + 1'b1;
     op_next_index  = (op_index_r >> op_climb) | INDEX_W'(1);
-
-    complete       = i_complete_leaf || op_complete;
     root_done      = i_complete_leaf ? leaf_root_done_r : op_root_done;
   end
 
@@ -408,8 +403,10 @@ module rsl_sc_frame_walk
   assign o_node_count   = info_bits(view_kind, view_child);
   assign o_pair_frozen  = pair_frozen_r;
 
+  // A rate-0 node's completion comes with its grant, which settles too late
+  // for the path memory, so the engine's arbiter writes its partial sums
   assign o_root_done    = root_done;
-  assign o_done_valid   = complete && !root_done;
+  assign o_done_valid   = (i_complete_leaf || i_node_complete) && !root_done;
   assign o_done_stage   = i_complete_leaf ? N_LOG_W'(1) : view_child;
   assign o_done_target  = i_complete_leaf ? leaf_top_r : op_top;
 

@@ -23,6 +23,7 @@ rtl/rsl_sc_frame_metric.sv
 rtl/rsl_sc_frame.sv
 rtl/rsl_sc_engine_groups.sv
 rtl/rsl_sc_engine_start.sv
+rtl/rsl_sc_engine_arbiter.sv
 rtl/rsl_sc_engine.sv
 rtl/rsl_dec_core.sv
 rtl/rsl_seq_ready.sv

@@ -14,5 +14,6 @@ rtl/rsl_sc_frame_metric.sv
 rtl/rsl_sc_frame.sv
 rtl/rsl_sc_engine_groups.sv
 rtl/rsl_sc_engine_start.sv
+rtl/rsl_sc_engine_arbiter.sv
 rtl/rsl_sc_engine.sv
 dv/unit/engine/tb_engine.sv
