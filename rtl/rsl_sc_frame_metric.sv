@@ -109,18 +109,31 @@ module rsl_sc_frame_metric
 
   // Frozen-bit update in one cycle. The best active metric is always 0, so
   // the best total is at most 127 and is found on 8-bit sums. Each path's
-  // gap to every candidate total is formed beside that search, which then
-  // only picks one, and a gap of 1,024 or more shows in its top bit.
+  // full total is formed beside that search, and the best total is picked
+  // as one 8-bit value and subtracted after it. We pick the value rather
+  // than every path's gap to each candidate because the search's one-hot
+  // result would otherwise drive all 88 gap bits. Only the low byte is
+  // subtracted after the search, and its borrow picks the upper bits, less
+  // one or not, which are both formed beside the search. A gap of 1,024 or
+  // more shows in its top bit.
+  localparam int NEAR_W = MAG_W + 1;
+  localparam int UPPER_W = FROZEN_TOTAL_W - NEAR_W;
+
   function automatic logic [LIST_SIZE-1:0][PM_W-1:0] frozen_settle(
       input logic [LIST_SIZE-1:0][PM_W-1:0] metric, input logic [LIST_SIZE-1:0][MAG_W-1:0] cost,
       input logic [LIST_SIZE-1:0] active);
-    logic [LIST_SIZE-1:0][MAG_W:0] near;
+    logic [LIST_SIZE-1:0][NEAR_W-1:0] near;
     logic [LIST_SIZE-1:0] best;
-    logic [LIST_SIZE-1:0][LIST_SIZE-1:0][FROZEN_TOTAL_W-1:0] gap;
-    logic [FROZEN_TOTAL_W-1:0] picked;
+    logic [LIST_SIZE-1:0][FROZEN_TOTAL_W-1:0] total;
+    logic [LIST_SIZE-1:0][UPPER_W-1:0] upper_less;
+    logic [NEAR_W-1:0] low;
+    logic [NEAR_W:0] low_gap;
+    logic [FROZEN_TOTAL_W-1:0] gap;
     logic [LIST_SIZE-1:0][PM_W-1:0] result;
     for (int p = 0; p < LIST_SIZE; p++) begin
-      near[p] = (metric[p] > PM_W'(LLR_MAX)) ? '1 : (MAG_W + 1)'(metric[p]) + (MAG_W + 1)'(cost[p]);
+      near[p] = (metric[p] > PM_W'(LLR_MAX)) ? '1 : NEAR_W'(metric[p]) + NEAR_W'(cost[p]);
+      total[p] = FROZEN_TOTAL_W'(metric[p]) + FROZEN_TOTAL_W'(cost[p]);
+      upper_less[p] = total[p][FROZEN_TOTAL_W-1:NEAR_W] - 1'b1;
     end
     for (int q = 0; q < LIST_SIZE; q++) begin
       best[q] = active[q];
@@ -129,20 +142,19 @@ module rsl_sc_frame_metric
         if (r > q && active[r] && near[r] < near[q]) best[q] = 1'b0;
       end
     end
+    low = '0;
+    for (int q = 0; q < LIST_SIZE; q++) low = low | (best[q] ? near[q] : '0);
     for (int p = 0; p < LIST_SIZE; p++) begin
-      for (int q = 0; q < LIST_SIZE; q++) begin
-        gap[p][q] = FROZEN_TOTAL_W'(metric[p]) + FROZEN_TOTAL_W'(cost[p]) - FROZEN_TOTAL_W'(near[q]);
-      end
-    end
-    for (int p = 0; p < LIST_SIZE; p++) begin
-      picked = '0;
-      for (int q = 0; q < LIST_SIZE; q++) picked = picked | (best[q] ? gap[p][q] : '0);
+      low_gap = {1'b0, total[p][NEAR_W-1:0]} - {1'b0, low};
+      gap = {
+        low_gap[NEAR_W] ? upper_less[p] : total[p][FROZEN_TOTAL_W-1:NEAR_W], low_gap[NEAR_W-1:0]
+      };
       if (!active[p]) begin
         result[p] = metric[p];
-      end else if (picked[FROZEN_TOTAL_W-1]) begin
+      end else if (gap[FROZEN_TOTAL_W-1]) begin
         result[p] = PM_W'(PM_MAX);
       end else begin
-        result[p] = picked[PM_W-1:0];
+        result[p] = gap[PM_W-1:0];
       end
     end
     return result;
