@@ -159,6 +159,11 @@ module rsl_sc_engine_arbiter
                       i_req_unit[FRAMES-1-f] == i_req_unit[f])) |-> o_grant[f]);
   end
 
+  // Both frames never ask for the leaf unit at once, as each gets there from
+  // a grant of group E, so the leaf pick's older-frame rule is a safeguard
+  a_leaf_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&i_req_leaf));
+
   a_leaf_frame :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_leaf_issue |-> (o_grant[o_leaf_frame] && i_req_unit[o_leaf_frame] == UNIT_LEAF));
