@@ -131,8 +131,13 @@ previous one are back.
 
 The frozen update fits in one cycle because the best active metric is always
 0 after every update. The best total is therefore at most 127 and is found on
-8-bit sums, while every path's difference to each candidate total is formed
-beside that search.
+8-bit sums, while every path's full total is formed beside that search. The
+search picks the best total as one 8-bit value, which is subtracted from the
+low byte of each total, and the borrow picks the upper bits of the total or
+those bits less one, both formed beside the search. An earlier version formed
+every path's difference to each candidate total and let the search pick one,
+but then each of the search's eight one-hot outputs drove 88 bits, and that
+fan-out cost more than the subtraction.
 
 The path metrics, the active flags and the rate-0 pipeline sit in a module of
 their own (``rsl_sc_frame_metric``), which the frame instantiates once. The
@@ -413,8 +418,29 @@ select settles late. The frame also keeps its two state decodes that start a
 sort request (``FS_BIT`` and ``FS_SORT_WAIT``) as flops of their own, which
 takes a few gates off that select. The leaf unit's rows are picked in the
 same spirit, from the frames' leaf requests (flops, older frame first) rather
-than from the grant, and its operand registers load in every cycle. When a
-leaf completes, the frame looks up the last-row and rate-0 flags of the next
+than from the grant, and its operand registers load in every cycle.
+
+The grant compares both frames' requests, so it settles late and must not
+reach the path memories in the same cycle. A rate-0 node completes with the
+grant of its last row, and that completion folds the node's partial sums
+(all zero) up the tree. The arbiter (``rsl_sc_engine_arbiter``) knows that
+grant from the frame's fetch flags, registers the completion's stage and
+target, and hands the write to the path memory in the next cycle, beside the
+frame's own leaf-pair and fast-node completions, which do not depend on the
+grant. This costs no cycle. The first reader of the written stage is the
+next operation's write-back, and that operation is granted in the cycle
+after the node's last row at the earliest and reads the partial sums one
+cycle after its grant. A sort that remaps the paths in the cycle of the
+delayed write does no harm, because folding zero sums does the same on every
+path. We chose this over a grant from registered requests, which would add
+a cycle to every operation, and over delaying every completion's write,
+which would need a bypass for the G that a leaf pair's completion fetches in
+its own cycle. For example, if frame 1 is granted the last row of a rate-0
+node of stage 4 that is a left child in cycle 200, frame 1's path memory
+writes the node's sums in cycle 201, and the parent's G issued in cycle 201
+reads them in cycle 202.
+
+When a leaf completes, the frame looks up the last-row and rate-0 flags of the next
 operation from its registers beside those of the current one, and the late
 completion only picks one. A frame waiting for its sorter result or
 its write-back leaves every group free, and the other frame fills those
@@ -528,8 +554,8 @@ groups, the leaf unit, the sorter with its chained source and the CRC unit.
 The pipeline depths do not change. N = 128 is the smallest size at which
 group A reads the path memory (parent stage 6) as well as the mother-code
 buffer, from which it fetches two rows per operation. At full size the worst
-path runs from one frame's next operation through the unit arbitration into
-the other frame's partial sums, and at the reduced size from a frame's
+path runs inside the CRC unit, from a queue's step index into the alive
+bits, and at the reduced size, in the last layout run, from a frame's
 operation stage through the arbitration into group A's operand registers.
 The test ``engine_reduced`` runs the engine
 testbench at this size on ``dv/tests/cases/engine/reduced.txt``, which the
@@ -542,6 +568,17 @@ with a list of two or eight.
    * - Build (``make synth TOP=rsl_sc_engine``)
      - Cells (of them registers)
      - Worst setup slack, slow corner, 2,604 ps clock
+   * - full size, release 1.2, rate-0 partial sums written a cycle after
+       the grant and the frozen update's best total picked by value
+     - 682,955 (113,462)
+     - +76.1 ps
+   * - full size, release 1.2, rate-0 partial sums written a cycle after
+       the grant only
+     - 687,731 (113,462)
+     - −34.8 ps
+   * - full size, release 1.2 before the change
+     - 691,696 (113,444)
+     - −109.2 ps
    * - full size, final RTL of the fast nodes (after the mother-buffer
        hand-back fix)
      - 685,508 (113,348)
@@ -556,6 +593,17 @@ with a list of two or eight.
        sequencers
      - 151,854 (20,857)
      - +340.7 ps
+
+Before release 1.2 the worst path ran from one frame's operation stage
+through the unit grant, which that frame won against the younger frame, into
+the younger frame's partial-sum write enable and its fan-out over every
+partial-sum flop of its path memory. With the rate-0 write registered in the
+arbiter, the frozen-bit update came next (−34.8 ps). Its one-hot search
+result drove 88 gap bits per candidate, and picking the best total by value
+instead moved it to +91.5 ps. In the final run the next paths are the CRC
+unit's alive bits (+76.1 ps), the other frame's operation stage through the
+grant into a frame's wait counter (+89.0 ps) and the frozen-bit update
+(+91.5 ps). The synthesis estimate of the layout meets the clock by 8 ps.
 
 With the fast nodes wired in, the worst path is a frame's frozen-bit update,
 from its metrics through the 8-bit best-total search back into the metrics,
@@ -746,10 +794,18 @@ Assertions
      - one write-back, one node row and one row sum per frame and cycle, node
        rows only from groups of at most 16 PEs, and the registered write-back
        fields equal the groups' own
+   * - ``rsl_sc_engine_arbiter``
+     - a unit is granted only on request and never to both frames, the older
+       frame wins a conflict and a request without one is granted, the leaf
+       unit and the final port serve the frame that holds the grant, and at
+       most one frame restarts in a cycle, only when ready
+   * - ``rsl_sc_engine_arbiter``, ``rsl_sc_frame``
+     - the arbiter's rate-0 completion equals the frame's own, and its
+       delayed write lands in a cycle with no other completion of that frame,
+       folding from stage 2 or more up to its target
    * - ``rsl_sc_engine``
-     - no unit granted to both frames, the sorter's and the leaf unit's
-       inputs taken from the frame that holds the grant, and a node handed
-       to the CRC unit only while that frame's queue is free
+     - the sorter's inputs are taken from the frame that holds the grant, and
+       a node is handed to the CRC unit only while that frame's queue is free
    * - ``rsl_sc_engine``
      - a frame's hand-overs to the CRC unit, leaf bits and nodes, are at
        least two cycles apart, which the leaf FIFO's four entries rely on
@@ -1067,9 +1123,11 @@ The engine's own logic is split three ways as well. ``rsl_sc_engine_groups``
 holds the five PE groups, the top-stage rows from the mother-code buffer and
 the merge of the groups' results by frame (the row to write, the row sums,
 and the node rows for the node unit). ``rsl_sc_engine_start`` starts frames,
-flushes them on an abort and picks the outcome, and ``rsl_sc_engine`` keeps
-the frames, path memories, arbitration, the leaf unit, the node unit, the
-sorter and the CRC unit.
+flushes them on an abort and picks the outcome. ``rsl_sc_engine_arbiter``
+grants the units, picks the frame of the leaf unit, the final port and a
+restart, and writes a rate-0 node's partial sums a cycle after its grant.
+``rsl_sc_engine`` keeps the frames, path memories, the leaf unit, the node
+unit, the sorter and the CRC unit.
 
 .. list-table::
    :header-rows: 1
