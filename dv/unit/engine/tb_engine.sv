@@ -457,6 +457,21 @@ module tb_engine #(
     check_second_passes(count_before, expected_before);
   endtask
 
+  // Wait until no buffer is loaded and no frame is busy. A frame that never
+  // goes idle ends the run here, as every later step would wait for it too.
+  task automatic wait_idle();
+    longint limit;
+    limit = cycle + TIMEOUT;
+    while ((mother_full != '0 || tables_valid != '0 || frames_busy != '0) && cycle < limit) begin
+      @(negedge i_clk);
+    end
+    if (cycle >= limit) begin
+      $display("FAIL time-out waiting for the frames to go idle");
+      $display("FAIL tb_engine with %0d errors", errors + 1);
+      $finish;
+    end
+  endtask
+
   // Cases two at a time, both loaded in one cycle, so both frames reach the same nodes together
   task automatic run_pairs();
     int count_before;
@@ -466,7 +481,7 @@ module tb_engine #(
     expected_before = second_expected;
     done_count = 0;
     for (int c = 0; c + 1 < case_count; c += 2) begin
-      while (mother_full != '0 || tables_valid != '0 || frames_busy != '0) @(negedge i_clk);
+      wait_idle();
       finished[c]   = 1'b0;
       finished[c+1] = 1'b0;
       load(0, c);
@@ -489,7 +504,7 @@ module tb_engine #(
     longint limit;
     done_count = 0;
     for (int c = 0; c + 1 < case_count; c += 2) begin
-      while (mother_full != '0 || tables_valid != '0 || frames_busy != '0) @(negedge i_clk);
+      wait_idle();
       finished[c]   = 1'b0;
       finished[c+1] = 1'b0;
       load(0, c);
@@ -556,7 +571,7 @@ module tb_engine #(
       int offset;
       offset = (step == 0) ? 0 : gap - count / 2 + step - 1;
       if (offset < 0) continue;
-      while (mother_full != '0 || tables_valid != '0 || frames_busy != '0) @(negedge i_clk);
+      wait_idle();
       finished[case_count-2] = 1'b0;
       finished[case_count-1] = 1'b0;
       ready_cycle = '{0, 0};
@@ -589,7 +604,7 @@ module tb_engine #(
     bit skip;
     longint limit;
     skip = 1'b0;
-    while (mother_full != '0 || tables_valid != '0 || frames_busy != '0) @(negedge i_clk);
+    wait_idle();
     finished[first]  = 1'b0;
     finished[second] = 1'b0;
     load(0, first, 1'b0);
