@@ -501,7 +501,8 @@ its outcome.
 
 The 28 cases take 16,192 busy cycles one at a time and 8,580 two at a time,
 so two frames give 1.89 times the throughput of one. In the two-frame run a
-request had to wait for a unit in 172 cycles.
+request had to wait for a unit in 173 cycles, the same with and without
+the arbiter of release 1.2.
 
 The other figures come from the decoder core and the whole block.
 
@@ -555,8 +556,9 @@ The pipeline depths do not change. N = 128 is the smallest size at which
 group A reads the path memory (parent stage 6) as well as the mother-code
 buffer, from which it fetches two rows per operation. At full size the worst
 path runs inside the CRC unit, from a queue's step index into the alive
-bits, and at the reduced size, in the last layout run, from a frame's
-operation stage through the arbitration into group A's operand registers.
+bits, and at the reduced size from a frame's next operation (the stage a
+leaf pair climbs to) through the arbitration into group A's operand
+registers.
 The test ``engine_reduced`` runs the engine
 testbench at this size on ``dv/tests/cases/engine/reduced.txt``, which the
 model decodes with a list of four. A few of those cases decode differently
@@ -624,6 +626,34 @@ size. Both were run again on the final RTL of this release. Its changes to
 the engine since the first layout are assertions, comments and two named
 wires, synthesis of the earlier and the final RTL writes the same netlist
 file, and the layout gave the same figures.
+
+With the arbiter and the frozen update's pick by value (release 1.2),
+``make pnr PNR_UNITS='rsl_sc_frame rsl_sc_engine'`` gives the results below.
+Both units route every net with no DRC violation, and ``make equiv`` proves
+both routed netlists equal to the RTL. The reduced engine's own synthesis in
+that run meets the clock by 41.0 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Setup, slow corner
+     - Hold, slow corner
+     - Setup, fast corner
+     - Hold, fast corner
+   * - ``rsl_sc_engine``, list of four, N up to 128
+     - 288,338
+     - +521.0 ps
+     - +66.5 ps
+     - +747.7 ps
+     - +16.5 ps
+   * - ``rsl_sc_frame``
+     - 53,293
+     - +386.0 ps
+     - +48.2 ps
+     - +689.0 ps
+     - +16.0 ps
 
 Sorter and node unit ports
 --------------------------
