@@ -578,7 +578,7 @@ with a list of two or eight.
        the grant only
      - 687,731 (113,462)
      - −34.8 ps
-   * - full size, release 1.2 before the change
+   * - full size, release 1.2 before these two changes
      - 691,696 (113,444)
      - −109.2 ps
    * - full size, final RTL of the fast nodes (after the mother-buffer
