@@ -24,7 +24,12 @@ module rsl_dec_core
     output dec_outcome_t o_outcome,
     output logic         o_second_pass,
 
-    output logic [FRAMES-1:0] o_frames_busy
+    output logic [FRAMES-1:0] o_frames_busy,
+
+    output logic [HIST_ENTRIES-1:0] o_hist_valid,
+    output logic                    o_hist_report_valid,
+    output dec_tag_t                o_hist_report_tag,
+    output hist_report_t            o_hist_report
 );
 
   localparam int BUFFER_W = $clog2(MOTHER_BUFFERS);
@@ -67,7 +72,11 @@ module rsl_dec_core
       .o_buffer_older   (mother_older),
       .i_release        (mother_release),
       .i_abort_valid    (i_abort_valid),
-      .i_abort_slot_ctx (i_abort_slot_ctx)
+      .i_abort_slot_ctx (i_abort_slot_ctx),
+      .o_hist_valid       (o_hist_valid),
+      .o_hist_report_valid(o_hist_report_valid),
+      .o_hist_report_tag  (o_hist_report_tag),
+      .o_hist_report      (o_hist_report)
   );
 
   rsl_code_construct u_code_construct (

@@ -7,7 +7,9 @@
 // lanes by their y position, the sub-block map to d, and a saturating
 // accumulate into the buffer.
 // Accumulating everywhere covers all three modes, because puncturing and
-// shortening write each position once onto a 0.
+// shortening write each position once onto a 0. A PBCH history candidate
+// holds the job control after its fill until the history pass has combined
+// its buffer row by row, and only then is the buffer marked full.
 module rsl_rate_recover
   import rsl_pkg::*;
 (
@@ -30,7 +32,11 @@ module rsl_rate_recover
     output logic [$clog2(MOTHER_BUFFERS)-1:0] o_buffer_older,
     input logic [MOTHER_BUFFERS-1:0] i_release,
     input logic i_abort_valid,
-    input logic i_abort_slot_ctx
+    input logic i_abort_slot_ctx,
+    output logic [HIST_ENTRIES-1:0] o_hist_valid,
+    output logic o_hist_report_valid,
+    output dec_tag_t o_hist_report_tag,
+    output hist_report_t o_hist_report
 );
 
   import rsl_polar_pkg::SUBBLOCK_PATTERN;
@@ -43,13 +49,18 @@ module rsl_rate_recover
   localparam int LANE_W = $clog2(LANES);
   localparam logic signed [LLR_W-1:0] LLR_POS_MAX = LLR_W'(LLR_MAX);
   localparam logic signed [LLR_W-1:0] LLR_NEG_MAX = -LLR_W'(LLR_MAX);
+  localparam int ROW_LLRS = 32;
+  localparam int ROWS = N_MAX / ROW_LLRS;
+  localparam int ROW_W = $clog2(ROWS);
+  localparam int ROW_LANE_W = $clog2(ROW_LLRS);
 
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_SIZE,
     ST_MODE,
     ST_INIT,
-    ST_FILL
+    ST_FILL,
+    ST_PASS
   } state_e;
 
   state_e                            state_r;
@@ -114,6 +125,24 @@ module rsl_rate_recover
   logic         [    POSITION_W-1:0] map_address_nxt     [         LANES];
   logic         [     SUM_LLR_W-1:0] map_llr_r           [         LANES];
   logic                              write_last;
+  logic                              beat_history_r;
+  logic                              map_history_r;
+
+  // History pass
+  logic                              history_job;
+  logic                              pass_start;
+  logic                              pass_done;
+  logic                              pass_abort;
+  logic                              fill_done;
+  logic         [      BUFFER_W-1:0] fill_buffer;
+  logic         [         ROW_W-1:0] own_row;
+  logic signed  [      ROW_LLRS-1:0][LLR_W-1:0] own_llr;
+  logic                              row_valid;
+  logic         [         ROW_W-1:0] row_index;
+  logic signed  [      ROW_LLRS-1:0][LLR_W-1:0] row_llr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                              pass_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [POSITION_W-1:0] subblock_address(input logic [POSITION_W-1:0] position,
                                                              input logic [N_LOG_W-1:0] n_log2);
@@ -236,8 +265,11 @@ module rsl_rate_recover
           count_nxt = count_r + E_W'(LANES);
           base_nxt  = base_r + POSITION_W'(LANES);
           if (mode_r == SELECT_REPEAT && SIZE_W'(base_r) + SIZE_W'(LANES) == n_size) base_nxt = '0;
-          if (i_llr_last) state_nxt = ST_IDLE;
+          if (i_llr_last) state_nxt = history_job ? ST_PASS : ST_IDLE;
         end
+      end
+      ST_PASS: begin
+        if (pass_done) state_nxt = ST_IDLE;
       end
       default: ;
     endcase
@@ -283,6 +315,47 @@ module rsl_rate_recover
 
   // Buffers: initialise, accumulate, release and abort
   assign write_last = map_valid_r && map_last_r && !abort_write && !i_clear;
+  assign history_job = job_r.hist.keep || (job_r.hist.combine_mask != '0);
+  assign pass_start = write_last && map_history_r;
+  assign pass_abort = (state_r == ST_PASS) && abort_fill;
+  assign fill_done = (write_last && !map_history_r) || pass_done;
+  assign fill_buffer = pass_done ? buffer_r : map_buffer_r;
+
+  // Own row of the buffer in its pass
+  always_comb begin
+    own_llr = '0;
+    for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
+      if (BUFFER_W'(buffer) == buffer_r) begin
+        for (int lane = 0; lane < ROW_LLRS; lane++) begin
+          own_llr[lane] = mother_r[buffer][{own_row, ROW_LANE_W'(lane)}];
+        end
+      end
+    end
+  end
+
+  rsl_rate_history #(
+      .ROW_LLRS(ROW_LLRS)
+  ) u_history (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_start     (pass_start),
+      .i_request   (job_r.hist),
+      .i_tag       (job_r.tag),
+      .i_abort     (pass_abort),
+      .o_own_row   (own_row),
+      .i_own_llr   (own_llr),
+      .o_row_valid (row_valid),
+      .o_row       (row_index),
+      .o_row_llr   (row_llr),
+      .o_busy      (pass_busy),
+      .o_done      (pass_done),
+      .o_valid     (o_hist_valid),
+      .o_report_tag(o_hist_report_tag),
+      .o_report    (o_hist_report)
+  );
+
+  assign o_hist_report_valid = pass_done;
 
   always_comb begin
     logic                        hit;
@@ -308,6 +381,14 @@ module rsl_rate_recover
       end
     end
 
+    // Combined rows come back ahead of the fill's write, which never meets
+    // them, so the fill path keeps its own last mux level
+    if (row_valid) begin
+      for (int lane = 0; lane < ROW_LLRS; lane++) begin
+        mother_nxt[buffer_r][{row_index, ROW_LANE_W'(lane)}] = row_llr[lane];
+      end
+    end
+
     if (map_valid_r) begin
       for (int index = 0; index < N_MAX; index++) begin
         hit = 1'b0;
@@ -328,11 +409,11 @@ module rsl_rate_recover
     end
 
     // Fill order: a buffer that fills comes after every other one
-    if (write_last) begin
-      full_nxt[map_buffer_r] = 1'b1;
+    if (fill_done) begin
+      full_nxt[fill_buffer] = 1'b1;
       for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
-        preceded_by_nxt[map_buffer_r][buffer] = (BUFFER_W'(buffer) != map_buffer_r);
-        preceded_by_nxt[buffer][map_buffer_r] = 1'b0;
+        preceded_by_nxt[fill_buffer][buffer] = (BUFFER_W'(buffer) != fill_buffer);
+        preceded_by_nxt[buffer][fill_buffer] = 1'b0;
       end
     end
 
@@ -379,7 +460,9 @@ module rsl_rate_recover
     map_slots_r   <= beat_slots_r;
     map_address_r <= map_address_nxt;
     map_llr_r     <= beat_llr_r;
+    map_history_r <= beat_history_r;
     if (beat_take) begin
+      beat_history_r <= history_job;
       beat_buffer_r <= buffer_r;
       beat_last_r   <= i_llr_last;
       beat_n_log2_r <= n_log2_r;
@@ -475,6 +558,15 @@ module rsl_rate_recover
       end
     end
   end
+
+  a_pass_rows_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   row_valid || pass_done |-> state_r == ST_PASS && owned_r[buffer_r] && !full_r[buffer_r])
+  else $error("history pass on a buffer that is not in its pass");
+
+  a_pass_start_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_start |-> state_r == ST_PASS)
+  else $error("history pass started outside the pass state");
 
   a_job_tag_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -6,6 +6,8 @@ rtl/rsl_fifo.sv
 rtl/rsl_ram_sp.sv
 rtl/rsl_ram_1r1w.sv
 rtl/rsl_code_scatter.sv
+rtl/rsl_pbch_code.sv
+rtl/rsl_rate_history.sv
 rtl/rsl_rate_recover.sv
 rtl/rsl_code_frozen.sv
 rtl/rsl_code_construct.sv

@@ -158,6 +158,14 @@ module rsl_top
   logic                    [             FRAMES-1:0]                unused_frames_busy;
   logic                                                             unused_pprot;
 
+  // History outputs of the core, for the result writer and HIST_VALID once they take them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    [       HIST_ENTRIES-1:0]                pending_hist_valid;
+  logic                                                             pending_hist_report_valid;
+  dec_tag_t                                                         pending_hist_report_tag;
+  hist_report_t                                                     pending_hist_report;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign unused_pprot = ^i_apb_pprot;
 
   // Host interface
@@ -350,7 +358,11 @@ module rsl_top
       .i_outcome_ready (outcome_ready),
       .o_outcome       (outcome),
       .o_frames_busy   (unused_frames_busy),
-      .o_second_pass   (second_pass)
+      .o_second_pass   (second_pass),
+      .o_hist_valid        (pending_hist_valid),
+      .o_hist_report_valid (pending_hist_report_valid),
+      .o_hist_report_tag   (pending_hist_report_tag),
+      .o_hist_report       (pending_hist_report)
   );
 
   // Result writer

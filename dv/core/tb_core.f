@@ -1,2 +1,3 @@
+rtl/macros/fakeram7_64x256.sv
 -f rtl/rsl_dec_core.f
 dv/core/tb_core.sv
