@@ -1,5 +1,9 @@
+rtl/macros/fakeram7_64x256.sv
 rtl/rsl_pkg.sv
 rtl/rsl_polar_pkg.sv
 rtl/rsl_code_scatter.sv
+rtl/rsl_ram_sp.sv
+dv/unit/history/rsl_pbch_code.sv
+rtl/rsl_rate_history.sv
 rtl/rsl_rate_recover.sv
 dv/unit/rate/tb_rate.sv
