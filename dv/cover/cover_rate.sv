@@ -10,7 +10,8 @@ module cover_rate
     input dec_kind_e                  fill_kind,
     input logic         [N_LOG_W-1:0] fill_n_log2,
     input select_mode_e               fill_mode,
-    input logic                       abort_fill
+    input logic                       abort_fill,
+    input logic                       history_waiting
 );
 
   logic dci_take;
@@ -68,6 +69,10 @@ module cover_rate
   abort_in_rate_recovery :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) abort_fill);
 
+  // A history candidate's header waits behind another candidate's pass
+  history_back_to_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) history_waiting);
+
 endmodule
 
 bind rsl_rate_recover cover_rate u_cover (
@@ -79,5 +84,7 @@ bind rsl_rate_recover cover_rate u_cover (
     .fill_kind(job_r.kind),
     .fill_n_log2(n_log2_r),
     .fill_mode(mode_r),
-    .abort_fill(state_r != ST_IDLE && abort_fill && !i_clear)
+    .abort_fill(state_r != ST_IDLE && abort_fill && !i_clear),
+    .history_waiting(state_r == ST_PASS && i_job_valid &&
+                     (i_job.hist.keep || i_job.hist.combine_mask != '0))
 );
