@@ -26,10 +26,10 @@ module rsl_dec_core
 
     output logic [FRAMES-1:0] o_frames_busy,
 
-    output logic [HIST_ENTRIES-1:0] o_hist_valid,
-    output logic                    o_hist_report_valid,
-    output dec_tag_t                o_hist_report_tag,
-    output hist_report_t            o_hist_report
+    output logic         [HIST_ENTRIES-1:0] o_hist_valid,
+    output logic                            o_hist_report_valid,
+    output dec_tag_t                        o_hist_report_tag,
+    output hist_report_t                    o_hist_report
 );
 
   localparam int BUFFER_W = $clog2(MOTHER_BUFFERS);
@@ -53,26 +53,26 @@ module rsl_dec_core
   /* verilator lint_on UNUSEDSIGNAL */
 
   rsl_rate_recover u_rate_recover (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_clear          (i_clear),
-      .i_job_valid      (i_job_valid),
-      .o_job_ready      (o_job_ready),
-      .i_job            (i_job),
-      .i_llr_valid      (i_llr_valid),
-      .o_llr_ready      (o_llr_ready),
-      .i_llr            (i_llr),
-      .i_llr_last       (i_llr_last),
-      .o_construct_start(construct_start),
-      .o_construct_entry(construct_entry),
-      .o_construct_job  (construct_job),
-      .o_mother_llr     (mother_llr),
-      .o_buffer_full    (mother_full),
-      .o_buffer_job     (mother_job),
-      .o_buffer_older   (mother_older),
-      .i_release        (mother_release),
-      .i_abort_valid    (i_abort_valid),
-      .i_abort_slot_ctx (i_abort_slot_ctx),
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_clear            (i_clear),
+      .i_job_valid        (i_job_valid),
+      .o_job_ready        (o_job_ready),
+      .i_job              (i_job),
+      .i_llr_valid        (i_llr_valid),
+      .o_llr_ready        (o_llr_ready),
+      .i_llr              (i_llr),
+      .i_llr_last         (i_llr_last),
+      .o_construct_start  (construct_start),
+      .o_construct_entry  (construct_entry),
+      .o_construct_job    (construct_job),
+      .o_mother_llr       (mother_llr),
+      .o_buffer_full      (mother_full),
+      .o_buffer_job       (mother_job),
+      .o_buffer_older     (mother_older),
+      .i_release          (mother_release),
+      .i_abort_valid      (i_abort_valid),
+      .i_abort_slot_ctx   (i_abort_slot_ctx),
       .o_hist_valid       (o_hist_valid),
       .o_hist_report_valid(o_hist_report_valid),
       .o_hist_report_tag  (o_hist_report_tag),

@@ -13,23 +13,23 @@ module rsl_rate_history
     parameter int ROWS = N_MAX / ROW_LLRS,
     parameter int ROW_W = $clog2(ROWS)
 ) (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  logic                                          i_clear,
-    input  logic                                          i_start,
-    input  hist_request_t                                 i_request,
-    input  dec_tag_t                                      i_tag,
-    input  logic                                          i_abort,
-    output logic          [                    ROW_W-1:0] o_own_row,
-    input  logic signed   [ROW_LLRS-1:0][     LLR_W-1:0] i_own_llr,
-    output logic                                          o_row_valid,
-    output logic          [                    ROW_W-1:0] o_row,
-    output logic signed   [ROW_LLRS-1:0][     LLR_W-1:0] o_row_llr,
-    output logic                                          o_busy,
-    output logic                                          o_done,
-    output logic          [             HIST_ENTRIES-1:0] o_valid,
-    output dec_tag_t                                      o_report_tag,
-    output hist_report_t                                  o_report
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  logic                                        i_clear,
+    input  logic                                        i_start,
+    input  hist_request_t                               i_request,
+    input  dec_tag_t                                    i_tag,
+    input  logic                                        i_abort,
+    output logic          [       ROW_W-1:0]            o_own_row,
+    input  logic signed   [    ROW_LLRS-1:0][LLR_W-1:0] i_own_llr,
+    output logic                                        o_row_valid,
+    output logic          [       ROW_W-1:0]            o_row,
+    output logic signed   [    ROW_LLRS-1:0][LLR_W-1:0] o_row_llr,
+    output logic                                        o_busy,
+    output logic                                        o_done,
+    output logic          [HIST_ENTRIES-1:0]            o_valid,
+    output dec_tag_t                                    o_report_tag,
+    output hist_report_t                                o_report
 );
 
   localparam int ADDR_W = HIST_ENTRY_W + ROW_W;
@@ -58,7 +58,10 @@ module rsl_rate_history
   // Pass control
   pass_state_e                                     state_r;
   pass_state_e                                     state_nxt;
-  hist_request_t                                   request_r;
+  logic                                            keep_r;
+  logic        [HIST_ENTRY_W-1:0]                  keep_entry_r;
+  logic        [ BURST_TAG_W-1:0]                  keep_tag_r;
+  logic        [HIST_ENTRIES-1:0][DIFF_WORD_W-1:0] words_r;
   dec_tag_t                                        job_tag_r;
   logic        [HIST_ENTRIES-1:0]                  combined_r;
   logic        [HIST_ENTRIES-1:0]                  combined_nxt;
@@ -88,7 +91,7 @@ module rsl_rate_history
   logic        [ DIFF_WORD_W-1:0]                  code_word_nxt;
   logic                                            code_valid;
   logic        [       N_MAX-1:0]                  code_out;
-  logic        [       N_MAX-1:0]                  code_r             [HIST_ENTRIES];
+  logic        [       N_MAX-1:0]                  code_r           [HIST_ENTRIES];
   logic        [    FLIGHT_W-1:0]                  flight_r;
   logic        [    FLIGHT_W-1:0]                  flight_nxt;
   logic        [    FLIGHT_W-1:0]                  stale_r;
@@ -115,8 +118,8 @@ module rsl_rate_history
   logic                                            sum_last_r;
   logic        [HIST_ENTRY_W-1:0]                  sum_entry_r;
   logic        [       ROW_W-1:0]                  sum_row_r;
-  sum_t                                            total_r            [ROW_LLRS];
-  sum_t                                            total_nxt          [ROW_LLRS];
+  sum_t                                            total_r          [    ROW_LLRS];
+  sum_t                                            total_nxt        [    ROW_LLRS];
   logic                                            row_done_r;
   logic        [       ROW_W-1:0]                  row_done_index_r;
 
@@ -136,10 +139,10 @@ module rsl_rate_history
   assign stop = (state_r != PASS_IDLE) && (i_abort || i_clear);
 
   // Row schedule: the combined entries' reads in entry order, then the keep write
-  assign row_first   = (reads_left_r == combined_r) && (write_left_r == writes_r);
-  assign issue_read  = (state_r == PASS_ROWS) && (reads_left_r != '0) && !stop;
+  assign row_first = (reads_left_r == combined_r) && (write_left_r == writes_r);
+  assign issue_read = (state_r == PASS_ROWS) && (reads_left_r != '0) && !stop;
   assign issue_write = (state_r == PASS_ROWS) && (reads_left_r == '0) && write_left_r && !stop;
-  assign read_entry  = lowest(reads_left_r);
+  assign read_entry = lowest(reads_left_r);
   assign finish = (state_r == PASS_DRAIN) && !mem_en_r && !sum_read_r && !row_done_r && !stop;
 
   // Pass control
@@ -174,7 +177,7 @@ module rsl_rate_history
       PASS_CODE: begin
         if (feed_left_r != '0) begin
           code_feed_nxt = 1'b1;
-          code_word_nxt = request_r.diff_word[lowest(feed_left_r)];
+          code_word_nxt = words_r[lowest(feed_left_r)];
           feed_left_nxt = without_lowest(feed_left_r);
         end else if (code_wait_r == '0) begin
           reads_left_nxt = combined_r;
@@ -195,8 +198,8 @@ module rsl_rate_history
       PASS_DRAIN: begin
         if (finish) begin
           if (writes_r) begin
-            valid_nxt[request_r.keep_entry] = 1'b1;
-            tag_nxt[request_r.keep_entry] = request_r.keep_tag;
+            valid_nxt[keep_entry_r] = 1'b1;
+            tag_nxt[keep_entry_r]   = keep_tag_r;
           end
           state_nxt = PASS_IDLE;
         end
@@ -260,25 +263,25 @@ module rsl_rate_history
 
   always_ff @(posedge i_clk) begin
     if (issue_read) mem_addr_r <= {read_entry, row_r};
-    if (issue_write) mem_addr_r <= {request_r.keep_entry, row_r};
+    if (issue_write) mem_addr_r <= {keep_entry_r, row_r};
     if ((issue_read || issue_write) && row_first) own_issue_r <= i_own_llr;
     access_first_r <= row_first;
     access_last_r  <= (without_lowest(reads_left_r) == '0);
     access_entry_r <= read_entry;
     access_row_r   <= row_r;
     if (access_read_r && access_first_r) own_sum_r <= own_issue_r;
-    sum_first_r <= access_first_r;
-    sum_last_r  <= access_last_r;
-    sum_entry_r <= access_entry_r;
-    sum_row_r   <= access_row_r;
-    total_r     <= total_nxt;
+    sum_first_r      <= access_first_r;
+    sum_last_r       <= access_last_r;
+    sum_entry_r      <= access_entry_r;
+    sum_row_r        <= access_row_r;
+    total_r          <= total_nxt;
     row_done_index_r <= sum_row_r;
   end
 
   // Full-width sum of the own row and the flipped entry rows
   always_comb begin
-    sum_t   value;
-    logic   flip;
+    sum_t value;
+    logic flip;
     for (int lane = 0; lane < ROW_LLRS; lane++) begin
       value = sum_t'($signed(mem_rdata[lane*LLR_W+:LLR_W]));
       flip = code_r[sum_entry_r][{sum_row_r, LANE_W'(lane)}];
@@ -347,8 +350,11 @@ module rsl_rate_history
   always_ff @(posedge i_clk) begin
     code_word_r <= code_word_nxt;
     if (state_r == PASS_IDLE && i_start) begin
-      request_r <= i_request;
-      job_tag_r <= i_tag;
+      keep_r       <= i_request.keep;
+      keep_entry_r <= i_request.keep_entry;
+      keep_tag_r   <= i_request.keep_tag;
+      words_r      <= i_request.diff_word;
+      job_tag_r    <= i_tag;
     end
   end
 
@@ -356,7 +362,7 @@ module rsl_rate_history
   assign o_done = finish;
   assign o_valid = valid_r;
   assign o_report_tag = job_tag_r;
-  assign o_report.kept = request_r.keep;
+  assign o_report.kept = keep_r;
   assign o_report.combined_mask = combined_r;
 
   // Checks
@@ -367,7 +373,7 @@ module rsl_rate_history
 
   a_no_read_of_keep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   issue_read && writes_r |-> read_entry != request_r.keep_entry)
+                   issue_read && writes_r |-> read_entry != keep_entry_r)
   else $error("history pass reads the entry that it keeps into");
 
   a_code_before_rows :

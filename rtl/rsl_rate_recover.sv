@@ -54,6 +54,8 @@ module rsl_rate_recover
   localparam int ROW_W = $clog2(ROWS);
   localparam int ROW_LANE_W = $clog2(ROW_LLRS);
 
+  typedef logic signed [ROW_LLRS-1:0][LLR_W-1:0] row_t;
+
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_SIZE,
@@ -136,10 +138,10 @@ module rsl_rate_recover
   logic                              fill_done;
   logic         [      BUFFER_W-1:0] fill_buffer;
   logic         [         ROW_W-1:0] own_row;
-  logic signed  [      ROW_LLRS-1:0][LLR_W-1:0] own_llr;
+  row_t                              own_llr;
   logic                              row_valid;
   logic         [         ROW_W-1:0] row_index;
-  logic signed  [      ROW_LLRS-1:0][LLR_W-1:0] row_llr;
+  row_t                              row_llr;
   /* verilator lint_off UNUSEDSIGNAL */
   logic                              pass_busy;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -314,11 +316,11 @@ module rsl_rate_recover
   end
 
   // Buffers: initialise, accumulate, release and abort
-  assign write_last = map_valid_r && map_last_r && !abort_write && !i_clear;
+  assign write_last  = map_valid_r && map_last_r && !abort_write && !i_clear;
   assign history_job = job_r.hist.keep || (job_r.hist.combine_mask != '0);
-  assign pass_start = write_last && map_history_r;
-  assign pass_abort = (state_r == ST_PASS) && abort_fill;
-  assign fill_done = (write_last && !map_history_r) || pass_done;
+  assign pass_start  = write_last && map_history_r;
+  assign pass_abort  = (state_r == ST_PASS) && abort_fill;
+  assign fill_done   = (write_last && !map_history_r) || pass_done;
   assign fill_buffer = pass_done ? buffer_r : map_buffer_r;
 
   // Own row of the buffer in its pass

@@ -2,19 +2,19 @@
 module cover_history
   import rsl_pkg::*;
 (
-    input logic                              i_clk,
-    input logic                              i_rst_n,
-    input logic                              start,
-    input hist_request_t                     request,
-    input logic          [HIST_ENTRIES-1:0]  valid,
-    input logic          [HIST_ENTRIES-1:0]  combined,
-    input logic                              writes,
-    input logic                              row_done,
-    input logic signed   [HIST_SUM_W-1:0]    total[32],
-    input logic                              busy,
-    input logic                              abort,
-    input logic                              clear,
-    input logic                              finish
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic                             start,
+    input hist_request_t                    request,
+    input logic          [HIST_ENTRIES-1:0] valid,
+    input logic          [HIST_ENTRIES-1:0] combined,
+    input logic                             writes,
+    input logic                             row_done,
+    input logic signed   [  HIST_SUM_W-1:0] total   [32],
+    input logic                             busy,
+    input logic                             abort,
+    input logic                             clear,
+    input logic                             finish
 );
 
   logic [HIST_ENTRIES-1:0] named_invalid;
@@ -25,9 +25,8 @@ module cover_history
 
   always_comb begin
     for (int entry = 0; entry < HIST_ENTRIES; entry++) begin
-      named_invalid[entry] = request.combine_mask[entry] && !valid[entry];
-      named_mistagged[entry] = request.combine_mask[entry] && valid[entry] &&
-          !combined[entry];
+      named_invalid[entry]   = request.combine_mask[entry] && !valid[entry];
+      named_mistagged[entry] = request.combine_mask[entry] && valid[entry] && !combined[entry];
     end
     sum_over = 1'b0;
     sum_under = 1'b0;
@@ -41,10 +40,17 @@ module cover_history
 
   // Combined sets, counted in the cycle after the start
   history_combined_one :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) $past(start) && $countones(combined) == 1);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      start
+  ) && $countones(
+      combined
+  ) == 1);
   history_combined_three_with_keep :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                  $past(start) && $countones(combined) == 3 && writes);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      start
+  ) && $countones(
+      combined
+  ) == 3 && writes);
   history_combined_four :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) $past(start) && combined == '1);
 
@@ -58,7 +64,11 @@ module cover_history
   history_keep_writes :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) $past(start) && writes);
   history_keep_already_held :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) $past(start) && $past(request.keep) && !writes);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      start
+  ) && $past(
+      request.keep
+  ) && !writes);
 
   // The one saturation, on each side, and sums that need the eleventh bit
   history_saturate_positive :

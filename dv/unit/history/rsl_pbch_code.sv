@@ -12,7 +12,7 @@ module rsl_pbch_code
 
   localparam int LATENCY = 2;
 
-  logic [N_MAX-1:0] code_table[logic [DIFF_WORD_W-1:0]];
+  logic [N_MAX-1:0] code_table[logic     [DIFF_WORD_W-1:0]];
   logic             valid_r   [LATENCY];
   logic [N_MAX-1:0] code_r    [LATENCY];
 

@@ -74,8 +74,8 @@ module tb_history;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
-      $display("FAIL tb_history: watchdog at cycle %0d, %0d of %0d steps sent, %0d finished", cycle,
-               sent, steps.size(), finished);
+      $display("FAIL tb_history: watchdog at cycle %0d, %0d of %0d steps sent, %0d finished",
+               cycle, sent, steps.size(), finished);
       $fatal(1);
     end
   end
@@ -137,7 +137,9 @@ module tb_history;
       if ($fscanf(fd, "%h %h", word, code) != 2) $fatal(1, "code table cut short");
       u_dut.u_history.u_code.load(word, code);
     end
-    while ($fscanf(fd, "%d", kind) == 1) begin
+    while ($fscanf(
+        fd, "%d", kind
+    ) == 1) begin
       step.kind = step_e'(kind);
       step.alone = 1'b0;
       step.job = '0;
@@ -183,7 +185,7 @@ module tb_history;
       step.job.hist.keep_tag = BURST_TAG_W'(fields[7]);
       step.job.hist.combine_mask = HIST_ENTRIES'(fields[8]);
       for (int entry = 0; entry < HIST_ENTRIES; entry++) begin
-        step.job.hist.diff_tag[entry] = BURST_TAG_W'(fields[9+entry]);
+        step.job.hist.diff_tag[entry]  = BURST_TAG_W'(fields[9+entry]);
         step.job.hist.diff_word[entry] = words[entry];
       end
       step.abort_delay = fields[13];
@@ -234,14 +236,22 @@ module tb_history;
     step_t step;
     int wrong;
     int expected;
-    step = steps[index];
+    step  = steps[index];
     wrong = 0;
     for (int position = 0; position < N_MAX; position++) begin
       expected = (position < step.n) ? expect_pool[step.expect_at+position] : 0;
       if (mother_llr[buffer][position] !== LLR_W'(expected)) begin
         if (wrong < 4) begin
-          fail($sformatf("step %0d buffer %0d: d(%0d) = %0d, expected %0d", index, buffer, position,
-                         $signed(mother_llr[buffer][position]), expected));
+          fail($sformatf(
+               "step %0d buffer %0d: d(%0d) = %0d, expected %0d",
+               index,
+               buffer,
+               position,
+               $signed(
+                   mother_llr[buffer][position]
+               ),
+               expected
+               ));
         end
         wrong++;
       end
@@ -282,7 +292,7 @@ module tb_history;
           llr[lane] = (beat * GATHER_LLRS + lane < step.job.e) ?
               SUM_LLR_W'(llr_pool[step.llr_at+beat*GATHER_LLRS+lane]) : SUM_LLR_W'($urandom);
         end
-        llr_last = (beat == beats - 1);
+        llr_last  = (beat == beats - 1);
         llr_valid = 1'b1;
         do @(negedge clk); while (!llr_taken_last);
         llr_valid = 1'b0;
@@ -337,7 +347,8 @@ module tb_history;
       if (u_dut.pass_start) begin
         index = owner[u_dut.map_buffer_r];
         pass_start_cycle[index] = cycle;
-        if (!history_job(steps[index].job)) fail($sformatf("step %0d: pass for a plain job", index));
+        if (!history_job(steps[index].job))
+          fail($sformatf("step %0d: pass for a plain job", index));
         if (steps[index].abort_delay >= 0) stop_at = cycle + steps[index].abort_delay;
         if (steps[index].clear_delay >= 0) stop_at = cycle + steps[index].clear_delay;
         if (stop_at >= 0) stop_step = index;
@@ -349,19 +360,25 @@ module tb_history;
         end else begin
           clear = 1'b1;
         end
-        if (!u_dut.u_history.o_busy) fail($sformatf("step %0d: stop after its pass ended", stop_step));
+        if (!u_dut.u_history.o_busy)
+          fail($sformatf("step %0d: stop after its pass ended", stop_step));
         stop_at = -1;
-        settle = SETTLE_CYCLES;
+        settle  = SETTLE_CYCLES;
       end else if (settle > 0) begin
         settle--;
         if (settle == 0) begin
           if (buffer_full != '0 || u_dut.owned_r != '0) begin
             fail($sformatf("step %0d: buffer not freed by the stop", stop_step));
           end
-          if (report_seen.exists(stop_step)) fail($sformatf("step %0d: report from a stopped pass", stop_step));
+          if (report_seen.exists(stop_step))
+            fail($sformatf("step %0d: report from a stopped pass", stop_step));
           if (hist_valid !== HIST_ENTRIES'(steps[stop_step].valid)) begin
-            fail($sformatf("step %0d: valid bits %b after the stop, expected %b", stop_step, hist_valid,
-                           HIST_ENTRIES'(steps[stop_step].valid)));
+            fail($sformatf(
+                 "step %0d: valid bits %b after the stop, expected %b",
+                 stop_step,
+                 hist_valid,
+                 HIST_ENTRIES'(steps[stop_step].valid)
+                 ));
           end
           for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) owner[buffer] = -1;
           finished++;
@@ -373,22 +390,30 @@ module tb_history;
       if (hist_report_valid) begin
         index = -1;
         for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
-          if (owner[buffer] >= 0 && steps[owner[buffer]].job.tag === hist_report_tag) index = owner[buffer];
+          if (owner[buffer] >= 0 && steps[owner[buffer]].job.tag === hist_report_tag)
+            index = owner[buffer];
         end
         if (index < 0) begin
           fail($sformatf("report with tag %h of no waiting job", hist_report_tag));
         end else begin
           report_seen[index] = cycle;
-          if (!history_job(steps[index].job)) fail($sformatf("step %0d: report for a plain job", index));
+          if (!history_job(steps[index].job))
+            fail($sformatf("step %0d: report for a plain job", index));
           if (hist_report.kept !== steps[index].kept ||
               hist_report.combined_mask !== HIST_ENTRIES'(steps[index].mask)) begin
-            fail($sformatf("step %0d: report kept %b mask %b, expected %b %b", index, hist_report.kept,
-                           hist_report.combined_mask, steps[index].kept, HIST_ENTRIES'(steps[index].mask)));
+            fail($sformatf(
+                 "step %0d: report kept %b mask %b, expected %b %b",
+                 index,
+                 hist_report.kept,
+                 hist_report.combined_mask,
+                 steps[index].kept,
+                 HIST_ENTRIES'(steps[index].mask)
+                 ));
           end
-          cycles = cycle - pass_start_cycle[index];
+          cycles   = cycle - pass_start_cycle[index];
           combined = $countones(steps[index].mask);
-          $display("tb_history: step %0d pass of %0d combined, keep %0d writing %0d: %0d cycles", index,
-                   combined, steps[index].job.hist.keep, u_dut.u_history.writes_r, cycles);
+          $display("tb_history: step %0d pass of %0d combined, keep %0d writing %0d: %0d cycles",
+                   index, combined, steps[index].job.hist.keep, u_dut.u_history.writes_r, cycles);
         end
       end
 
@@ -401,21 +426,35 @@ module tb_history;
             fail($sformatf("buffer %0d full with no job", buffer));
             continue;
           end
-          if (!steps[index].done) fail($sformatf("step %0d: buffer full after a stopped pass", index));
+          if (!steps[index].done)
+            fail($sformatf("step %0d: buffer full after a stopped pass", index));
           check_buffer(buffer, index);
           if (history_job(steps[index].job) != report_seen.exists(index)) begin
-            fail($sformatf("step %0d: report %0d for a job with history %0d", index,
-                           report_seen.exists(index), history_job(steps[index].job)));
+            fail($sformatf(
+                 "step %0d: report %0d for a job with history %0d",
+                 index,
+                 report_seen.exists(
+                     index
+                 ),
+                 history_job(
+                     steps[index].job
+                 )
+                 ));
           end
           if (hist_valid !== HIST_ENTRIES'(steps[index].valid)) begin
-            fail($sformatf("step %0d: valid bits %b, expected %b", index, hist_valid,
-                           HIST_ENTRIES'(steps[index].valid)));
+            fail($sformatf(
+                 "step %0d: valid bits %b, expected %b",
+                 index,
+                 hist_valid,
+                 HIST_ENTRIES'(steps[index].valid)
+                 ));
           end
           release_at[buffer] = cycle + $urandom_range(0, 40);
         end
         if (full[buffer] && cycle >= release_at[buffer]) begin
           release_buffer[buffer] = 1'b1;
-          if ($test$plusargs("trace")) $display("tb_history: cycle %0d release %0d step %0d", cycle, buffer, owner[buffer]);
+          if ($test$plusargs("trace"))
+            $display("tb_history: cycle %0d release %0d step %0d", cycle, buffer, owner[buffer]);
           full[buffer] = 1'b0;
           owner[buffer] = -1;
           release_at[buffer] = -1;
