@@ -278,28 +278,30 @@ module rsl_rate_history
     row_done_index_r <= sum_row_r;
   end
 
+  function automatic sum_t clamp(input sum_t total);
+    sum_t clamped;
+    clamped = total;
+    if (total > SUM_POS_MAX) clamped = SUM_POS_MAX;
+    else if (total < SUM_NEG_MAX) clamped = SUM_NEG_MAX;
+    return clamped;
+  endfunction
+
   // Full-width sum of the own row and the flipped entry rows
   always_comb begin
     sum_t value;
+    sum_t base;
     logic flip;
     for (int lane = 0; lane < ROW_LLRS; lane++) begin
       value = sum_t'($signed(mem_rdata[lane*LLR_W+:LLR_W]));
       flip = code_r[sum_entry_r][{sum_row_r, LANE_W'(lane)}];
-      total_nxt[lane] = total_r[lane];
-      if (sum_read_r) begin
-        total_nxt[lane] = (sum_first_r ? sum_t'($signed(own_sum_r[lane])) : total_r[lane]) +
-            (flip ? -value : value);
-      end
+      base = sum_first_r ? sum_t'($signed(own_sum_r[lane])) : total_r[lane];
+      total_nxt[lane] = sum_read_r ? base + (flip ? -value : value) : total_r[lane];
     end
   end
 
   // One saturation, on the way back to the mother buffer
   always_comb begin
-    for (int lane = 0; lane < ROW_LLRS; lane++) begin
-      if (total_r[lane] > SUM_POS_MAX) o_row_llr[lane] = LLR_W'(LLR_MAX);
-      else if (total_r[lane] < SUM_NEG_MAX) o_row_llr[lane] = -LLR_W'(LLR_MAX);
-      else o_row_llr[lane] = LLR_W'(total_r[lane]);
-    end
+    for (int lane = 0; lane < ROW_LLRS; lane++) o_row_llr[lane] = LLR_W'(clamp(total_r[lane]));
   end
 
   assign o_row_valid = row_done_r && !stop;
