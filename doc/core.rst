@@ -61,10 +61,16 @@ Core ports
      - out
      - ``logic [FRAMES-1:0]``
      - frame contexts in use, for tests and counters
+   * - ``o_hist_valid``, ``o_hist_report_valid``, ``o_hist_report_tag``,
+       ``o_hist_report``
+     - out
+     - see PBCH history below
+     - the history's valid bits, and the report of each completed pass
 
 A job header is accepted only when a mother-code buffer is free. The LLR
 beats of that job follow. The next header can be accepted right after the
-last beat. An aborted decode produces no outcome. An outcome of a decode
+last beat, or after the history pass when the job is a PBCH history
+candidate. An aborted decode produces no outcome. An outcome of a decode
 whose slot context is aborted in the same cycle may still appear, and the
 sequencer discards it by its tag.
 
@@ -83,7 +89,8 @@ Rate recovery (``rsl_rate_recover``)
    Takes the job header and the LLR beats, picks the lowest-indexed free
    mother-code buffer b, records the job there, starts the constructor on
    entry b with the job, and writes y(n) as d(J(n)) into buffer b. When the
-   last LLR is written the buffer is full. It exports every buffer as flops
+   last LLR is written the buffer is full, except for a PBCH history
+   candidate, whose buffer is full only at the end of its history pass. It exports every buffer as flops
    (``o_mother_llr[b][i]``, 8-bit signed), a full flag, the job of each
    buffer and the oldest full buffer (``o_buffer_older``). The engine pulses
    ``i_release[b]`` after the last cycle of the last top-stage read. An
@@ -193,9 +200,10 @@ states:
      - rate recovery takes a job header into it
    * - filling
      - a job header is taken
-     - the last LLR is written (full), or its slot context is aborted
+     - the last LLR is written (full) or, for a history candidate, its
+       history pass ends, or its slot context is aborted
    * - waiting
-     - the last LLR is written
+     - filling ends
      - a frame starts from it, or its slot context is aborted
    * - held
      - a frame starts from it
@@ -250,3 +258,130 @@ CRC and early termination (``rsl_crc_et``)
    after its ``i_bit_valid``, which is when the engine looks. Then
    ``i_final_valid`` with the frame, metrics and active mask returns the
    winner's ok mask, metric and payload one or two cycles later.
+
+PBCH history
+------------
+
+Rate recovery keeps the PBCH history (``rsl_rate_history``) that soft
+combining needs, and runs the combine pass of a history candidate before
+its buffer is marked full. The rules are in the Decoding rules page (PBCH
+soft combining). A job is a history candidate when its ``hist.keep`` is set
+or its ``hist.combine_mask`` is not zero. Every other job goes through rate
+recovery exactly as before, and its buffer is full when the last LLR is
+written.
+
+The four entries sit in one single-port macro of 64 rows of 256 bits (the
+64 x 256 macro behind ``rsl_ram_sp``). Row r of entry k is at address
+16k + r and holds d(32r) to d(32r + 31), d(32r + j) in bits 8j + 7 to 8j.
+The valid bits and 8-bit tags are flops. Reset and ``i_clear`` clear the
+valid bits, and nothing else does.
+
+The pass starts in the cycle in which the last LLR of the candidate is
+written. It first works out the combined set (the mask entries that are
+valid and hold their named tag) and whether the keep writes, clearing the
+keep entry's valid bit if it does. It then feeds the difference word of each
+combined entry to ``rsl_pbch_code``, one a cycle, and stores the four code
+words in flops. When every code word is in, it walks the 16 rows. Each row
+takes one macro access a cycle: the reads of the combined entries in entry
+order, then the write of the own row into the keep entry when the keep
+writes. For a keep into entry 3 that combines entries 0 and 2, for example,
+a row goes read 0, read 2, write 3, and the next row starts in the following
+cycle. The own row is taken from the buffer at the row's first access, so
+the keep always stores the burst's own LLRs.
+
+Read data comes back one cycle after the read, and each entry row is added
+to the row's running sum with its signs flipped where the code word is 1.
+The first entry starts from the own row. The sum is 11 bits
+(``HIST_SUM_W``), wide enough for five values of 127, and it is saturated to
+±127 only once, as the finished row goes back into the buffer. The row
+write uses a mux leg of its own on the buffer flops, ahead of the fill's
+accumulate, so the fill path's last mux level is unchanged. The fill never
+writes a buffer during its pass anyway.
+
+At the end of the pass the keep entry, if written, becomes valid with the
+keep tag, the report is given for one cycle (``o_hist_report_valid``) and
+the buffer is full in the next cycle. An abort of the candidate's slot
+context or ``i_clear`` during the pass stops it at once. Rate recovery frees
+the buffer as for any abort, no report is given, and a keep entry that was
+being written stays invalid, because its valid bit was cleared at the
+start. Code words still in flight in ``rsl_pbch_code`` after a stop are
+counted and dropped when they come out, so a following pass never takes one
+of them.
+
+While a pass runs, rate recovery takes no job header. History candidates
+therefore pass one at a time in dispatch order, and every pass sees the
+entries as the passes before it left them.
+
+.. list-table:: Pass length in cycles, from the last LLR written to the
+   report (the buffer is full one cycle later)
+   :header-rows: 1
+
+   * - Combined entries
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+   * - without a keep write
+     - 2
+     - 25
+     - 42
+     - 59
+     - 76
+   * - with a keep write
+     - 19
+     - 40
+     - 57
+     - 74
+     -
+
+Each row takes one cycle per access, so a pass of c combined entries that
+keeps takes 16(c + 1) cycles of row accesses plus the code words and a few
+cycles of pipeline. A keep into an entry that is already valid with its tag
+writes nothing and costs nothing. For comparison, rate recovery of a PBCH
+burst takes at least 54 beats.
+
+.. list-table:: History ports of rate recovery and the core
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``o_hist_valid``
+     - out
+     - ``logic [HIST_ENTRIES-1:0]``
+     - valid bit of each entry, for ``HIST_VALID``
+   * - ``o_hist_report_valid``
+     - out
+     - logic
+     - one-cycle pulse at the end of every completed pass
+   * - ``o_hist_report_tag``
+     - out
+     - ``dec_tag_t``
+     - tag of the decode whose pass ended
+   * - ``o_hist_report``
+     - out
+     - ``hist_report_t``
+     - ``kept`` (the job's keep bit, since a completed pass with keep
+       always leaves its entry valid with the keep tag) and
+       ``combined_mask`` (the combined set)
+
+``rsl_top`` connects the core's history ports to signals named
+``pending_hist_*`` until the result writer and the host take them.
+
+The history module's own ports, between it and rate recovery, are the
+start with the job's ``hist`` request and tag, the abort of the pass, the
+row whose own LLRs it wants (``o_own_row``, ``i_own_llr``), the finished
+row (``o_row_valid``, ``o_row``, ``o_row_llr``), ``o_done``, and the valid
+bits and report above.
+
+``rate_history`` (with two more seeds) runs 88 steps from
+``dv/unit/history/gen_cases.py`` through rate recovery and checks every
+buffer, report and valid bit against the combining model
+(``dv/model/pbch_combine.py``). Until the PBCH code unit is merged, the
+testbench uses a stand-in of the same name in ``dv/unit/history`` that
+looks code words up in the case file's table. The steps cover entries
+pinned at ±127 in three entry orders, invalid and mistagged entries, a keep
+into an entry already held, aborts and soft resets in a pass, and
+back-to-back candidates between plain DCI and PBCH jobs.

@@ -599,6 +599,39 @@ reads, which gives three error points.
      - ``rsl_rate_recover``
      - the last LLR of a PBCH job written
      - ``top_dci_levels``, ``core_clear``
+   * - ``history_combined_one``, ``history_combined_three_with_keep``,
+       ``history_combined_four``
+     - ``rsl_rate_history``
+     - a history pass combines one entry, three entries with a keep that
+       writes, and all four entries
+     - ``rate_history``
+   * - ``history_skip_invalid``, ``history_skip_mistagged``
+     - ``rsl_rate_history``
+     - a pass starts with an entry of its mask invalid, and with one valid
+       under another tag
+     - ``rate_history``
+   * - ``history_keep_writes``, ``history_keep_already_held``,
+       ``history_keep_completed``
+     - ``rsl_rate_history``
+     - a keep that writes, a keep into an entry already valid with its tag,
+       and a pass with a writing keep that ends
+     - ``rate_history``
+   * - ``history_saturate_positive``, ``history_saturate_negative``,
+       ``history_sum_eleven_bits``
+     - ``rsl_rate_history``
+     - a finished row with a sum above 127, below -127, and beyond the
+       10-bit range
+     - ``rate_history``
+   * - ``history_abort_in_pass``, ``history_clear_in_pass``
+     - ``rsl_rate_history``
+     - an abort during a pass whose keep writes, and soft reset during a
+       pass
+     - ``rate_history``
+   * - ``history_back_to_back``
+     - ``rsl_rate_recover``
+     - a history candidate's header waits while another candidate's pass
+       runs
+     - ``rate_history``
    * - ``linked_pair``, ``second_payload_size``, ``four_rntis``
      - ``rsl_slot_seq``
      - a decode dispatched with a linked partner, for the second size of its candidate, and with four RNTIs
@@ -2021,3 +2054,33 @@ figures come from the ``_standard`` target tests.
 
 The noise slot misses its target in adaptive mode because every noise
 decode runs both passes. The default modes meet it.
+
+PBCH history pass
+-----------------
+
+``rate_history``, ``rate_history_seed2`` and ``rate_history_random`` run
+rate recovery with its history pass through a sequence of 88 steps written
+by ``dv/unit/history/gen_cases.py``. The generator keeps one history of the
+combining model (``dv/model/pbch_combine.py``) across the sequence, takes
+each job's own buffer from the model's rate recovery, and writes the
+expected buffer, report and valid bits of every job. The pytest
+``test_history_cases.py`` checks that the committed file is what the
+generator writes and that its code table agrees with the model.
+
+Jobs are streamed back to back, except around an abort, a soft reset or an
+entry load, which wait until every earlier job has been checked. An entry
+load writes LLRs pinned at ±127 into the macro model behind the design and
+into the model's history at the same point. The PBCH code unit is a
+stand-in of the same name in ``dv/unit/history`` that looks each word up in
+the case file's table, with a latency of two cycles, until the real unit is
+merged. The steps hold the review's case of entries pinned at ±127 in
+three entry orders with own LLRs pinned at ±62, invalid and mistagged
+entries, a keep into an entry already held, aborts and soft resets at
+several points of a pass, and 40 random back-to-back candidates between
+plain DCI and PBCH jobs.
+
+Deliberate test bugs m1011 to m1015 each fail ``rate_history`` in the
+simulator: m1011 saturates the running sum after every entry, m1012 drops
+the tag compare of the combined set, m1013 keeps a writing keep's entry
+valid through its pass, m1014 lets a keep into an entry already held
+write, and m1015 lets soft reset leave a pass running.
