@@ -376,12 +376,13 @@ row whose own LLRs it wants (``o_own_row``, ``i_own_llr``), the finished
 row (``o_row_valid``, ``o_row``, ``o_row_llr``), ``o_done``, and the valid
 bits and report above.
 
-``rate_history`` (with two more seeds) runs 88 steps from
+``rate_history`` (with two more seeds) runs 89 steps from
 ``dv/unit/history/gen_cases.py`` through rate recovery and checks every
 buffer, report and valid bit against the combining model
 (``dv/model/pbch_combine.py``). Until the PBCH code unit is merged, the
 testbench uses a stand-in of the same name in ``dv/unit/history`` that
 looks code words up in the case file's table. The steps cover entries
 pinned at ±127 in three entry orders, invalid and mistagged entries, a keep
-into an entry already held, aborts and soft resets in a pass, and
-back-to-back candidates between plain DCI and PBCH jobs.
+into an entry already held, aborts and soft resets in a pass, an abort of
+the other slot context during a pass, and back-to-back candidates between
+plain DCI and PBCH jobs.

@@ -2059,7 +2059,7 @@ PBCH history pass
 -----------------
 
 ``rate_history``, ``rate_history_seed2`` and ``rate_history_random`` run
-rate recovery with its history pass through a sequence of 88 steps written
+rate recovery with its history pass through a sequence of 89 steps written
 by ``dv/unit/history/gen_cases.py``. The generator keeps one history of the
 combining model (``dv/model/pbch_combine.py``) across the sequence, takes
 each job's own buffer from the model's rate recovery, and writes the
@@ -2075,7 +2075,8 @@ stand-in of the same name in ``dv/unit/history`` that looks each word up in
 the case file's table, with a latency of two cycles, until the real unit is
 merged. The steps hold the review's case of entries pinned at ±127 in
 three entry orders with own LLRs pinned at ±62, invalid and mistagged
-entries, a keep into an entry already held, aborts and soft resets at
+entries, a keep into an entry already held, an abort of the other slot
+context that the pass rides through, aborts and soft resets at
 several points of a pass, and 40 random back-to-back candidates between
 plain DCI and PBCH jobs.
 

@@ -44,7 +44,8 @@ class Writer:
         return [self.rng.randrange(-INPUT_MAX, INPUT_MAX + 1) for _ in range(e)]
 
     def job(self, kind=PBCH, a=PBCH_A, e=PBCH_E, keep=None, keep_tag=0, mask=0, tags=(0, 0, 0, 0),
-            words=(0, 0, 0, 0), llrs=None, abort_delay=-1, clear_delay=-1, alone=False, style="random"):
+            words=(0, 0, 0, 0), llrs=None, abort_delay=-1, clear_delay=-1, foreign_delay=-1, alone=False,
+            style="random"):
         llrs = self.llrs(e, style) if llrs is None else llrs
         code = downlink_code(a, e)
         own = recover_fixed(np.array([llrs]), code)[0]
@@ -61,9 +62,9 @@ class Writer:
             kept, used, expected = 0, 0, own
         n = code.N
         self.lines.append(" ".join(str(v) for v in (
-            JOB, ALONE if (alone or stopped) else STREAM, self.jobs & 1, KIND_CODE[kind], a, e,
+            JOB, ALONE if (alone or stopped or foreign_delay >= 0) else STREAM, self.jobs & 1, KIND_CODE[kind], a, e,
             int(keep is not None), 0 if keep is None else keep, keep_tag, mask, *tags,
-            *[f"{int(w):08x}" for w in words], abort_delay, clear_delay, n)))
+            *[f"{int(w):08x}" for w in words], abort_delay, clear_delay, foreign_delay, n)))
         self.lines.append(" ".join(str(v) for v in llrs))
         valid = sum(int(v) << k for k, v in enumerate(self.history.valid))
         done = 0 if stopped else 1
@@ -144,6 +145,9 @@ def sequence(writer):
     writer.job(keep=2, keep_tag=22, abort_delay=3)
     writer.job(keep=3, keep_tag=24, mask=0b0001, tags=(10, 0, 0, 0), words=(w[3], 0, 0, 0), abort_delay=30)
     writer.job(keep=1, keep_tag=21, mask=0b0001, tags=(10, 0, 0, 0), words=(w[4], 0, 0, 0))
+
+    # An abort of the other slot context leaves the pass running
+    writer.job(keep=3, keep_tag=25, mask=0b0011, tags=(10, 21, 0, 0), words=(w[6], w[7], 0, 0), foreign_delay=9)
 
     # Soft reset in a pass clears every valid bit
     writer.job(keep=2, keep_tag=30, mask=0b0011, tags=(10, 21, 0, 0), words=(w[5], w[6], 0, 0), clear_delay=20)

@@ -4,7 +4,7 @@ module tb_history;
   timeunit 1ns; timeprecision 1ps;
 
   localparam int WATCHDOG_CYCLES = 100000;
-  localparam int STEP_FIELDS = 21;
+  localparam int STEP_FIELDS = 17;
   localparam int SETTLE_CYCLES = 4;
   localparam int ROW_LLRS = 32;
   localparam int ROWS = N_MAX / ROW_LLRS;
@@ -20,6 +20,7 @@ module tb_history;
     dec_job_t job;
     int       abort_delay;
     int       clear_delay;
+    int       foreign_delay;
     int       n;
     int       llr_at;
     bit       done;
@@ -145,6 +146,7 @@ module tb_history;
       step.job = '0;
       step.abort_delay = -1;
       step.clear_delay = -1;
+      step.foreign_delay = -1;
       step.n = 0;
       step.done = 1'b0;
       step.kept = 1'b0;
@@ -168,7 +170,7 @@ module tb_history;
       for (int entry = 0; entry < HIST_ENTRIES; entry++) begin
         if ($fscanf(fd, "%h", words[entry]) != 1) $fatal(1, "job words cut short");
       end
-      for (int field = 13; field < 16; field++) begin
+      for (int field = 13; field < 17; field++) begin
         if ($fscanf(fd, "%d", fields[field]) != 1) $fatal(1, "job line cut short");
       end
       step.alone = fields[0] != 0;
@@ -190,7 +192,8 @@ module tb_history;
       end
       step.abort_delay = fields[13];
       step.clear_delay = fields[14];
-      step.n = fields[15];
+      step.foreign_delay = fields[15];
+      step.n = fields[16];
       step.llr_at = llr_pool.size();
       for (int index = 0; index < fields[4]; index++) begin
         if ($fscanf(fd, "%d", value) != 1) $fatal(1, "job LLRs cut short");
@@ -313,6 +316,8 @@ module tb_history;
   initial begin
     int release_at[MOTHER_BUFFERS];
     int stop_at;
+    int foreign_at;
+    logic foreign_ctx;
     int stop_step;
     int settle;
     int index;
@@ -321,6 +326,8 @@ module tb_history;
     logic [MOTHER_BUFFERS-1:0] full;
     full = '0;
     stop_at = -1;
+    foreign_at = -1;
+    foreign_ctx = 1'b0;
     stop_step = -1;
     settle = 0;
     for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) release_at[buffer] = -1;
@@ -352,6 +359,17 @@ module tb_history;
         if (steps[index].abort_delay >= 0) stop_at = cycle + steps[index].abort_delay;
         if (steps[index].clear_delay >= 0) stop_at = cycle + steps[index].clear_delay;
         if (stop_at >= 0) stop_step = index;
+        if (steps[index].foreign_delay >= 0) begin
+          foreign_at  = cycle + steps[index].foreign_delay;
+          foreign_ctx = !steps[index].job.tag.slot_ctx;
+        end
+      end
+      // An abort of the other slot context, which the pass must ride through
+      if (foreign_at >= 0 && cycle == foreign_at) begin
+        abort_valid = 1'b1;
+        abort_slot_ctx = foreign_ctx;
+        if (!u_dut.u_history.o_busy) fail("abort of the other context after the pass ended");
+        foreign_at = -1;
       end
       if (stop_at >= 0 && cycle == stop_at) begin
         if (steps[stop_step].abort_delay >= 0) begin
@@ -363,7 +381,9 @@ module tb_history;
         if (!u_dut.u_history.o_busy)
           fail($sformatf("step %0d: stop after its pass ended", stop_step));
         stop_at = -1;
-        settle  = SETTLE_CYCLES;
+        foreign_at = -1;
+        foreign_ctx = 1'b0;
+        settle = SETTLE_CYCLES;
       end else if (settle > 0) begin
         settle--;
         if (settle == 0) begin
