@@ -304,7 +304,10 @@ module rsl_rate_history
     for (int lane = 0; lane < ROW_LLRS; lane++) o_row_llr[lane] = LLR_W'(clamp(total_r[lane]));
   end
 
-  assign o_row_valid = row_done_r && !stop;
+  // A row finished in the cycle of a stop still goes back, because its buffer
+  // is freed in the same cycle, and this keeps the abort input off the buffer's
+  // write enables
+  assign o_row_valid = row_done_r;
   assign o_row = row_done_index_r;
 
   always_ff @(posedge i_clk) begin
