@@ -28,7 +28,7 @@ module rsl_pbch_code
       for (int stage = 1; stage < LATENCY; stage++) valid_r[stage] <= valid_r[stage-1];
     end
     code_r[0] <= 'x;
-    if (i_valid) begin
+    if (i_valid && i_rst_n) begin
       if (code_table.exists(i_word)) begin
         code_r[0] <= code_table[i_word];
       end else begin
