@@ -162,6 +162,14 @@ module rsl_top
   logic                    [             FRAMES-1:0]                unused_frames_busy;
   logic                                                             unused_pprot;
 
+  // History outputs of the core, for the result writer and HIST_VALID once they take them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                    [       HIST_ENTRIES-1:0]                pending_hist_valid;
+  logic                                                             pending_hist_report_valid;
+  dec_tag_t                                                         pending_hist_report_tag;
+  hist_report_t                                                     pending_hist_report;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign unused_pprot = ^i_apb_pprot;
 
   // Host interface
@@ -348,24 +356,28 @@ module rsl_top
 
   // Decoder core
   rsl_dec_core u_dec_core (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_clear         (clear),
-      .i_job_valid     (core_job_valid),
-      .o_job_ready     (core_job_ready),
-      .i_job           (core_job),
-      .i_llr_valid     (llr_valid),
-      .o_llr_ready     (llr_ready),
-      .i_llr           (llr),
-      .i_llr_last      (llr_last),
-      .i_abort_valid   (abort_valid),
-      .i_abort_slot_ctx(abort_slot_ctx),
-      .o_abort_busy    (abort_busy),
-      .o_outcome_valid (outcome_valid),
-      .i_outcome_ready (outcome_ready),
-      .o_outcome       (outcome),
-      .o_frames_busy   (unused_frames_busy),
-      .o_second_pass   (second_pass)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_clear            (clear),
+      .i_job_valid        (core_job_valid),
+      .o_job_ready        (core_job_ready),
+      .i_job              (core_job),
+      .i_llr_valid        (llr_valid),
+      .o_llr_ready        (llr_ready),
+      .i_llr              (llr),
+      .i_llr_last         (llr_last),
+      .i_abort_valid      (abort_valid),
+      .i_abort_slot_ctx   (abort_slot_ctx),
+      .o_abort_busy       (abort_busy),
+      .o_outcome_valid    (outcome_valid),
+      .i_outcome_ready    (outcome_ready),
+      .o_outcome          (outcome),
+      .o_frames_busy      (unused_frames_busy),
+      .o_second_pass      (second_pass),
+      .o_hist_valid       (pending_hist_valid),
+      .o_hist_report_valid(pending_hist_report_valid),
+      .o_hist_report_tag  (pending_hist_report_tag),
+      .o_hist_report      (pending_hist_report)
   );
 
   // Result writer
