@@ -508,6 +508,68 @@ is taken, even if the older frame finishes in the meantime. For example, a
 short decode started after a long one finishes first, waits at the port, and
 leaves before the long one.
 
+Unit arbiter
+------------
+
+Each frame shows the arbiter (``rsl_sc_engine_arbiter``) at most one request
+a cycle, and every grant comes back in the same cycle. A request names a
+unit by its code. The PE groups take the codes below ``GROUPS`` (the number
+of groups, 5 at full size), the leaf unit has ``GROUPS``, the sorter
+``GROUPS + 1`` and the CRC unit's final port ``GROUPS + 2``. A frame's leaf
+request is high exactly when it asks for the leaf unit. ``i_older`` names the
+frame that started first, and every rule below that settles a tie between
+the frames gives it to that frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value in a cycle
+   * - ``o_grant[f]``
+     - frame f asks, unless the other frame asks for the same unit and is
+       the older one
+   * - ``o_leaf_issue``
+     - a frame is granted the leaf unit
+   * - ``o_leaf_frame``
+     - the frame whose leaf request is high, the older one when both are.
+       With no leaf request the value is don't-care.
+   * - ``o_final_issue``, ``o_final_frame``
+     - a frame is granted the final port, and which one. The frame number
+       is don't-care without an issue.
+   * - ``o_restart_grant[f]``
+     - frame f is ready to restart, unless the other frame is ready too and
+       is the older one
+   * - ``o_done_valid[f]``, ``o_done_stage[f]``, ``o_done_target[f]``
+     - frame f's own completion (``i_done_*``), or in the cycle after a
+       rate-0 completion the delayed write, with the stage and target that
+       ``i_done_stage`` and ``i_done_target`` carried in the grant cycle
+
+A rate-0 completion is a frame's grant of a PE group for the last row of a
+rate-0 node, that is, with ``i_fetch_last`` and ``i_fetch_rate0`` high and
+``i_fetch_rep`` low. A repetition node's sums depend on its decision, so
+it completes later through the frame's own completion. The fold must also
+end below the code's top stage (``i_done_target`` below ``i_n_log2``), and
+a fold that reaches the top stage is not written. A flush of the
+frame or an initialisation of its path memory (``i_init``) in the grant
+cycle drops the write, and so does a reset. The frames keep two rules that
+the arbiter asserts: in a grant cycle of a rate-0 completion the fold runs
+from stage 2 or more up to its target, and in the write cycle the frame has
+no completion of its own and its partial sums are zero.
+
+The unit test ``arbiter_unit`` (with ``arbiter_unit_seed2``, and
+``arbiter_unit_random`` from random register values) drives both frames'
+ports and compares every output in every cycle with a model of the rules
+above. It steps through every pair of requests, unit codes and older
+frame, then runs a rate-0 completion that each frame wins, loses, or has
+dropped, and then 24,000 cycles of random traffic with resets in
+mid-traffic and requests from both frames in the first cycle after each
+reset. Both frames ask for the leaf unit together in half of the random
+phases, which the engine never does, so the test switches off the
+arbiter's ``a_leaf_alone`` there (in Verilator this switches off every
+assertion for those phases). The engine tests alone cannot catch a fault in
+the leaf pick's tie rule (mutant m986), and this test catches it and the
+arbiter's other mutants in under a second.
+
 Measured cycles
 ---------------
 

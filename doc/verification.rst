@@ -37,7 +37,8 @@ Levels of test
    * - Unit
      - ``dv/unit/*``
      - FIFO and RAM wrappers, constructor tables, rate recovery buffers,
-       sorter, CRC unit, path memory, host registers and rings, gather
+       sorter, engine arbiter, CRC unit, path memory, host registers and
+       rings, gather
        accept and drop rules, sequencer ordering, result writer
    * - Decoder core
      - ``dv/core``
