@@ -266,8 +266,8 @@ The PBCH history pass flips the signs of a kept burst's LLRs wherever the
 code word of its difference word is 1 (Decoding rules page, PBCH soft
 combining). ``rsl_pbch_code`` forms that code word. It takes one 32-bit word
 a cycle and gives the 512-bit code word ``PBCH_CODE_LATENCY`` (2) cycles
-later, with no handshake and no stall. The unit is written for the history
-pass and is not yet part of the shipped builds.
+later, with no handshake and no stall. The history pass in rate recovery
+is its one user.
 
 .. list-table::
    :header-rows: 1
@@ -467,9 +467,8 @@ bits and report above.
 ``rate_history`` (with two more seeds) runs 89 steps from
 ``dv/unit/history/gen_cases.py`` through rate recovery and checks every
 buffer, report and valid bit against the combining model
-(``dv/model/pbch_combine.py``). Until the PBCH code unit is merged, the
-testbench uses a stand-in of the same name in ``dv/unit/history`` that
-looks code words up in the case file's table. The steps cover entries
+(``dv/model/pbch_combine.py``), with the real PBCH code unit in place.
+The steps cover entries
 pinned at ±127 in three entry orders, invalid and mistagged entries, a keep
 into an entry already held, aborts and soft resets in a pass, an abort of
 the other slot context during a pass, and back-to-back candidates between

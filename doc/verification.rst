@@ -2106,10 +2106,9 @@ generator writes and that its code table agrees with the model.
 Jobs are streamed back to back, except around an abort, a soft reset or an
 entry load, which wait until every earlier job has been checked. An entry
 load writes LLRs pinned at ±127 into the macro model behind the design and
-into the model's history at the same point. The PBCH code unit is a
-stand-in of the same name in ``dv/unit/history`` that looks each word up in
-the case file's table, with a latency of two cycles, until the real unit is
-merged. The steps hold the review's case of entries pinned at ±127 in
+into the model's history at the same point. The real PBCH code unit runs
+inside, and the testbench skips the case file's code table, which the
+pytest checks against the model. The steps hold the review's case of entries pinned at ±127 in
 three entry orders with own LLRs pinned at ±62, invalid and mistagged
 entries, a keep into an entry already held, an abort of the other slot
 context that the pass rides through, aborts and soft resets at

@@ -6,6 +6,7 @@ rtl/rsl_fifo.sv
 rtl/rsl_ram_sp.sv
 rtl/rsl_ram_1r1w.sv
 rtl/rsl_code_scatter.sv
+rtl/rsl_pbch_pkg.sv
 rtl/rsl_pbch_code.sv
 rtl/rsl_rate_history.sv
 rtl/rsl_rate_recover.sv

@@ -162,13 +162,6 @@ module rsl_top
   logic                    [             FRAMES-1:0]                unused_frames_busy;
   logic                                                             unused_pprot;
 
-  // History outputs of the core, for the result writer and HIST_VALID once they take them
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                    [       HIST_ENTRIES-1:0]                pending_hist_valid;
-  logic                                                             pending_hist_report_valid;
-  dec_tag_t                                                         pending_hist_report_tag;
-  hist_report_t                                                     pending_hist_report;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign unused_pprot = ^i_apb_pprot;
 
@@ -347,13 +340,6 @@ module rsl_top
       .o_llr_last       (llr_last)
   );
 
-  // The decoder core has no history ports yet, so its valid bits and pass
-  // reports are held at zero here until it does
-  assign hist_valid = '0;
-  assign hist_report_valid = 1'b0;
-  assign hist_report_tag = '0;
-  assign hist_report = '0;
-
   // Decoder core
   rsl_dec_core u_dec_core (
       .i_clk              (i_clk),
@@ -374,10 +360,10 @@ module rsl_top
       .o_outcome          (outcome),
       .o_frames_busy      (unused_frames_busy),
       .o_second_pass      (second_pass),
-      .o_hist_valid       (pending_hist_valid),
-      .o_hist_report_valid(pending_hist_report_valid),
-      .o_hist_report_tag  (pending_hist_report_tag),
-      .o_hist_report      (pending_hist_report)
+      .o_hist_valid       (hist_valid),
+      .o_hist_report_valid(hist_report_valid),
+      .o_hist_report_tag  (hist_report_tag),
+      .o_hist_report      (hist_report)
   );
 
   // Result writer

@@ -136,7 +136,6 @@ module tb_history;
     if ($fscanf(fd, "%d", codes) != 1) $fatal(1, "no code table");
     for (int index = 0; index < codes; index++) begin
       if ($fscanf(fd, "%h %h", word, code) != 2) $fatal(1, "code table cut short");
-      u_dut.u_history.u_code.load(word, code);
     end
     while ($fscanf(
         fd, "%d", kind

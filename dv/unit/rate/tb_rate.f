@@ -3,7 +3,8 @@ rtl/rsl_pkg.sv
 rtl/rsl_polar_pkg.sv
 rtl/rsl_code_scatter.sv
 rtl/rsl_ram_sp.sv
-dv/unit/history/rsl_pbch_code.sv
+rtl/rsl_pbch_pkg.sv
+rtl/rsl_pbch_code.sv
 rtl/rsl_rate_history.sv
 rtl/rsl_rate_recover.sv
 dv/unit/rate/tb_rate.sv
