@@ -219,7 +219,8 @@ gls:
 	$(PYTHON) dv/run_tests.py --list $(GLS_DIR)/tests.list --known /dev/null --out $(GLS_DIR) \
 	  --run '$(GLS_RUN)' --fail-pattern '$(SIM_FAIL_PATTERN)' --jobs 1 --timeout $(GLS_TIMEOUT)
 
-# Each model and each variant it names must finish within five minutes
+# Each model and each variant it names must finish within five minutes, and each
+# counterexample it names must fail with its own message
 model:
 	$(PYTHON) model/run_models.py --out $(BUILD_DIR)/murphi --timeout 300
 

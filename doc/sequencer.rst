@@ -443,7 +443,9 @@ Model checking
 
 The slot protocol and the dispatch pipeline were checked with Murphi
 (``model/slot_protocol.m`` and ``model/dispatch_pipeline.m``, run by ``make
-model``) before the RTL was written.
+model``) before the RTL was written. The history protocol of PBCH soft
+combining, which is not yet in the RTL, has a model of its own
+(``model/pbch_history.m``, see PBCH history model below).
 
 .. list-table::
    :header-rows: 1
@@ -497,6 +499,18 @@ model``) before the RTL was written.
      - 214,650
      - 130 s on 8 threads, shared with other runs
      - no error and no deadlock
+   * - ``pbch_history``
+     - 2 history entries, 3 tags, 2 open slots of one burst each, up to 3
+       history candidates a run, expiry, abort and reset, the history
+       carried from run to run
+     - 2,986,688
+     - 118 s on 8 threads, shared with other runs
+     - no error and no deadlock
+   * - ``history_*``, seven counterexample runs that ``make model`` runs
+     - as ``pbch_history`` with 2 candidates and one rule switched off
+     - 807 to 10,217 when the error is found
+     - under 1 s each
+     - the expected counterexample
 
 The slot model is a message model. Firmware writes one descriptor at a time
 and the sequencer admits it when the rules allow. Decodes are dispatched,
@@ -689,6 +703,147 @@ RTL) leaves the explored states unchanged. Setting
 and shows the staging word counterexample. ``RECORDS_WAIT_FOR_HOST`` is
 false only to keep ``make model`` short, the RTL behaves as if it were
 true, and the variant above checks it at the smaller size.
+
+PBCH history model
+~~~~~~~~~~~~~~~~~~
+
+PBCH soft combining is planned but not yet in the RTL. It adds a history of
+mother-code LLRs of earlier bursts to rate recovery, and ``model/pbch_history.m``
+checks its protocol ahead of the RTL. Each history entry has a valid bit and a
+burst tag chosen by firmware. A ``pbch`` descriptor can keep its own burst in one
+entry under a tag, and combine a mask of entries, each under the tag that its
+difference word was computed against. Such a ``pbch`` is a history candidate. It
+never shares a decode, and it waits at dispatch while an older history
+candidate of either open slot has been neither dispatched nor answered. Rate
+recovery takes decodes in dispatch order, so the passes over the history run in
+admission order.
+
+For a history candidate, rate recovery makes one pass over the mother-code
+buffer before it marks the buffer full. At the pass start the combined set is
+taken: every entry of the mask that is valid with the tag named for it. A keep
+into an entry that is already valid with the same tag writes nothing.
+Otherwise the keep entry's valid bit is cleared at the pass start, its rows are
+written during the pass, and it becomes valid with the new tag at the end. An
+expiry or an abort in the pass stops it and leaves the entry invalid. A
+candidate answered without a pass changes no entry, and soft and hard reset
+clear every valid bit. The record reports the keep entry, the kept bit (at the
+end of this candidate's pass its keep entry was valid with its tag) and the
+combined mask.
+
+The model is a message model like the slot model. A run has up to two slots,
+both open, and each slot carries one burst, whose tag firmware picks when it
+opens the slot. Firmware posts up to three history candidates into the current
+slot. Each keeps its slot's burst in either entry or not, and combines one or
+both entries under tags in use. Dispatch is free apart from the start order,
+rate recovery takes the queue's head, and a pass has a start and an end with a
+possible cut between them. The decode follows the pass at once and answers the
+candidate. Either slot can expire once a run, a reset can come in any state, and
+the history and what firmware counts on are carried from run to run. Entries
+and tags are scalarsets.
+
+Ghost fields record what an entry's rows really hold: the burst (by its tag),
+whether all rows were written, and whether it was kept before a reset. The
+model checks:
+
+- every entry a combine uses holds all rows of the burst whose tag it names,
+  written after the last reset, so never a partly written, older or other
+  burst
+- a combine uses every entry firmware counts on. Firmware counts on entry k
+  holding tag t if the last keep into k admitted before the combine has tag t,
+  and it or an earlier keep into k under t, with no keep of another tag in
+  between, reported kept (also across runs, until a reset)
+- a kept bit of 1 means the entry holds all rows of the candidate's own burst
+- passes run in admission order
+- a candidate already answered changes no entry
+- every candidate gets exactly one record, and no record comes from another
+  hypothesis's decode
+- no deadlock (every completed run starts the next)
+
+What it found: with the rules as planned the model finds no error and no
+deadlock. One rule had to be added. Rate recovery must see a slot's expiry
+itself, and must neither start a pass nor end one for an expired slot. When the
+pass waited for the abort instead, a keep that was dispatched but had not
+started its pass when its slot expired was answered ``late`` at the expiry.
+Rate recovery then took it between the expiry and the abort, as gather may
+take a job in the expiry cycle, and the pass cleared its keep entry after the
+record had gone out. The other six rules each give a counterexample when
+switched off:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule set false
+     - Counterexample
+   * - ``HISTORY_START_ORDER``
+     - Keep H0 (entry 1) and combine H1 (entry 1, H0's tag) are admitted in
+       that order. H1 is dispatched first and its pass misses the entry that
+       H0's pass then keeps. Without the order check the same fault shows in
+       the next run as a combine that skips an entry firmware counts on.
+   * - ``NO_HISTORY_SHARING``
+     - Two hypotheses of one burst share a decode, and the second is answered
+       with the first hypothesis's decode.
+   * - ``TAG_CHECK``
+     - A combine names entry 1 under burst B's tag while it holds burst A,
+       and A's LLRs are added under B's difference word.
+   * - ``KEEP_SKIPS_SAME_TAG``
+     - Two hypotheses keep entry 1 under their burst's tag. The first
+       reports kept 1, the slot expires in the second's pass, and the entry
+       is left invalid. The next run's combine naming entry 1 skips it.
+   * - ``ABORT_INVALIDATES_KEEP`` (valid bit and tag changed only at the end
+       of the pass)
+     - Entry 0 holds burst A. A keep of burst B into entry 0 is cut by an
+       expiry, and the entry stays valid under A's tag over rows partly
+       written with B. A later combine naming entry 0 under A's tag reads
+       them.
+   * - ``PASS_SEES_EXPIRY`` (the pass stops at the abort)
+     - The case above: a keep answered ``late`` starts its pass before the
+       abort.
+   * - ``RESET_CLEARS_HISTORY``
+     - Entry 0 is kept under tag 1, a reset follows, and firmware, which
+       starts its tags again, gives tag 1 to a new burst. A combine naming
+       entry 0 under tag 1 reads the burst from before the reset. With that
+       check removed, a keep of the new burst into entry 0 writes nothing and
+       reports kept 1 over the old burst's rows.
+
+``make model`` runs each of these with two candidates and requires the
+failure with its own message (the model's ``-- counterexample`` lines). The
+two runs with a check removed, for the order and for the reset, were made once
+outside ``make model``.
+
+What we had to decide where the plan is silent:
+
+- A tag names one burst. Firmware gives a new burst a tag that no entry may
+  still hold, that it does not count on, and that no waiting candidate names,
+  and every hypothesis of a burst keeps under its burst's tag. The skip rule
+  depends on this, because a keep under a reused tag into an entry that holds
+  that tag writes nothing and leaves the older burst there. Firmware that
+  numbers bursts modulo 256 can reuse a number once every entry that held it
+  has since reported kept 1 under another tag, or after a reset. The model
+  assumes this rule and does not check a firmware that breaks it.
+- A keep that writes nothing and is cut leaves its entry valid, since it
+  changed nothing.
+- The kept bit and the combined mask are those of a pass that ended. A
+  candidate answered before its pass or in it reports kept 0 and mask 0.
+- A keep of another tag ends what firmware counts on for that entry even if
+  it was answered without a pass, because its record (kept 0) does not tell
+  firmware whether the pass was cut.
+- A soft reset drops every candidate with no record, as it does today, and
+  firmware counts on no entry after it.
+
+What it leaves out: the difference words, the SFN check, the saturation of
+the sum and all LLR data, which need tests of their own. There
+are no other candidates, no deduplication other than the one switch, no room
+limit in flight, no readiness of units and no slot contexts reused within a
+run. A run has two entries, three tags, at most three history candidates and
+two slots. Three tags is the fewest with which a new burst finds a tag not in
+use while an entry holds another, but when both entries hold valid tags of
+their own, the run has only one slot. A pass is a start and an end, so a cut
+anywhere in it is the same case. The decode answers the candidate at the pass end, so a ``late`` record
+of a candidate whose pass has ended is not modelled, and with
+``PASS_SEES_EXPIRY`` set the expiry and the abort are one step. The read-only
+register of valid bits is not modelled. A combine is checked against
+firmware's expectation at its pass start only, so a combine that misses an
+entry because an older keep had not run yet is caught by the order check.
 
 Proof
 -----
