@@ -13,6 +13,7 @@
 
 const
   ENTRIES: 2;
+  -- the fewest with which a new burst finds a tag not in use while an entry holds another
   TAGS: 3;
   CANDIDATES: 3;
 
@@ -22,6 +23,8 @@ const
   TAG_CHECK: true;
   KEEP_SKIPS_SAME_TAG: true;
   ABORT_INVALIDATES_KEEP: true;
+  -- Not in the plan: rate recovery starts and ends no pass of an expired slot, without
+  -- waiting for the abort, because the slot's candidates are answered at the expiry.
   PASS_SEES_EXPIRY: true;
   RESET_CLEARS_HISTORY: true;
 
