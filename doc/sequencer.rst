@@ -504,12 +504,13 @@ combining, which is not yet in the RTL, has a model of its own
        history candidates a run, expiry, abort and reset, the history
        carried from run to run
      - 2,986,688
-     - 118 s on 8 threads, shared with other runs
+     - 118 to 167 s on 8 threads, shared with other runs
      - no error and no deadlock
    * - ``history_*``, seven counterexample runs that ``make model`` runs
      - as ``pbch_history`` with 2 candidates and one rule switched off
-     - 807 to 10,217 when the error is found
-     - under 1 s each
+     - 380 to 12,038 when the error is found (the count varies from run to
+       run with the threads)
+     - up to 2 s each
      - the expected counterexample
 
 The slot model is a message model. Firmware writes one descriptor at a time
