@@ -760,9 +760,9 @@ model checks:
   hypothesis's decode
 - no deadlock (every completed run starts the next)
 
-What it found: with the rules as planned the model finds no error and no
-deadlock. One rule had to be added. Rate recovery must see a slot's expiry
-itself, and must neither start a pass nor end one for an expired slot. When the
+What it found: with the rules as planned and one rule added, the model finds
+no error and no deadlock. The added rule is that rate recovery must see a
+slot's expiry itself, and must neither start a pass nor end one for an expired slot. When the
 pass waited for the abort instead, a keep that was dispatched but had not
 started its pass when its slot expired was answered ``late`` at the expiry.
 Rate recovery then took it between the expiry and the abort, as gather may
