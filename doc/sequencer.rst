@@ -506,6 +506,11 @@ combining, which is not yet in the RTL, has a model of its own
      - 2,986,688
      - 118 to 167 s on 8 threads, shared with other runs
      - no error and no deadlock
+   * - ``pbch_history`` with 4 tags (not in ``make model``)
+     - as above with 4 tags
+     - 9,291,856
+     - 1,504 s on 4 threads, shared with other runs
+     - no error and no deadlock
    * - ``history_*``, seven counterexample runs that ``make model`` runs
      - as ``pbch_history`` with 2 candidates and one rule switched off
      - 380 to 12,038 when the error is found (the count varies from run to
@@ -838,7 +843,9 @@ limit in flight, no readiness of units and no slot contexts reused within a
 run. A run has two entries, three tags, at most three history candidates and
 two slots. Three tags is the fewest with which a new burst finds a tag not in
 use while an entry holds another, but when both entries hold valid tags of
-their own, the run has only one slot. A pass is a start and an end, so a cut
+their own, the run has only one slot. The run with four tags, where both
+slots always find one, took 25 minutes and passed once outside ``make
+model``. A pass is a start and an end, so a cut
 anywhere in it is the same case. The decode answers the candidate at the pass end, so a ``late`` record
 of a candidate whose pass has ended is not modelled, and with
 ``PASS_SEES_EXPIRY`` set the expiry and the abort are one step. The read-only
