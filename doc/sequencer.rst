@@ -513,7 +513,7 @@ combining, which is not yet in the RTL, has a model of its own
      - no error and no deadlock
    * - ``history_*``, seven counterexample runs that ``make model`` runs
      - as ``pbch_history`` with 2 candidates and one rule switched off
-     - 380 to 12,038 when the error is found (the count varies from run to
+     - 380 to 26,864 when the error is found (the count varies from run to
        run with the threads)
      - up to 2 s each
      - the expected counterexample
