@@ -452,7 +452,9 @@ For each of them:
 - An abort, a deadline expiry or a soft reset during the pass stops it and
   leaves an entry that was being written invalid. A candidate answered
   without a pass (``error`` at admission, ``late`` before dispatch) changes
-  no entry.
+  no entry. An expiry can stop the pass of a dispatched candidate
+  only after a few cycles, when the slot's abort arrives, so the keep entry
+  of a ``late`` keep may or may not have been cleared.
 - The decode then runs in the slot's modes on the combined buffer, and an
   adaptive second pass reads the combined buffer again.
 
@@ -800,8 +802,14 @@ Where requests meet
        is 1
    * - A combine naming an entry that is invalid or holds another tag
      - the entry is skipped and left out of the record's combined mask
-   * - An abort or expiry of a history candidate before its pass
+   * - An expiry of a history candidate before its dispatch
      - no entry changes
+   * - An expiry of a dispatched history candidate before its pass starts
+     - the candidate reports ``late`` at once, but its pass can still start
+       in the few cycles before the slot's abort reaches rate recovery, and
+       then leaves a keep entry that it was to write invalid. Firmware
+       therefore treats the keep entry of any ``late`` keep as possibly
+       invalid. Tags keep every combine correct either way
    * - An abort, expiry or soft reset during a pass
      - the pass stops, and an entry it was writing is left invalid (a keep
        that writes nothing leaves its entry as it was); a soft reset then
