@@ -458,6 +458,12 @@ For each of them:
 - The decode then runs in the slot's modes on the combined buffer, and an
   adaptive second pass reads the combined buffer again.
 
+A tag names one burst. Every hypothesis that keeps a burst keeps it under
+the same tag, and firmware gives a new burst a tag that no entry still
+holds and no waiting candidate names. The skip rule for a keep into an
+entry already valid with its tag relies on this, and the block does not
+check it.
+
 With the SFN check set, a path whose decided a''(6) or a''(24) differs from
 the descriptor's expected bit is no longer alive, as a path that fails an
 RNTI. With early termination on, a decode stops once no path is alive, as
