@@ -6,7 +6,9 @@
 // (rsl_crc_et_queue), which hands us one step a cycle: every new path first
 // copies its parent, as the sorter chose, and then up to two bits are applied
 // in order. A payload bit adds its generator row, and a CRC bit clears the
-// alive bit of every slot whose expected value it contradicts. At the end we
+// alive bit of every slot whose expected value it contradicts. A PBCH decode
+// with the SFN check on also compares payload bits 6 and 24 with the expected
+// SFN bits and clears every alive bit of a path that differs. At the end we
 // pick one winner, the smallest metric among the paths alive for any slot.
 // A node's bit indices are looked up in the frame's own interleaver table,
 // two a cycle, through a read port of the frame. A restart clears a frame's
@@ -14,7 +16,7 @@
 module rsl_crc_et
   import rsl_pkg::A_MAX, rsl_pkg::A_W, rsl_pkg::CRC_ROWS, rsl_pkg::CRC_W, rsl_pkg::FRAMES;
   import rsl_pkg::FRAME_W, rsl_pkg::K_W, rsl_pkg::NODE_LLRS, rsl_pkg::PM_W;
-  import rsl_pkg::RNTI_SLOTS, rsl_pkg::RNTI_W;
+  import rsl_pkg::RNTI_SLOTS, rsl_pkg::RNTI_W, rsl_pkg::SFN_INDEX_LOW, rsl_pkg::SFN_INDEX_HIGH;
   import rsl_pkg::dec_kind_e, rsl_pkg::DEC_PBCH;
   import rsl_polar_pkg::CRC24C_ROW;
 #(
@@ -39,6 +41,8 @@ module rsl_crc_et
     input logic      [     CRC_W-1:0]             i_crc_init,
     input logic      [RNTI_SLOTS-1:0][RNTI_W-1:0] i_rnti,
     input logic      [RNTI_SLOTS-1:0]             i_rnti_valid,
+    input logic                                   i_sfn_check,
+    input logic      [           1:0]             i_sfn_bits,
 
     // Second pass of a frame's decode
     input logic [FRAMES-1:0] i_restart,
@@ -88,6 +92,8 @@ module rsl_crc_et
   localparam int BIT_POS_W = $clog2(CRC_W);
   localparam int POS_SLOTS = 1 << BIT_POS_W;
   localparam logic [ROW_W-1:0] CRC_ROW_LAST = ROW_W'(CRC_W - 1);
+  localparam logic [K_W-1:0] SFN_LOW = K_W'(SFN_INDEX_LOW);
+  localparam logic [K_W-1:0] SFN_HIGH = K_W'(SFN_INDEX_HIGH);
 
   // Frame and path state
   logic [     ROW_W-1:0] first_row_r[FRAMES];
@@ -96,6 +102,10 @@ module rsl_crc_et
   logic [RNTI_SLOTS-1:0] alive_r    [FRAMES] [ LIST_SIZE];
   logic [     A_MAX-1:0] payload_r  [FRAMES] [ LIST_SIZE];
   logic [RNTI_SLOTS-1:0] start_alive_r[FRAMES];
+
+  // SFN check of each frame's decode
+  logic                  sfn_check_r  [FRAMES];
+  logic [           1:0] sfn_bits_r   [FRAMES];
 
   logic [    FRAMES-1:0] drop;
 
@@ -225,6 +235,26 @@ module rsl_crc_et
     end
   end
 
+  // SFN bits. Only the step's own bits and index take part, so the compare
+  // stays beside the CRC logic and meets it at the alive bits.
+  logic [LIST_SIZE-1:0] sfn_clear[FRAMES];
+
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      logic [1:0] checked;
+      logic [1:0] expected;
+      for (int b = 0; b < 2; b++) begin
+        checked[b] = sfn_check_r[f] && (step_index[f][b] == SFN_LOW || step_index[f][b] == SFN_HIGH);
+        expected[b] = (step_index[f][b] == SFN_LOW) ? sfn_bits_r[f][0] : sfn_bits_r[f][1];
+      end
+      checked[1] = checked[1] && step_second[f];
+      for (int j = 0; j < LIST_SIZE; j++) begin
+        sfn_clear[f][j] = (checked[0] && (step_bit[f][0][j] != expected[0])) ||
+                          (checked[1] && (step_bit[f][1][j] != expected[1]));
+      end
+    end
+  end
+
   // Remap, then apply the first bit and the second
   logic [     CRC_W-1:0] acc_nxt    [FRAMES][LIST_SIZE];
   logic [RNTI_SLOTS-1:0] alive_nxt  [FRAMES][LIST_SIZE];
@@ -263,6 +293,7 @@ module rsl_crc_et
             end
           end
         end
+        if (sfn_clear[f][j]) mismatch = '1;
         alive_nxt[f][j] = step_active[f][j] ? (alive_r[f][source] & ~mismatch) : '0;
       end
     end
@@ -298,6 +329,7 @@ module rsl_crc_et
       if (start_now[f]) begin
         first_row_r[f]   <= ROW_W'(i_a) + CRC_ROW_LAST;
         start_alive_r[f] <= start_alive;
+        sfn_bits_r[f]    <= i_sfn_bits;
         for (int s = 0; s < RNTI_SLOTS; s++) begin
           pattern_r[f][s] <= start_pattern[s];
         end
@@ -312,6 +344,17 @@ module rsl_crc_et
           acc_r[f][p]     <= acc_nxt[f][p];
           payload_r[f][p] <= payload_nxt[f][p];
         end
+      end
+    end
+  end
+
+  // The check is kept over a restart, as the code and RNTIs are
+  always_ff @(posedge i_clk) begin
+    for (int f = 0; f < FRAMES; f++) begin
+      if (!i_rst_n) begin
+        sfn_check_r[f] <= 1'b0;
+      end else if (start_now[f]) begin
+        sfn_check_r[f] <= i_sfn_check && i_kind == DEC_PBCH;
       end
     end
   end

@@ -31,6 +31,9 @@ package rsl_pkg;
   localparam int PBCH_A = 32;
   localparam int PBCH_E = 864;
   localparam int PBCH_UNITS = 8;
+  // Payload bits a''(6) and a''(24) that the SFN check compares
+  localparam int SFN_INDEX_LOW = 6;
+  localparam int SFN_INDEX_HIGH = 24;
 
   // PBCH history: four entries of one burst's mother-code LLRs each
   localparam int HIST_ENTRIES = 4;

@@ -664,6 +664,8 @@ module rsl_sc_engine
       .i_crc_init          (start_tables.crc_init),
       .i_rnti              (start_job.rnti),
       .i_rnti_valid        (start_job.rnti_valid),
+      .i_sfn_check         (start_job.sfn_check),
+      .i_sfn_bits          (start_job.sfn_bits),
       .i_restart           (restart),
       .i_bit_valid         (crc_bit_valid),
       .i_bit_frame         (crc_bit_frame),

@@ -17,6 +17,7 @@ module rsl_sc_frame
   import rsl_pkg::code_tables_t, rsl_pkg::dec_job_t, rsl_pkg::dec_outcome_t, rsl_pkg::dec_tag_t;
   import rsl_pkg::OUTCOME_ERROR, rsl_pkg::OUTCOME_NODCI, rsl_pkg::OUTCOME_OK;
   import rsl_pkg::LIST_FIELD_W, rsl_pkg::FIRST_PASS_LIST;
+  import rsl_pkg::DEC_PBCH, rsl_pkg::SFN_INDEX_LOW, rsl_pkg::SFN_INDEX_HIGH;
 #(
     parameter int PENALTY_W = 15,
     parameter int ET_DELAY = 1,
@@ -201,6 +202,7 @@ module rsl_sc_frame
   dec_tag_t                                 tag_r;
   logic                                     early_term_r;
   logic                                     fast_r;
+  logic                                     sfn_check_r;
 
   // Pass. A first pass stops once no path is alive, whatever the job's
   // early termination says, as a restart is all that can follow.
@@ -238,6 +240,7 @@ module rsl_sc_frame
 
   // Stop and outcome
   logic                                     crc_bit;
+  logic                                     sfn_bit;
   logic                                     et_check;
   logic                                     et_window;
   logic                                     et_stop;
@@ -381,10 +384,12 @@ module rsl_sc_frame
   assign o_pm_remap_parent = i_sort_parent;
   assign o_pm_remap_active = i_sort_active;
 
-  // Early termination looks at the alive bits once a CRC bit has landed. In
-  // fast mode bits can wait in the CRC unit's queue, which says when each
-  // leaf bit or node has been applied.
+  // Early termination looks at the alive bits once a CRC bit, or a payload bit
+  // that the SFN check compares, has landed. In fast mode bits can wait in the
+  // CRC unit's queue, which says when each leaf bit or node has been applied.
   assign crc_bit = leaf_result && (o_info_index >= K_W'(a_r));
+  assign sfn_bit = leaf_result && sfn_check_r &&
+      (o_info_index == K_W'(SFN_INDEX_LOW) || o_info_index == K_W'(SFN_INDEX_HIGH));
   assign et_check = fast_r ? i_crc_applied : et_check_r[ET_DELAY];
   assign et_window = in_pass_r;
   assign et_stop = stop_dead_r && et_check && !(|(i_alive_any & active)) && et_window;
@@ -546,9 +551,11 @@ module rsl_sc_frame
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fast_r <= 1'b0;
+      fast_r      <= 1'b0;
+      sfn_check_r <= 1'b0;
     end else if (i_start) begin
-      fast_r <= i_job.fast_nodes;
+      fast_r      <= i_job.fast_nodes;
+      sfn_check_r <= i_job.sfn_check && i_tables.kind == DEC_PBCH;
     end
   end
 
@@ -710,7 +717,7 @@ module rsl_sc_frame
       et_check_r <= '0;
       wait_r     <= '0;
     end else begin
-      et_check_r <= {et_check_r[ET_DELAY-1:0], crc_bit};
+      et_check_r <= {et_check_r[ET_DELAY-1:0], crc_bit || sfn_bit};
       if (pass_start) begin
         et_check_r <= '0;
       end

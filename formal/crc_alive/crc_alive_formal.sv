@@ -21,6 +21,8 @@ module crc_alive_formal
     input logic      [     CRC_W-1:0]             in_crc_init,
     input logic      [RNTI_SLOTS-1:0][RNTI_W-1:0] in_rnti,
     input logic      [RNTI_SLOTS-1:0]             in_rnti_valid,
+    input logic                                   in_sfn_check,
+    input logic      [           1:0]             in_sfn_bits,
     input logic      [     K_MAX-1:0][   K_W-1:0] in_info_index,
     input logic      [    FRAMES-1:0]             in_restart,
 
@@ -88,6 +90,8 @@ module crc_alive_formal
       .i_crc_init          (in_crc_init),
       .i_rnti              (in_rnti),
       .i_rnti_valid        (in_rnti_valid),
+      .i_sfn_check         (in_sfn_check),
+      .i_sfn_bits          (in_sfn_bits),
       .i_restart           (in_restart),
       .i_bit_valid         (in_bit_valid),
       .i_bit_frame         (in_bit_frame),

@@ -130,6 +130,8 @@ module tb_crc;
       .i_crc_init          (start_crc_init),
       .i_rnti              (start_rnti),
       .i_rnti_valid        (start_rnti_valid),
+      .i_sfn_check         (1'b0),
+      .i_sfn_bits          ('0),
       .i_restart           ('0),
       .i_bit_valid         (bit_valid),
       .i_bit_frame         (bit_frame),
