@@ -17,6 +17,7 @@ module tb_crc_node;
     MODE_EARLY_TERM,
     MODE_PBCH,
     MODE_ABORT,
+    MODE_SFN,
     MODES
   } mode_e;
 
@@ -38,6 +39,8 @@ module tb_crc_node;
     logic [CRC_W-1:0]                    crc_init;
     logic [RNTI_SLOTS-1:0][RNTI_W-1:0]   rnti;
     logic [RNTI_SLOTS-1:0]               rnti_valid;
+    logic                                sfn_check;
+    logic [1:0]                          sfn_bits;
     logic [K_MAX-1:0][K_W-1:0]           info;
     logic [LIST_SIZE-1:0][PATH_W-1:0]    parent;
     logic [LIST_SIZE-1:0][NODE_LLRS-1:0] bits;
@@ -102,6 +105,18 @@ module tb_crc_node;
   bit                                              with_restarts;
   int                                              pulses_checked = 0;
   int                                              cross_steps = 0;
+  // SFN-check decodes: paths cleared by a leaf bit or inside a node (also as a
+  // step's second bit), paths that differ in one expected bit or in both,
+  // early stops it causes and winners with and without early termination
+  int                                              sfn_leaf_clears = 0;
+  int                                              sfn_node_clears = 0;
+  int                                              sfn_second_clears = 0;
+  int                                              sfn_one_differs = 0;
+  int                                              sfn_both_differ = 0;
+  int                                              sfn_stops = 0;
+  int                                              sfn_winners          [     2] = '{0, 0};
+  int                                              sfn_off_winners = 0;
+  int                                              sfn_no_winners = 0;
 
   logic                                            clear;
   logic                                            abort;
@@ -115,6 +130,8 @@ module tb_crc_node;
   logic          [       CRC_W-1:0]                start_crc_init;
   logic          [  RNTI_SLOTS-1:0][   RNTI_W-1:0] start_rnti;
   logic          [  RNTI_SLOTS-1:0]                start_rnti_valid;
+  logic                                            start_sfn_check;
+  logic          [             1:0]                start_sfn_bits;
   logic          [       K_MAX-1:0][      K_W-1:0] start_info;
   logic                                            bit_valid;
   logic          [     FRAME_W-1:0]                bit_frame;
@@ -202,6 +219,8 @@ module tb_crc_node;
       .i_crc_init          (start_crc_init),
       .i_rnti              (start_rnti),
       .i_rnti_valid        (start_rnti_valid),
+      .i_sfn_check         (start_sfn_check),
+      .i_sfn_bits          (start_sfn_bits),
       .i_restart           (restart),
       .i_bit_valid         (bit_valid),
       .i_bit_frame         (bit_frame),
@@ -246,6 +265,8 @@ module tb_crc_node;
         crc_init: '0,
         rnti: '0,
         rnti_valid: '0,
+        sfn_check: 1'b0,
+        sfn_bits: '0,
         info: '0,
         parent: '0,
         bits: '0,
@@ -265,9 +286,11 @@ module tb_crc_node;
     return act;
   endfunction
 
-  // One decided bit on one path, as the decoding rules give it
+  // One decided bit on one path, as the decoding rules give it. With the SFN
+  // check, a''(6) and a''(24) must equal the expected bits 0 and 1.
   function automatic path_t apply_bit(input path_t source, input bit b, input int orig, input int a,
-                                      input logic [CRC_W-1:0] pattern[RNTI_SLOTS]);
+                                      input logic [CRC_W-1:0] pattern[RNTI_SLOTS],
+                                      input bit sfn_check = 0, input logic [1:0] sfn_bits = '0);
     path_t result;
     int    row;
     result = source;
@@ -275,6 +298,9 @@ module tb_crc_node;
     if (orig < a) begin
       if (b) result.acc = result.acc ^ crc_row(row);
       result.payload[orig] = b;
+      if (sfn_check && ((orig == 6 && b != sfn_bits[0]) || (orig == 24 && b != sfn_bits[1]))) begin
+        result.alive = '0;
+      end
     end else begin
       for (int s = 0; s < RNTI_SLOTS; s++) begin
         if (b != (source.acc[row] ^ pattern[s][row])) result.alive[s] = 1'b0;
@@ -333,11 +359,21 @@ module tb_crc_node;
     logic [CRC_W-1:0] true_crc;
     logic [CRC_W-1:0] pattern[RNTI_SLOTS];
     logic [RNTI_SLOTS-1:0] slot_mask;
+    logic [A_MAX-1:0] other_payload;
+    logic [CRC_W-1:0] other_crc;
+    logic [1:0] other_flips;
     bit pbch;
     bit follow_true;
+    bit sfn_mode;
+    bit sfn_stop;
+    bit sfn_check;
+    logic [1:0] sfn_bits;
+    bit true_kept;
+    bit other_kept;
 
     // Decode header
-    pbch = (mode == MODE_PBCH) || (mode != MODE_PAIR && $urandom_range(5) == 0);
+    sfn_mode = (mode == MODE_SFN);
+    pbch = (mode inside {MODE_PBCH, MODE_SFN}) || (mode != MODE_PAIR && $urandom_range(5) == 0);
     a = pbch ? PBCH_A : $urandom_range(1, A_MAX);
     if ($urandom_range(9) == 0 && !pbch) a = A_MAX;
     k_total = a + CRC_W;
@@ -353,6 +389,15 @@ module tb_crc_node;
       act.rnti_valid = 4'b0011;
     end
     if (mode == MODE_EARLY_TERM && !pbch) act.rnti_valid = RNTI_SLOTS'(1) << $urandom_range(3);
+    // The frame stops on its own check in half the SFN decodes
+    sfn_stop = 0;
+    if (sfn_mode) begin
+      act.sfn_check = ($urandom_range(3) != 0);
+      act.sfn_bits = 2'($urandom);
+      sfn_stop = $urandom_range(1);
+    end
+    sfn_check = act.sfn_check;
+    sfn_bits  = act.sfn_bits;
     if (pbch) begin
       slot_mask = 4'b0001;
       for (int s = 0; s < RNTI_SLOTS; s++) pattern[s] = '0;
@@ -381,6 +426,25 @@ module tb_crc_node;
       true_crc = crc_shift(true_crc, true_payload[i]);
     end
     if (!pbch) true_crc = true_crc ^ CRC_W'(act.rnti[true_slot]);
+
+    // In the SFN case the paths above the true ones follow another PBCH code
+    // word, whose a''(6), a''(24) or both differ, so that both pass the CRC
+    other_flips = sfn_mode ? 2'($urandom_range(1, 3)) : 2'b00;
+    other_payload = true_payload;
+    other_payload[6] = true_payload[6] ^ other_flips[0];
+    other_payload[24] = true_payload[24] ^ other_flips[1];
+    other_crc = '0;
+    for (int i = 0; i < a; i++) other_crc = crc_shift(other_crc, other_payload[i]);
+    if (sfn_mode && act.sfn_check) begin
+      int true_differs;
+      int other_differs;
+      true_differs = int'(true_payload[6] != act.sfn_bits[0]) +
+          int'(true_payload[24] != act.sfn_bits[1]);
+      other_differs = int'(other_payload[6] != act.sfn_bits[0]) +
+          int'(other_payload[24] != act.sfn_bits[1]);
+      if (true_differs == 1 || other_differs == 1) sfn_one_differs++;
+      if (true_differs == 2 || other_differs == 2) sfn_both_differ++;
+    end
 
     // Decoding order: payload bits first so that the CRC can pass, or any order.
     // The pair case keeps the CRC bits in order, so the last one is p(23),
@@ -444,6 +508,7 @@ module tb_crc_node;
         if (!act.active[j]) act.parent[j] = PATH_W'($urandom);
         if (follow_true && j <= clones) act.parent[j] = '0;
         if (j == flip_path) act.parent[j] = '0;
+        if (sfn_mode && j > clones && act.active[j]) act.parent[j] = (count > 3) ? PATH_W'(3) : '0;
       end
 
       // Remap, then the bits one after another
@@ -458,6 +523,9 @@ module tb_crc_node;
         true_bit = (orig < a) ? true_payload[orig] : true_crc[CRC_W-1-(orig-a)];
         for (int j = 0; j < LIST_SIZE; j++) begin
           if (follow_true && j <= clones) act.bits[j][i] = true_bit;
+          if (sfn_mode && j > clones) begin
+            act.bits[j][i] = (orig < a) ? other_payload[orig] : other_crc[CRC_W-1-(orig-a)];
+          end
           if (j == flip_path) act.bits[j][i] = (last_item && i == size - 1) ? !true_bit : true_bit;
           if (k + i == kill_at) begin
             // Wrong for the one slot in use
@@ -468,7 +536,15 @@ module tb_crc_node;
             for (int s = RNTI_SLOTS - 1; s >= 0; s--) if (slot_mask[s]) slot = s;
             act.bits[j][i] = !(next_paths[j].acc[row] ^ pattern[slot][row]);
           end
-          next_paths[j] = apply_bit(next_paths[j], act.bits[j][i], orig, a, pattern);
+          if (sfn_mode && act.active[j] && (|next_paths[j].alive) &&
+              ((orig == 6 && act.bits[j][i] != sfn_bits[0]) ||
+               (orig == 24 && act.bits[j][i] != sfn_bits[1])) && sfn_check) begin
+            if (!node) sfn_leaf_clears++;
+            else sfn_node_clears++;
+            if (node && i % 2 == 1) sfn_second_clears++;
+          end
+          next_paths[j] =
+              apply_bit(next_paths[j], act.bits[j][i], orig, a, pattern, sfn_check, sfn_bits);
         end
         // A payload bit then a CRC bit in one step of two
         if (node && i % 2 == 1 && order[k+i-1] < a && orig >= a) cross_steps++;
@@ -484,6 +560,12 @@ module tb_crc_node;
           $display("FAIL tb_crc_node: model keeps a path alive past the killing bit");
           errors++;
         end
+        act = new_action(ACT_EARLY_TERM, 0);
+        script[frame].push_back(act);
+        return;
+      end
+      if (sfn_stop && act.alive_any == '0) begin
+        sfn_stops++;
         act = new_action(ACT_EARLY_TERM, 0);
         script[frame].push_back(act);
         return;
@@ -533,12 +615,26 @@ module tb_crc_node;
       act.final_metric = act.metric[act.winner];
       act.payload = paths[act.winner].payload;
     end
+    // The SFN check keeps exactly the code words whose two bits are expected
+    true_kept = !sfn_check || (true_payload[6] == sfn_bits[0] && true_payload[24] == sfn_bits[1]);
+    other_kept = !sfn_check || (other_payload[6] == sfn_bits[0] && other_payload[24] == sfn_bits[1]);
     act.must_pass = '0;
-    if (follow_true) act.must_pass[true_slot] = 1'b1;
-    if (follow_true && !paths[0].alive[true_slot]) begin
-      $display("FAIL tb_crc_node: model drops the true codeword of slot %0d (A %0d)", true_slot, a);
+    if (follow_true && true_kept) act.must_pass[true_slot] = 1'b1;
+    if (follow_true && paths[0].alive[true_slot] != true_kept) begin
+      $display("FAIL tb_crc_node: model alive %b for the true codeword of slot %0d (A %0d)",
+               paths[0].alive[true_slot], true_slot, a);
       errors++;
     end
+    if (sfn_mode && paths[3].alive[0] != other_kept) begin
+      $display("FAIL tb_crc_node: model alive %b for the other SFN's codeword", paths[3].alive[0]);
+      errors++;
+    end
+    if (sfn_mode && !sfn_check && act.winner_valid) sfn_off_winners++;
+    if (sfn_mode && sfn_check && act.winner_valid) begin
+      if (int'(act.winner) > clones) sfn_winners[1]++;
+      else sfn_winners[0]++;
+    end
+    if (sfn_mode && sfn_check && !act.winner_valid) sfn_no_winners++;
     if (mode == MODE_PAIR && act.winner_valid && act.winner == PATH_W'(flip_path) &&
         act.ok_mask != 4'b0010) begin
       $display("FAIL tb_crc_node: model ok mask %b for the flipped path", act.ok_mask);
@@ -594,6 +690,8 @@ module tb_crc_node;
           start_crc_init   = act.crc_init;
           start_rnti       = act.rnti;
           start_rnti_valid = act.rnti_valid;
+          start_sfn_check  = act.sfn_check;
+          start_sfn_bits   = act.sfn_bits;
           start_info       = act.info;
           drop_frame(f);
           settled_alive[f] = LIST_SIZE'(1);
@@ -834,6 +932,8 @@ module tb_crc_node;
     start_crc_init = '0;
     start_rnti = '0;
     start_rnti_valid = '0;
+    start_sfn_check = 1'b0;
+    start_sfn_bits = '0;
     start_info = '0;
     bit_valid = 1'b0;
     bit_frame = '0;
@@ -894,6 +994,12 @@ module tb_crc_node;
              pair_winner[0], pair_winner[1], pbch_winners);
     $display("tb_crc_node: %0d early stops, %0d aborts in the middle of a node, %0d by flush, %0d restarts",
              early_stops, aborts_mid_node, flushes, restarts);
+    $display("tb_crc_node: SFN check clears %0d paths by leaf bits, %0d in nodes, %0d as second bit",
+             sfn_leaf_clears, sfn_node_clears, sfn_second_clears);
+    $display("tb_crc_node: SFN decodes with a path off by one bit %0d, by two %0d, %0d early stops",
+             sfn_one_differs, sfn_both_differ, sfn_stops);
+    $display("tb_crc_node: SFN winners %0d true, %0d other, %0d none, %0d with the check off",
+             sfn_winners[0], sfn_winners[1], sfn_no_winners, sfn_off_winners);
     if (with_restarts && restarts < DECODES / 6) begin
       $display("FAIL tb_crc_node: only %0d restarts", restarts);
       $fatal(1);
@@ -903,6 +1009,12 @@ module tb_crc_node;
         early_stops < DECODES / MODES / 2 || aborts_mid_node < DECODES / MODES / 2 ||
         flushes == 0 ||
         passes_checked < DECODES / 3) begin
+      $display("FAIL tb_crc_node: a scenario was not reached");
+      $fatal(1);
+    end
+    if (sfn_leaf_clears == 0 || sfn_node_clears == 0 || sfn_second_clears == 0 ||
+        sfn_one_differs == 0 || sfn_both_differ == 0 || sfn_stops == 0 || sfn_winners[0] == 0 ||
+        sfn_winners[1] == 0 || sfn_no_winners == 0 || sfn_off_winners == 0) begin
       $display("FAIL tb_crc_node: a scenario was not reached");
       $fatal(1);
     end
