@@ -13,6 +13,10 @@ module tb_core;
   localparam int LEVEL16_LIMIT = 1500 - 140;
   localparam int LEVEL16_A = 140;
   localparam int LEVEL16_E = 1728;
+  // Leaves of a''(24) and a''(6) in the PBCH code, where the SFN check of a
+  // standard decode can stop it
+  localparam int PBCH_A24_LEAF = 441;
+  localparam int PBCH_A6_LEAF = 469;
 
   typedef struct {
     int               a;
@@ -65,6 +69,7 @@ module tb_core;
   bit                                            run_seen                [      MAX_RUNS];
   int                                            run_accepted            [      MAX_RUNS];
   int                                            run_first               [      MAX_RUNS];
+  int                                            run_stop_bit            [      MAX_RUNS];
   int                                            runs = 0;
   int                                            ready_percent = 100;
   bit                                            both_frames_busy = 1'b0;
@@ -160,7 +165,7 @@ module tb_core;
       read_int(item.early_term);
       read_int(item.linked);
       if (item.a < 1 || item.a > A_MAX || item.e < 1 || item.e > E_MAX || item.kind > 1 ||
-          item.rnti_count < 1 || item.rnti_count > RNTI_SLOTS || item.early_term > 7) begin
+          item.rnti_count < 1 || item.rnti_count > RNTI_SLOTS || item.early_term > 63) begin
         $display("FAIL tb_core: %s: case %0d has a bad header", cases_path, n);
         $fatal(1);
       end
@@ -215,10 +220,13 @@ module tb_core;
       header.rnti_valid[s] = (s < item.rnti_count);
       header.rnti[s] = (s < item.rnti_count) ? RNTI_W'(item.rnti[s]) : '0;
     end
-    // Case flags: early termination, fast-node mode, adaptive list
+    // Case flags: early termination, fast-node mode, adaptive list, SFN check
+    // and the expected a''(6) and a''(24)
     header.early_term = item.early_term[0];
     header.fast_nodes = item.early_term[1];
     header.adaptive_list = item.early_term[2];
+    header.sfn_check = item.early_term[3];
+    header.sfn_bits = item.early_term[5:4];
     return header;
   endfunction
 
@@ -238,6 +246,7 @@ module tb_core;
     run_seen[run]     = 1'b0;
     run_first[run]    = -1;
     run_buffer[run]   = -1;
+    run_stop_bit[run] = -1;
 
     while ($urandom_range(99) < gap_percent) @(negedge clk);
     job       = make_job(index, run, slot_ctx);
@@ -280,6 +289,25 @@ module tb_core;
     end
     @(negedge clk);
   endtask
+
+  // Original index of the last CRC or SFN bit that each frame checked before
+  // an early stop
+  int sfn_stops_checked = 0;
+
+  for (genvar f = 0; f < FRAMES; f++) begin : g_stop_probe
+    int checked_bit = -1;
+
+    always @(posedge clk) begin
+      if (rst_n && u_dut.u_engine.g_frame[f].u_frame.et_stop) begin
+        int run;
+        run = int'(u_dut.u_engine.g_frame[f].u_frame.o_tag) & ((1 << RUN_ID_W) - 1);
+        if (run < MAX_RUNS) run_stop_bit[run] = checked_bit;
+      end
+      if (u_dut.u_engine.g_frame[f].u_frame.crc_bit || u_dut.u_engine.g_frame[f].u_frame.sfn_bit) begin
+        checked_bit = int'(u_dut.u_engine.g_frame[f].u_frame.o_info_index);
+      end
+    end
+  end
 
   // Outcome check
   always @(posedge clk) begin
@@ -333,6 +361,18 @@ module tb_core;
       $display("FAIL case %0d (decode %0d): payload %h, expected %h", run_case[run], run,
                outcome.payload & payload_mask, expected_payload);
       errors++;
+    end
+    // A standard decode with the SFN check stops at the bit whose leaf the
+    // model names, a''(24), a''(6) or else a CRC bit
+    if (item.early_term[3:1] == 3'b100 && item.et_leaf >= 0) begin
+      int stop_bit;
+      stop_bit = (item.et_leaf == PBCH_A24_LEAF) ? 24 : (item.et_leaf == PBCH_A6_LEAF) ? 6 : -1;
+      if ((stop_bit >= 0) ? run_stop_bit[run] != stop_bit : run_stop_bit[run] < item.a) begin
+        $display("FAIL case %0d (decode %0d): stopped after bit %0d, expected the bit of leaf %0d",
+                 run_case[run], run, run_stop_bit[run], item.et_leaf);
+        errors++;
+      end
+      if (stop_bit >= 0) sfn_stops_checked++;
     end
     $display("case %0d (decode %0d): A %0d E %0d %s, %0d engine cycles", run_case[run], run,
              item.a, item.e, status.name(), run_first[run] - run_accepted[run]);
@@ -769,7 +809,7 @@ module tb_core;
     long_case  = pick_case(1'b1);
     slow_case  = pick_slowest();
     short_case = pick_case(1'b0);
-    if (long_case >= 0) begin
+    if (long_case >= 0 && slow_case >= 0) begin
       int first_run;
       int second_run;
       int third_run;
@@ -994,6 +1034,9 @@ module tb_core;
     end
     $display("tb_core: %0d decodes, %0d buffer fills, %0d starts, %0d errors", runs, fills,
              buffer_starts, errors);
+    if (sfn_stops_checked != 0) begin
+      $display("tb_core: %0d early stops at an SFN bit", sfn_stops_checked);
+    end
     if (errors != 0) begin
       $display("FAIL tb_core: %0d errors", errors);
       $fatal(1);

@@ -40,10 +40,11 @@ def sweep_points():
     return sorted(set(points))
 
 
-def make_case(llrs, A, E, kind, rntis, et, linked, fast=False, adaptive=False):
+def make_case(llrs, A, E, kind, rntis, et, linked, fast=False, adaptive=False, sfn=None):
+    """sfn gives a PBCH decode's expected a''(6) and a''(24), or None for no SFN check."""
     return {"A": A, "E": E, "kind": kind, "rntis": list(rntis) if kind == DCI else [0],
             "et": int(et), "linked": int(linked), "llrs": np.asarray(llrs, dtype=np.int64), "fast": int(fast),
-            "adaptive": int(adaptive)}
+            "adaptive": int(adaptive), "sfn": None if sfn is None else tuple(int(bit) for bit in sfn)}
 
 
 def pick_rntis(rng, true_rnti, count):
@@ -573,20 +574,105 @@ def adaptive_set(rng):
     return cases
 
 
+# Leaves of a''(24) and a''(6) in the PBCH code, which the SFN check makes stop points
+PBCH_SFN_LEAVES = {24: 441, 6: 469}
+
+
+def sfn_stops(rng, fast, adaptive, want, batch=400, tries=20):
+    """Noisy or noise-only PBCH decodes with early termination that stop at the given leaves, one each."""
+    found = {}
+    for attempt in range(tries):
+        if attempt % 2:
+            bits = np.zeros((batch, PBCH_E), dtype=np.int64)
+            llrs = quantise(qpsk_soft(bits, 0.0, rng, signal=False))
+        else:
+            bits = np.stack([encode_pbch(rng.integers(0, 2, PBCH_A), PBCH_E) for _ in range(batch)])
+            llrs = quantise(qpsk_soft(bits, threshold_db(PBCH_A, PBCH_E) - 2.0, rng))
+        expected_bits = rng.integers(0, 2, (2, batch))
+        _, result = decode_batch(llrs, PBCH_A, PBCH_E, PBCH, [0], et=True, fast=bool(fast),
+                                 adaptive=bool(adaptive), sfn_check=tuple(expected_bits))
+        for leaf in want:
+            hits = np.flatnonzero(result["et_leaf"] == leaf)
+            if leaf not in found and hits.size:
+                frame = hits[0]
+                found[leaf] = make_case(llrs[frame], PBCH_A, PBCH_E, PBCH, [0], 1, 0, fast, adaptive,
+                                        sfn=expected_bits[:, frame])
+        if len(found) == len(want):
+            return [found[leaf] for leaf in want]
+    raise RuntimeError(f"SFN check: no early stops at leaves {sorted(set(want) - set(found))}")
+
+
+def sfn_set(rng):
+    """PBCH decodes with the SFN check in all four modes, with early termination on and off.
+
+    A clean code word is decoded with the expected bits right, with a''(6)
+    wrong, with a''(24) wrong and with both wrong, as a combined buffer under
+    a wrong SFN hypothesis holds the code word of another SFN. Noisy decodes
+    near the waterfall follow with right and wrong bits, then decodes that the
+    check stops at the leaves of a''(24) and a''(6), two PBCH decodes with the
+    check off and two DCIs, which the testbench's abort checks need.
+    """
+    cases = []
+    styles = ("pinned", "random", "linked")
+    for adaptive in (0, 1):
+        for fast in (0, 1):
+            for et in (0, 1):
+                style = styles[len(cases) % 3]
+                payload = rng.integers(0, 2, PBCH_A)
+                bits = encode_pbch(payload, PBCH_E)
+                right = np.array([payload[6], payload[24]])
+                for flips in ((0, 0), (1, 0), (0, 1), (1, 1)):
+                    cases.append(make_case(noiseless_llrs(rng, bits, style), PBCH_A, PBCH_E, PBCH, [0], et,
+                                           style == "linked", fast, adaptive, sfn=right ^ np.array(flips)))
+                for offset in (1.0, -1.0):
+                    payload = rng.integers(0, 2, PBCH_A)
+                    bits = encode_pbch(payload, PBCH_E)
+                    llrs = noisy_llrs(rng, bits, threshold_db(PBCH_A, PBCH_E) + offset, False)
+                    expected_bits = np.array([payload[6], payload[24]]) ^ rng.integers(0, 2, 2)
+                    cases.append(make_case(llrs, PBCH_A, PBCH_E, PBCH, [0], et, 0, fast, adaptive,
+                                           sfn=expected_bits))
+    # A stop at a''(24) needs all eight paths to agree on it before the first
+    # CRC bit, which about one decode in 10,000 does
+    cases += sfn_stops(rng, 0, 0, [PBCH_SFN_LEAVES[24], PBCH_SFN_LEAVES[6]], batch=2000, tries=40)
+    cases += sfn_stops(rng, 0, 1, [PBCH_SFN_LEAVES[6]])
+    payload = rng.integers(0, 2, PBCH_A)
+    bits = encode_pbch(payload, PBCH_E)
+    cases.append(make_case(llr_from_bits(bits, 31), PBCH_A, PBCH_E, PBCH, [0], 1, 0))
+    cases.append(make_case(noisy_llrs(rng, bits, threshold_db(PBCH_A, PBCH_E), False), PBCH_A, PBCH_E, PBCH,
+                           [0], 0, 0, 1))
+    for A, E in ((140, 1728), (39, 216)):
+        rnti = int(rng.integers(0, 0x10000))
+        bits = encode_dci(rng.integers(0, 2, A), rnti, E)
+        cases.append(make_case(llr_from_bits(bits, 31), A, E, DCI, [rnti], 0, 0))
+    return cases
+
+
 SETS = {"noiseless": (noiseless_set, 1), "noisy": (noisy_set, 2), "corner": (corner_set, 3),
         "chain": (chain_set, 4), "fast": (fast_set, 5)}
 # Checked against the model in adaptive mode by their own test
 ADAPTIVE_SETS = {"adaptive": (adaptive_set, 6)}
+# PBCH decodes with the SFN check, in every mode, also checked by their own test
+SFN_SETS = {"sfn": (sfn_set, 7)}
 
 
 def expected(case):
     return decode(case["llrs"], case["A"], case["E"], case["kind"], case["rntis"], et=bool(case["et"]),
-                  fast=bool(case.get("fast", 0)), adaptive=bool(case.get("adaptive", 0)))
+                  fast=bool(case.get("fast", 0)), adaptive=bool(case.get("adaptive", 0)),
+                  sfn_check=case.get("sfn"))
+
+
+def case_flags(case):
+    """Early termination, fast nodes and adaptive list in bits 0 to 2, and the SFN check in bit 3 with
+    the expected a''(6) and a''(24) in bits 4 and 5."""
+    flags = case["et"] | case.get("fast", 0) << 1 | case.get("adaptive", 0) << 2
+    if case.get("sfn") is not None:
+        flags |= 1 << 3 | case["sfn"][0] << 4 | case["sfn"][1] << 5
+    return flags
 
 
 def format_case(case, outcome):
     rntis = (case["rntis"] + [0, 0, 0, 0])[:4]
-    flags = case["et"] | case.get("fast", 0) << 1 | case.get("adaptive", 0) << 2
+    flags = case_flags(case)
     lines = [" ".join(str(v) for v in [case["A"], case["E"], case["kind"], len(case["rntis"]), *rntis,
                                         flags, case["linked"]])]
     llrs = case["llrs"]
@@ -599,7 +685,7 @@ def format_case(case, outcome):
 
 
 def write_set(name, out_dir=OUT_DIR):
-    builder, seed = {**SETS, **ADAPTIVE_SETS}[name]
+    builder, seed = {**SETS, **ADAPTIVE_SETS, **SFN_SETS}[name]
     cases = builder(np.random.default_rng(seed))
     outcomes = [expected(case) for case in cases]
     out_dir.mkdir(parents=True, exist_ok=True)
@@ -630,7 +716,8 @@ def read_set(path):
         record = {"ok_mask": next(values), "metric": next(values), "winner": next(values),
                   "et_leaf": next(values), "error": next(values), "list_size": next(values),
                   "payload": np.array([next(values) for _ in range(A)])}
-        cases.append((make_case(llrs, A, E, kind, rntis, flags & 1, linked, flags >> 1 & 1, flags >> 2 & 1),
+        sfn = (flags >> 4 & 1, flags >> 5 & 1) if flags >> 3 & 1 else None
+        cases.append((make_case(llrs, A, E, kind, rntis, flags & 1, linked, flags >> 1 & 1, flags >> 2 & 1, sfn),
                       record))
     if next(values, None) is not None:
         raise ValueError(f"{path}: trailing tokens")
@@ -639,7 +726,7 @@ def read_set(path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("sets", nargs="*", default=list(SETS) + list(ADAPTIVE_SETS))
+    parser.add_argument("sets", nargs="*", default=list(SETS) + list(ADAPTIVE_SETS) + list(SFN_SETS))
     parser.add_argument("--out", type=pathlib.Path, default=OUT_DIR)
     args = parser.parse_args()
     for name in args.sets:
