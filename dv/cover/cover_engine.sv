@@ -1,7 +1,10 @@
 // Cover points of the SC engine
 module cover_engine
   import rsl_pkg::*;
-(
+#(
+    parameter int LIST_SIZE = rsl_pkg::LIST_SIZE,
+    localparam int PATH_W = $clog2(LIST_SIZE)
+) (
     input logic               i_clk,
     input logic               i_rst_n,
     input logic [ FRAMES-1:0] frames_busy,
@@ -34,7 +37,17 @@ module cover_engine
     input logic                                  final_valid,
     input logic [   FRAME_W-1:0]                 final_frame,
     input logic [RNTI_SLOTS-1:0]                 final_ok_mask,
-    input logic [    FRAMES-1:0][RNTI_SLOTS-1:0] slots_valid
+    input logic [    FRAMES-1:0][RNTI_SLOTS-1:0] slots_valid,
+
+    // SFN check
+    input logic [FRAMES-1:0]                            start,
+    input logic [FRAMES-1:0]                            et_stop,
+    input logic [FRAMES-1:0]                            crc_apply,
+    input logic [FRAMES-1:0]                            crc_applied,
+    input logic [FRAMES-1:0][LIST_SIZE-1:0]             crc_sfn_clear,
+    input logic [FRAMES-1:0][LIST_SIZE-1:0]             crc_step_active,
+    input logic [FRAMES-1:0][LIST_SIZE-1:0][PATH_W-1:0] crc_step_parent,
+    input logic [FRAMES-1:0][LIST_SIZE-1:0]             crc_alive_any
 );
 
   // Chained sort against the other frame's sort request
@@ -274,37 +287,79 @@ module cover_engine
                   final_valid && list_two[final_frame] && final_ok_mask != '0 &&
                   final_ok_mask != slots_valid[final_frame]);
 
+  // An early stop on the alive bits after a leaf bit or node in which the SFN
+  // check cleared a path that was still alive
+  logic [FRAMES-1:0] sfn_cleared;
+  logic [FRAMES-1:0] sfn_cleared_r;
+
+  always_comb begin
+    for (int f = 0; f < FRAMES; f++) begin
+      sfn_cleared[f] = 1'b0;
+      for (int j = 0; j < LIST_SIZE; j++) begin
+        if (crc_apply[f] && crc_sfn_clear[f][j] && crc_step_active[f][j] &&
+            crc_alive_any[f][crc_step_parent[f][j]]) begin
+          sfn_cleared[f] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sfn_cleared_r <= '0;
+    end else begin
+      for (int f = 0; f < FRAMES; f++) begin
+        if (start[f] || flush[f] || restart[f]) sfn_cleared_r[f] <= 1'b0;
+        else if (sfn_cleared[f]) sfn_cleared_r[f] <= 1'b1;
+        else if (crc_applied[f]) sfn_cleared_r[f] <= 1'b0;
+      end
+    end
+  end
+
+  early_stop_by_sfn_check :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) |(et_stop & sfn_cleared_r));
+
 endmodule
 
-bind rsl_sc_engine cover_engine u_cover (
-    .i_clk         (i_clk),
-    .i_rst_n       (i_rst_n),
-    .frames_busy   (o_frames_busy),
-    .frames_aborted(i_clear ? '0 : flush),
-    .flush         (flush),
-    .req_sort      (req_sort),
-    .sort_chain    (sort_chain),
-    .sort_issue    (sort_issue),
-    .sort_select   (sort_select),
-    .stage1_valid  (u_sort.stage1_valid_r),
-    .stage1_frame  (u_sort.stage1_frame_r),
-    .sorted_valid  (sorted_valid),
-    .sorted_frame  (sorted_frame),
-    .node_start    ({g_frame[1].u_frame.node_start, g_frame[0].u_frame.node_start}),
-    .node_type     ({g_frame[1].u_frame.node_type, g_frame[0].u_frame.node_type}),
-    .node_stage    ({g_frame[1].u_frame.node_stage, g_frame[0].u_frame.node_stage}),
-    .node_sort     ({g_frame[1].u_frame.in_node_sort_r, g_frame[0].u_frame.in_node_sort_r}),
-    .node_load     (node_load),
-    .list_two      (list_two),
-    .in_pass       (in_pass),
-    .restart_wait  (restart_wait),
-    .restart       (restart),
-    .first_stop    ({g_frame[1].u_frame.et_stop && list_two[1],
-                     g_frame[0].u_frame.et_stop && list_two[0]}),
-    .node_pending  (u_node.pending_r),
-    .crc_idle      (crc_idle),
-    .final_valid   (crc_final_valid),
-    .final_frame   (crc_final_frame),
-    .final_ok_mask (crc_final_ok_mask),
-    .slots_valid   ({u_crc.start_alive_r[1], u_crc.start_alive_r[0]})
+bind rsl_sc_engine cover_engine #(
+    .LIST_SIZE(LIST_SIZE)
+) u_cover (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .frames_busy     (o_frames_busy),
+    .frames_aborted  (i_clear ? '0 : flush),
+    .flush           (flush),
+    .req_sort        (req_sort),
+    .sort_chain      (sort_chain),
+    .sort_issue      (sort_issue),
+    .sort_select     (sort_select),
+    .stage1_valid    (u_sort.stage1_valid_r),
+    .stage1_frame    (u_sort.stage1_frame_r),
+    .sorted_valid    (sorted_valid),
+    .sorted_frame    (sorted_frame),
+    .node_start      ({g_frame[1].u_frame.node_start, g_frame[0].u_frame.node_start}),
+    .node_type       ({g_frame[1].u_frame.node_type, g_frame[0].u_frame.node_type}),
+    .node_stage      ({g_frame[1].u_frame.node_stage, g_frame[0].u_frame.node_stage}),
+    .node_sort       ({g_frame[1].u_frame.in_node_sort_r, g_frame[0].u_frame.in_node_sort_r}),
+    .node_load       (node_load),
+    .list_two        (list_two),
+    .in_pass         (in_pass),
+    .restart_wait    (restart_wait),
+    .restart         (restart),
+    .first_stop      ({g_frame[1].u_frame.et_stop && list_two[1],
+                       g_frame[0].u_frame.et_stop && list_two[0]}),
+    .node_pending    (u_node.pending_r),
+    .crc_idle        (crc_idle),
+    .final_valid     (crc_final_valid),
+    .final_frame     (crc_final_frame),
+    .final_ok_mask   (crc_final_ok_mask),
+    .slots_valid     ({u_crc.start_alive_r[1], u_crc.start_alive_r[0]}),
+    .start           (start),
+    .et_stop         ({g_frame[1].u_frame.et_stop, g_frame[0].u_frame.et_stop}),
+    .crc_apply       (u_crc.apply),
+    .crc_applied     (crc_applied),
+    .crc_sfn_clear   ({u_crc.sfn_clear[1], u_crc.sfn_clear[0]}),
+    .crc_step_active ({u_crc.step_active[1], u_crc.step_active[0]}),
+    .crc_step_parent ({u_crc.step_parent[1], u_crc.step_parent[0]}),
+    .crc_alive_any   (crc_alive_any)
 );
