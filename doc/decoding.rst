@@ -462,9 +462,10 @@ The one split (t = 2) offers 0, 1, 2 and 7, and the survivors are path 0
 PBCH soft combining
 -------------------
 
-The block's RTL does not implement PBCH soft combining yet. The reference
-model does (``dv/model/pbch_combine.py`` and the SFN-bit check of its
-decoder), and this section is the rule that the RTL will follow bit for bit.
+The block's RTL has the SFN-bit check (in the CRC unit) and the difference
+code word unit, but not yet the history and the sum. The reference model
+has all of it (``dv/model/pbch_combine.py`` and the SFN-bit check of its
+decoder), and this section is the rule that the RTL follows bit for bit.
 
 A PBCH transport block is repeated in every SS burst of its 80 ms period,
 but the SFN bits of the payload and the part of the scrambling sequence
@@ -584,7 +585,7 @@ SFN-bit check
 
 Under a wrong SFN hypothesis the flipped entry is the code word of another
 valid payload, so the sum can pass the CRC with the payload of another SFN.
-With the SFN check on, the decode therefore compares the decided payload
+With the SFN check on, a PBCH decode therefore compares the decided payload
 bits a(6) and a(24) (original bit indices, so a''(6) and a''(24), the 3rd
 and the 2nd LSB of the SFN, which are sent unscrambled) with the expected
 bits. A path whose decided bit differs loses its alive bit, as for an RNTI

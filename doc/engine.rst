@@ -274,6 +274,43 @@ holds the first bit's generator row.
      - high while nothing handed over before this cycle is queued or in the
        step register, so every bit is in the alive bits and payloads
 
+SFN check
+~~~~~~~~~
+
+A PBCH decode can carry the SFN check of the Decoding rules page (PBCH soft
+combining). The unit takes ``i_sfn_check`` and ``i_sfn_bits`` with the
+frame's start, as it takes the RNTIs, keeps them over a restart, and drops
+the check for a DCI. In every step it compares each of the step's bits whose
+original index is 6 or 24 with the expected bit, and a path whose bit
+differs loses all its alive bits in that step. Leaf bits and a node's bits
+are treated alike, and either bit of a two-bit step can be the checked one.
+The compare needs only the step register's indices and bits, so it runs
+beside the row subtraction and joins the CRC compare at the alive bits'
+final AND, off the unit's worst path. With the check off the alive bits are
+those of the CRC compare alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning and timing
+   * - ``i_sfn_check``
+     - 1
+     - the decode compares a''(6) and a''(24), taken with ``i_start``
+   * - ``i_sfn_bits``
+     - 2
+     - expected a''(6) in bit 0 and a''(24) in bit 1, taken with ``i_start``
+
+A path cleared this way shows in ``o_alive_any`` with the same timing as an
+RNTI mismatch, and the winner rule is unchanged. For early termination the
+frame adds the two checked leaves to its check points in standard decoding
+(``sfn_bit`` beside ``crc_bit``), so with the check on a decode can stop
+right after the leaf of a''(24) (leaf 441 of the PBCH code) or of a''(6)
+(leaf 469). In fast mode the frame already checks after every leaf bit and
+node. The engine hands the job's ``sfn_check`` and ``sfn_bits`` to the unit
+from the start job, and nothing else in the engine changes.
+
 The valid-to-result times below hold when the frame's queue is empty at the
 handover. With S = ceil(n/2):
 
@@ -401,6 +438,9 @@ flushed frame.
    * - with the node queues, reading the frames' tables
      - 34,696 (3,990)
      - +275.4 ps
+   * - with the SFN check
+     - 34,749 (3,996)
+     - +384.9 ps
 
 The unit grows by the node and leaf registers and an apply stage per frame
 with two bits a step. It used to hold a copy of the interleaver table per
@@ -424,6 +464,12 @@ cells (95,945 registers) at +183.6 ps, and the reduced build 153,372 cells
 build of the same RTL before the queues. The worst paths of all three runs
 lie outside the CRC unit, in the frames, the path memories and a PE group.
 
+The SFN check adds 53 cells to the unit, six of them registers (the check
+and the expected bits of each frame). The worst path is still the one from
+the step register's index through the row subtraction, and its slack moved
+by +109.5 ps with no logic on it changed, which again is synthesis buffering
+the subtraction's fan-out in another way.
+
 The test ``crc_node_unit`` (and ``crc_node_unit_seed2``) runs 400 decodes
 over both frames, mixing leaf bits and nodes of 1 to 16 bits, against a model
 that applies every bit one after another and a model of the queue's timing.
@@ -436,6 +482,18 @@ bit inside a node, so that the frame stops on the pulse, PBCH, and the RNTIs
 winner. The test fails if one of these cases never occurs. The frames hand
 over nodes in fast mode, so the engine's and core's fast cases run the queue
 too.
+
+One decode in seven of that test is a PBCH decode for the SFN check. Its
+paths follow two code words whose a''(6), a''(24) or both differ, so both
+pass the CRC, and in three of four decodes the check is on with random
+expected bits. The bench's model clears a path whose bit differs from the
+expected one when it applies that bit, and in half the decodes the bench
+acts as a frame with early termination and stops on the pulse after which
+no path is alive. The test fails unless the check clears paths by leaf bits,
+inside nodes and as the second bit of a step, unless some path differs in
+one bit and some in both, and unless the check stops a decode, leaves the
+winner on either code word, leaves no winner, and is off in a decode that
+has a winner. The CRC unit's own bench (``crc_unit``) ties the check off.
 
 Two frames
 ----------

@@ -647,6 +647,14 @@ reads, which gives three error points.
      - ``rsl_sc_engine``
      - both frames show a node row to the node unit in the same cycle
      - ``engine_fast``, ``core_fast``, ``top_fast_pbch``
+   * - ``sfn_check_clears_path``
+     - ``rsl_crc_et``
+     - the SFN check clears a path that was alive before its step
+     - ``crc_node_unit``, ``core_sfn``
+   * - ``early_stop_by_sfn_check``
+     - ``rsl_sc_engine``
+     - a frame stops early at the check after a leaf bit or node in which the SFN check cleared a path that was alive
+     - ``core_sfn``
    * - ``node_end_queue_busy``
      - ``rsl_sc_node_seq``
      - a fast node's last split is back while the CRC unit's queue still holds the hand-off of the node before
@@ -2040,3 +2048,30 @@ figures come from the ``_standard`` target tests.
 
 The noise slot misses its target in adaptive mode because every noise
 decode runs both passes. The default modes meet it.
+
+PBCH SFN check
+--------------
+
+The SFN check of the CRC unit is tested in the unit and in the decoder core.
+``crc_node_unit`` and its two other seeds add PBCH decodes whose paths follow
+two code words that differ in a''(6), a''(24) or both (SC tree engine page,
+CRC unit). ``core_sfn`` runs ``core/sfn.txt``, written by ``sfn_set`` of the
+core case generator with the model's ``sfn_check``: PBCH with the check in
+all four modes, with early termination on and off, clean code words with
+each expected bit right or wrong, noisy decodes, noise alone, and two PBCH
+decodes without the check and two DCIs. Case flags bit 3 is the check and
+bits 4 and 5 are the expected a''(6) and a''(24). Besides comparing every
+record with the model, the core bench checks where a standard decode with
+the check stops. The model names the leaf, and the bench checks that the
+last bit the frame checked before its stop was a''(24) for leaf 441, a''(6)
+for leaf 469, and a CRC bit otherwise. ``test_core_sfn.py`` checks that
+these are the leaves of the two bits in the PBCH code. A stop at leaf 441
+needs all eight paths to agree on a''(24) before the first CRC leaf, which
+about one noisy decode in 10,000 does, so the generator searches for one.
+The other core case files are unchanged, byte for byte.
+
+Deliberate test bug m1031 swaps the two expected bits in the CRC unit's
+compare and fails ``crc_node_unit`` on the alive bits after a completion.
+m1032 removes the frame's check points at the two leaves and fails
+``core_sfn`` on the stop bit of three cases, while every record still
+matches the model, because the decode then stops at the next CRC bit.
