@@ -15,7 +15,7 @@
 // paths and queue as a start does but keeps the decode's code and RNTIs.
 module rsl_crc_et
   import rsl_pkg::A_MAX, rsl_pkg::A_W, rsl_pkg::CRC_ROWS, rsl_pkg::CRC_W, rsl_pkg::FRAMES;
-  import rsl_pkg::FRAME_W, rsl_pkg::K_W, rsl_pkg::NODE_LLRS, rsl_pkg::PM_W;
+  import rsl_pkg::FRAME_W, rsl_pkg::K_W, rsl_pkg::NODE_LLRS, rsl_pkg::PBCH_A, rsl_pkg::PM_W;
   import rsl_pkg::RNTI_SLOTS, rsl_pkg::RNTI_W, rsl_pkg::SFN_INDEX_LOW, rsl_pkg::SFN_INDEX_HIGH;
   import rsl_pkg::dec_kind_e, rsl_pkg::DEC_PBCH;
   import rsl_polar_pkg::CRC24C_ROW;
@@ -483,6 +483,14 @@ module rsl_crc_et
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      step_valid[f] |-> step_index[f][0] <= first_row_r[f] &&
                                        (!step_second[f] || step_index[f][1] <= first_row_r[f]));
+  end
+
+  // The SFN check compares payload bits, so only a decode of PBCH size takes it
+  for (genvar f = 0; f < FRAMES; f++) begin : g_sfn_checks
+    a_sfn_payload :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     sfn_check_r[f] |-> first_row_r[f] == ROW_W'(PBCH_A) + CRC_ROW_LAST)
+    else $error("rsl_crc_et: frame %0d has the SFN check with A other than %0d", f, PBCH_A);
   end
 
   // Every index looked up is a bit of the decode's K
