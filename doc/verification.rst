@@ -532,8 +532,11 @@ bounded run to depth 12 breaks the FIFO assertion at step 4 (its bound for
 a queued node), and with leaf bits allowed to carry paths that are not
 active, it breaks the queued-paths assertion at step 2. With m912 applied
 to a copy of the CRC unit, the induction fails on the alive-paths
-assertion. The cover task reaches a full FIFO behind a node at step 11 and
-an alive bit on frame 1's last path.
+assertion. The cover task reaches a full FIFO behind a node at step 11,
+an alive bit on frame 1's last path, and at step 4 an SFN check that clears
+an active path while the frame has a path alive. The harness leaves the
+SFN check and its expected bits free at every start, so the proof holds
+with the check on and off.
 
 Cover points
 ------------

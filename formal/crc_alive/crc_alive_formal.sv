@@ -251,4 +251,9 @@ module crc_alive_formal
   c_last_alive :
   cover property (@(posedge clk) started && rst_n && alive_any[1][LIST_SIZE-1]);
 
+  // The SFN check clears an active path of a frame with a path alive
+  c_sfn_clear :
+  cover property (@(posedge clk) started && rst_n && u_dut.apply[0] &&
+                  (u_dut.sfn_clear[0] & u_dut.step_active[0]) != '0 && alive_any[0] != '0);
+
 endmodule
