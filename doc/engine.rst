@@ -469,6 +469,9 @@ and the expected bits of each frame). The worst path is still the one from
 the step register's index through the row subtraction, and its slack moved
 by +109.5 ps with no logic on it changed, which again is synthesis buffering
 the subtraction's fan-out in another way.
+With its check flop and the two compares on the leaf's index, the frame gives
+35,680 cells (5,765 registers) at +74.3 ps, and its worst path is still the
+walk's path to ``o_pm_done_valid``.
 
 The test ``crc_node_unit`` (and ``crc_node_unit_seed2``) runs 400 decodes
 over both frames, mixing leaf bits and nodes of 1 to 16 bits, against a model
