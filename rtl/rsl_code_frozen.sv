@@ -73,7 +73,8 @@ module rsl_code_frozen
   logic                            e_small_nxt;
   logic         [     N_LOG_W-1:0] n_log2_r;
   logic         [     N_LOG_W-1:0] n_log2_nxt;
-  logic         [      SIZE_W-1:0] n_size;
+  logic         [      SIZE_W-1:0] n_size_r;
+  logic         [      SIZE_W-1:0] n_size_nxt;
   select_mode_e                    mode_r;
   select_mode_e                    mode_nxt;
   logic         [      SIZE_W-1:0] punctured_r;
@@ -138,8 +139,6 @@ module rsl_code_frozen
   logic                            error_nxt;
   logic                            done_r;
 
-  assign n_size = SIZE_W'(1) << n_log2_r;
-
   // Control
   always_comb begin
     state_nxt = state_r;
@@ -194,6 +193,9 @@ module rsl_code_frozen
     if (n_value > LOG2_W'(N_MAX_LOG2)) n_value = LOG2_W'(N_MAX_LOG2);
     if (n_value < LOG2_W'(LOG_N_MIN)) n_value = LOG2_W'(LOG_N_MIN);
     n_log2_nxt = (state_r == ST_CLAMP) ? N_LOG_W'(n_value) : n_log2_r;
+    // N is kept in a register beside its log, so the limit arithmetic of the
+    // next step starts from a flop instead of a shift
+    n_size_nxt = (state_r == ST_CLAMP) ? SIZE_W'(1) << n_value : n_size_r;
   end
 
   // Selection mode and pre-frozen limits
@@ -201,7 +203,7 @@ module rsl_code_frozen
     int n_value;
     int e_value;
     int k_value;
-    n_value = int'(n_size);
+    n_value = int'(n_size_r);
     e_value = int'(e_r);
     k_value = int'(k_r);
     mode_nxt = mode_r;
@@ -226,8 +228,8 @@ module rsl_code_frozen
     if (state_r == ST_MASK) begin
       for (int n = 0; n < N_CODE_MAX; n++) begin
         selected_mask_nxt[n] = ((mode_r == SELECT_PUNCTURE) && (SIZE_W'(n) < punctured_r)) ||
-            ((mode_r == SELECT_SHORTEN) && (E_WIDTH'(n) >= e_r) && (SIZE_W'(n) < n_size));
-        low_mask_nxt[n] = (SIZE_W'(n) >= n_size) ||
+            ((mode_r == SELECT_SHORTEN) && (E_WIDTH'(n) >= e_r) && (SIZE_W'(n) < n_size_r));
+        low_mask_nxt[n] = (SIZE_W'(n) >= n_size_r) ||
             ((mode_r == SELECT_PUNCTURE) && (SIZE_W'(n) < low_limit_r));
       end
     end
@@ -252,7 +254,7 @@ module rsl_code_frozen
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       check_position_nxt[lane] = fetch_position_r[lane][N_MAX_LOG2-1:0];
-      check_usable_nxt[lane] = (SIZE_W'(fetch_position_r[lane]) < n_size) &&
+      check_usable_nxt[lane] = (SIZE_W'(fetch_position_r[lane]) < n_size_r) &&
           !frozen_r[fetch_position_r[lane][N_MAX_LOG2-1:0]];
     end
   end
@@ -396,6 +398,7 @@ module rsl_code_frozen
     rate_log2_r      <= rate_log2_nxt;
     e_small_r        <= e_small_nxt;
     n_log2_r         <= n_log2_nxt;
+    n_size_r         <= n_size_nxt;
     mode_r           <= mode_nxt;
     punctured_r      <= punctured_nxt;
     low_limit_r      <= low_limit_nxt;
