@@ -5,9 +5,9 @@
 // of another entry with the same key, and every size points at the decode that
 // will answer it, so an outcome is merged by matching that pointer across the
 // table in the cycle the outcome is accepted (rsl_seq_merge sends the merges).
-// We pick the oldest entry through an age matrix for dispatch and for
-// deduplication (rsl_seq_dedup), and dispatch only decodes whose units
-// rsl_seq_ready has found valid. A completed entry is not reused until the
+// An age matrix orders the entries for dispatch (rsl_seq_dispatch) and for
+// deduplication (rsl_seq_dedup), and only decodes whose units rsl_seq_ready
+// has found valid are dispatched. A completed entry is not reused until the
 // writer reports that its record has been taken by the host. PBCH history
 // candidates are flagged and ordered by rsl_seq_hist.
 module rsl_seq_table
@@ -82,11 +82,6 @@ module rsl_seq_table
     DEC_DONE    = 2'd3
   } dec_state_e;
 
-  function automatic logic [UNIT_W-1:0] buffer_unit(input logic [UNIT_W-1:0] base,
-                                                    input logic [REGION_UNIT_W-1:0] unit);
-    return base + UNIT_W'(unit);
-  endfunction
-
   // Entry state
   logic         [TABLE_ENTRIES-1:0]                                    busy_r;
   logic         [TABLE_ENTRIES-1:0]                                    busy_nxt;
@@ -129,27 +124,17 @@ module rsl_seq_table
   logic         [TABLE_ENTRIES-1:0][TABLE_ENTRIES-1:0]                 older_nxt;
 
   // Dispatch
-  logic                                                                select_valid_r;
-  logic                                                                select_valid_nxt;
-  logic         [      INDEX_W-1:0]                                    select_entry_r;
-  logic         [      INDEX_W-1:0]                                    select_entry_nxt;
-  logic                                                                select_size_r;
-  logic                                                                select_size_nxt;
-  logic                                                                job_valid_r;
-  logic                                                                job_valid_nxt;
-  dec_job_t                                                            job_r;
-  dec_job_t                                                            job_nxt;
-  logic         [SLOT_CONTEXTS-1:0][  IN_FLIGHT_W-1:0]                 in_flight_r;
-  logic         [SLOT_CONTEXTS-1:0][  IN_FLIGHT_W-1:0]                 in_flight_nxt;
+  logic                                                                pick_valid;
+  logic         [      INDEX_W-1:0]                                    pick_entry;
+  logic                                                                job_load;
+  logic         [      INDEX_W-1:0]                                    load_entry;
+  logic                                                                load_size;
 
   // Combinational helpers
   logic         [TABLE_ENTRIES-1:0]                                    free_vector;
   logic         [        ENTRY_W:0]                                    used_r;
   logic         [        ENTRY_W:0]                                    used_nxt;
   logic         [      INDEX_W-1:0]                                    free_index_r;
-  logic         [TABLE_ENTRIES-1:0]                                    dispatch_request;
-  logic         [TABLE_ENTRIES-1:0][    DEC_SIZES-1:0]                 eligible;
-  logic         [      INDEX_W-1:0]                                    dispatch_index;
   logic         [TABLE_ENTRIES-1:0][    DEC_SIZES-1:0]                 pending_decode;
   // The candidate RNTIs are used up by deduplication
   /* verilator lint_off UNUSEDSIGNAL */
@@ -168,23 +153,19 @@ module rsl_seq_table
   logic                                                                merge_held;
   logic         [TABLE_ENTRIES-1:0]                                    merge_due;
   logic         [TABLE_ENTRIES-1:0]                                    ok_seen;
-  logic         [    IN_FLIGHT_W:0]                                    in_flight_total;
   logic                                                                outcome_accept;
   logic                                                                outcome_live;
-  logic                                                                job_load;
-  logic                                                                job_taken_r;
 
   // History
   logic         [TABLE_ENTRIES-1:0]                                    history;
   logic         [TABLE_ENTRIES-1:0]                                    solo;
   logic         [TABLE_ENTRIES-1:0]                                    start_hold;
   logic         [TABLE_ENTRIES-1:0]                                    start_open;
-  hist_job_t                                                           select_hist;
+  hist_job_t                                                           pick_hist;
   hist_fields_t [TABLE_ENTRIES-1:0]                                    hist_fields;
   logic                                                                report_live;
   logic                                                                report_take;
 
-  assign in_flight_total = (IN_FLIGHT_W + 1)'(in_flight_r[0]) + (IN_FLIGHT_W + 1)'(in_flight_r[1]);
   assign outcome_accept = i_outcome_valid && !merge_held && !i_clear;
 
   // Start times are stored one cycle early, to keep the subtract out of the
@@ -229,18 +210,6 @@ module rsl_seq_table
         own_r[entry][tag.size_index] && (state_r[entry][tag.size_index] == DEC_RUNNING);
   end
 
-  // Eligibility and oldest pick for dispatch
-  always_comb begin
-    for (int i = 0; i < TABLE_ENTRIES; i++) begin
-      for (int s = 0; s < DEC_SIZES; s++) begin
-        eligible[i][s] = busy_r[i] && own_r[i][s] && (state_r[i][s] == DEC_PENDING) &&
-            entry_ready[i][0] && (entry_ready[i][1] || !geometry_r[i].link_en) &&
-            i_slot_eligible[ctx_r[i]] && !start_hold[i];
-      end
-      dispatch_request[i] = |eligible[i];
-    end
-  end
-
   // Completion requests
   always_comb begin
     for (int i = 0; i < TABLE_ENTRIES; i++) begin
@@ -270,19 +239,6 @@ module rsl_seq_table
       .o_complete      (o_complete),
       .o_complete_late (o_complete_late),
       .i_complete_grant(i_complete_grant)
-  );
-
-  // Oldest eligible entry for dispatch
-  rsl_seq_oldest #(
-      .ENTRIES(TABLE_ENTRIES),
-      .INDEX_W(INDEX_W)
-  ) u_dispatch_oldest (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_check  (1'b1),
-      .i_request(dispatch_request),
-      .i_older  (older_r),
-      .o_index  (dispatch_index)
   );
 
   // Deduplication against pending decodes
@@ -351,9 +307,9 @@ module rsl_seq_table
       .o_history       (history),
       .o_solo          (solo),
       .o_start_hold    (start_hold),
-      .i_read          (select_valid_nxt),
-      .i_read_entry    (select_entry_nxt),
-      .o_read_job      (select_hist),
+      .i_read          (pick_valid),
+      .i_read_entry    (pick_entry),
+      .o_read_job      (pick_hist),
       .i_report_take   (report_take),
       .i_report_entry  (INDEX_W'(i_hist_report_tag.entry)),
       .i_report        (i_hist_report),
@@ -426,89 +382,84 @@ module rsl_seq_table
       .i_merge_grant (i_merge_grant)
   );
 
-  assign job_load = select_valid_r && !job_valid_r &&
-      (state_r[select_entry_r][select_size_r] == DEC_PENDING) && busy_r[select_entry_r] &&
-      !i_dispatch_hold && !i_expire[ctx_r[select_entry_r]] &&
-      (in_flight_total < (IN_FLIGHT_W + 1)'(IN_FLIGHT_MAX));
+  // Dispatch pick and job register
+  rsl_seq_dispatch #(
+      .ENTRIES(TABLE_ENTRIES),
+      .INDEX_W(INDEX_W)
+  ) u_dispatch (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_clear             (i_clear),
+      .i_pending           (pending_decode),
+      .i_ready             (entry_ready),
+      .i_start_hold        (start_hold),
+      .i_older             (older_r),
+      .i_ctx               (ctx_r),
+      .i_gen               (gen_r),
+      .i_geometry          (geometry_r),
+      .i_a                 (a_r),
+      .i_dec_rnti          (dec_rnti_r),
+      .i_dec_valid         (dec_valid_r),
+      .i_region_base       (i_region_base),
+      .i_slot_eligible     (i_slot_eligible),
+      .i_expire            (i_expire),
+      .i_abort_fire        (i_abort_fire),
+      .i_dispatch_hold     (i_dispatch_hold),
+      .i_early_term        (i_early_term),
+      .i_slot_fast_nodes   (i_slot_fast_nodes),
+      .i_slot_adaptive_list(i_slot_adaptive_list),
+      .o_pick_valid        (pick_valid),
+      .o_pick_entry        (pick_entry),
+      .i_pick_hist         (pick_hist),
+      .o_load              (job_load),
+      .o_load_entry        (load_entry),
+      .o_load_size         (load_size),
+      .i_outcome_take      (outcome_take),
+      .i_outcome_ctx       (i_outcome.tag.slot_ctx),
+      .o_job_valid         (o_job_valid),
+      .i_job_ready         (i_job_ready),
+      .o_job               (o_job),
+      .o_decode_started    (o_decode_started)
+  );
 
   // Next state
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
-    logic      [INDEX_W-1:0] load_entry;
-    logic                    load_size;
-    geometry_t               load_geometry;
-    dec_tag_t                outcome_tag;
+    dec_tag_t               outcome_tag;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic      [INDEX_W-1:0] outcome_entry;
-    logic      [INDEX_W-1:0] commit_entry;
-    logic                    in_use;
+    logic     [INDEX_W-1:0] outcome_entry;
+    logic     [INDEX_W-1:0] commit_entry;
+    logic                   in_use;
 
-    load_entry       = select_entry_r;
-    load_size        = select_size_r;
-    load_geometry    = geometry_r[load_entry];
-    outcome_tag      = i_outcome.tag;
-    outcome_entry    = INDEX_W'(outcome_tag.entry);
-    commit_entry     = free_index_r;
-    in_use           = 1'b0;
+    outcome_tag     = i_outcome.tag;
+    outcome_entry   = INDEX_W'(outcome_tag.entry);
+    commit_entry    = free_index_r;
+    in_use          = 1'b0;
 
-    busy_nxt         = busy_r;
-    waiting_nxt      = waiting_r;
-    ctx_nxt          = ctx_r;
-    gen_nxt          = gen_r;
-    geometry_nxt     = geometry_r;
-    a_nxt            = a_r;
-    rnti_count_nxt   = rnti_count_r;
-    own_nxt          = own_r;
-    state_nxt        = state_r;
-    dec_rnti_nxt     = dec_rnti_r;
-    dec_valid_nxt    = dec_valid_r;
-    link_entry_nxt   = link_entry_r;
-    link_size_nxt    = link_size_r;
-    map_nxt          = map_r;
-    pending_nxt      = pending_r;
-    cut_nxt          = cut_r;
-    started_nxt      = started_r;
-    start_time_nxt   = start_time_r;
-    older_nxt        = older_r;
-    select_valid_nxt = select_valid_r;
-    select_entry_nxt = select_entry_r;
-    select_size_nxt  = select_size_r;
-    job_valid_nxt    = job_valid_r;
-    job_nxt          = job_r;
-    in_flight_nxt    = in_flight_r;
-    o_commit_shared  = 1'b0;
+    busy_nxt        = busy_r;
+    waiting_nxt     = waiting_r;
+    ctx_nxt         = ctx_r;
+    gen_nxt         = gen_r;
+    geometry_nxt    = geometry_r;
+    a_nxt           = a_r;
+    rnti_count_nxt  = rnti_count_r;
+    own_nxt         = own_r;
+    state_nxt       = state_r;
+    dec_rnti_nxt    = dec_rnti_r;
+    dec_valid_nxt   = dec_valid_r;
+    link_entry_nxt  = link_entry_r;
+    link_size_nxt   = link_size_r;
+    map_nxt         = map_r;
+    pending_nxt     = pending_r;
+    cut_nxt         = cut_r;
+    started_nxt     = started_r;
+    start_time_nxt  = start_time_r;
+    older_nxt       = older_r;
+    o_commit_shared = 1'b0;
 
-    // Dispatch: pick, then load the job register. A job whose slot expires
-    // before gather takes it is dropped, so the abort need not wait for it.
-    if (job_valid_r && (i_job_ready || i_expire[job_r.tag.slot_ctx])) begin
-      job_valid_nxt = 1'b0;
-    end
-
+    // Running mark of a loaded decode
     if (job_load) begin
       state_nxt[load_entry][load_size] = DEC_RUNNING;
-      job_valid_nxt = 1'b1;
-      job_nxt.tag.slot_ctx = ctx_r[load_entry];
-      job_nxt.tag.entry = ENTRY_W'(load_entry);
-      job_nxt.tag.size_index = load_size;
-      job_nxt.tag.gen = gen_r[load_entry];
-      job_nxt.kind = load_geometry.kind;
-      job_nxt.base_unit =
-          buffer_unit(i_region_base[load_geometry.region], load_geometry.first_unit);
-      job_nxt.units = load_geometry.level;
-      job_nxt.link_en = load_geometry.link_en;
-      job_nxt.link_base_unit =
-          buffer_unit(i_region_base[load_geometry.link_region], load_geometry.link_unit);
-      job_nxt.e = load_geometry.e;
-      job_nxt.a = a_r[load_entry][load_size];
-      job_nxt.rnti_valid = dec_valid_r[load_entry][load_size];
-      job_nxt.rnti = dec_rnti_r[load_entry][load_size];
-      job_nxt.early_term = i_early_term;
-      job_nxt.fast_nodes = i_slot_fast_nodes[ctx_r[load_entry]];
-      job_nxt.adaptive_list = i_slot_adaptive_list[ctx_r[load_entry]];
-      job_nxt.sfn_check = select_hist.sfn_check;
-      job_nxt.sfn_bits = select_hist.sfn_bits;
-      job_nxt.hist = select_hist.request;
-      in_flight_nxt[ctx_r[load_entry]] = in_flight_r[ctx_r[load_entry]] + 1'b1;
 
       // first decode start of every candidate answered by this decode
       for (int i = 0; i < TABLE_ENTRIES; i++) begin
@@ -522,20 +473,9 @@ module rsl_seq_table
       end
     end
 
-    if (select_valid_r && (job_load || !job_valid_r)) begin
-      select_valid_nxt = 1'b0;
-    end
-
-    if (!select_valid_r && !job_valid_r && (|dispatch_request) && !i_dispatch_hold) begin
-      select_valid_nxt = 1'b1;
-      select_entry_nxt = dispatch_index;
-      select_size_nxt  = !eligible[dispatch_index][0];
-    end
-
     // Outcome acceptance: every candidate answered by the decode stops waiting
     if (outcome_take) begin
       state_nxt[outcome_entry][outcome_tag.size_index] = DEC_DONE;
-      in_flight_nxt[outcome_tag.slot_ctx] = in_flight_nxt[outcome_tag.slot_ctx] - 1'b1;
       pending_nxt = pending_nxt & ~answered;
     end
 
@@ -550,11 +490,6 @@ module rsl_seq_table
           if (own_r[i][s] && (state_r[i][s] != DEC_IDLE)) state_nxt[i][s] = DEC_DONE;
         end
       end
-    end
-
-    // Abort: nothing of the context is in flight any more
-    for (int c = 0; c < SLOT_CONTEXTS; c++) begin
-      if (i_abort_fire[c]) in_flight_nxt[c] = '0;
     end
 
     // Completion offer, then the record waits in the writer until its hand-off
@@ -623,64 +558,40 @@ module rsl_seq_table
           state_r[i][s] <= DEC_IDLE;
         end
       end
-      pending_r      <= '0;
-      select_valid_r <= 1'b0;
-      job_valid_r    <= 1'b0;
-      in_flight_r    <= '0;
-      older_r        <= '0;
-      cut_r          <= '0;
-      started_r      <= '0;
+      pending_r <= '0;
+      older_r   <= '0;
+      cut_r     <= '0;
+      started_r <= '0;
     end else begin
-      busy_r         <= busy_nxt;
-      waiting_r      <= waiting_nxt;
-      free_index_r   <= INDEX_W'(first_index(entry_vector_t'(free_vector)));
-      used_r         <= used_nxt;
-      gen_r          <= gen_nxt;
-      own_r          <= own_nxt;
-      state_r        <= state_nxt;
-      pending_r      <= pending_nxt;
-      select_valid_r <= select_valid_nxt;
-      job_valid_r    <= job_valid_nxt;
-      in_flight_r    <= in_flight_nxt;
-      older_r        <= older_nxt;
-      cut_r          <= cut_nxt;
-      started_r      <= started_nxt;
+      busy_r       <= busy_nxt;
+      waiting_r    <= waiting_nxt;
+      free_index_r <= INDEX_W'(first_index(entry_vector_t'(free_vector)));
+      used_r       <= used_nxt;
+      gen_r        <= gen_nxt;
+      own_r        <= own_nxt;
+      state_r      <= state_nxt;
+      pending_r    <= pending_nxt;
+      older_r      <= older_nxt;
+      cut_r        <= cut_nxt;
+      started_r    <= started_nxt;
     end
   end
 
   // Registers without reset: data qualified by the state above
   always_ff @(posedge i_clk) begin
-    ctx_r          <= ctx_nxt;
-    geometry_r     <= geometry_nxt;
-    a_r            <= a_nxt;
-    rnti_count_r   <= rnti_count_nxt;
-    dec_rnti_r     <= dec_rnti_nxt;
-    dec_valid_r    <= dec_valid_nxt;
-    link_entry_r   <= link_entry_nxt;
-    link_size_r    <= link_size_nxt;
-    map_r          <= map_nxt;
-    start_time_r   <= start_time_nxt;
-    select_entry_r <= select_entry_nxt;
-    select_size_r  <= select_size_nxt;
-    job_r          <= job_nxt;
+    ctx_r        <= ctx_nxt;
+    geometry_r   <= geometry_nxt;
+    a_r          <= a_nxt;
+    rnti_count_r <= rnti_count_nxt;
+    dec_rnti_r   <= dec_rnti_nxt;
+    dec_valid_r  <= dec_valid_nxt;
+    link_entry_r <= link_entry_nxt;
+    link_size_r  <= link_size_nxt;
+    map_r        <= map_nxt;
+    start_time_r <= start_time_nxt;
   end
-
-  // A decode counts as started once gather takes it, because a job whose slot
-  // expires in the job register never runs. Registered to keep gather's ready
-  // off the path to the host's counters.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      job_taken_r <= 1'b0;
-    end else begin
-      job_taken_r <= job_valid_r && i_job_ready;
-    end
-  end
-
-  assign o_decode_started = job_taken_r;
 
   // Outputs
-  assign o_job_valid = job_valid_r;
-  assign o_job = job_r;
   assign o_outcome_ready = !merge_held && !i_clear;
 
   // Assertions
@@ -719,39 +630,12 @@ module rsl_seq_table
 
   a_load_not_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      job_load |-> (state_r[select_entry_r][select_size_r] != DEC_IDLE))
+      job_load |-> (state_r[load_entry][load_size] != DEC_IDLE))
   else $error("rsl_seq_table: decode loaded from an idle size");
-
-  // No history candidate starts while an older one is still pending
-  a_history_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (job_load && history[select_entry_r]) |-> !start_hold[select_entry_r])
-  else $error("rsl_seq_table: history candidate dispatched ahead of an older one");
-
-  a_dispatch_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      job_load |-> entry_ready[select_entry_r][0] &&
-                   (entry_ready[select_entry_r][1] || !geometry_r[select_entry_r].link_en))
-  else $error("rsl_seq_table: dispatch of a decode whose units are not ready");
-
-  a_in_flight_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      in_flight_total <= (IN_FLIGHT_W + 1)'(IN_FLIGHT_MAX))
-  else $error("rsl_seq_table: more than three decodes in flight");
 
   a_commit_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_commit |-> !o_full)
   else $error("rsl_seq_table: commit into a full table");
-
-  // A reset of one edge is seen released by the disable, so this check
-  // starts only in a cycle sampled out of reset
-  a_job_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (i_rst_n && o_job_valid && !i_job_ready && !i_expire[o_job.tag.slot_ctx]) |=>
-      (o_job_valid && $stable(
-      o_job
-  )))
-  else $error("rsl_seq_table: job changed while waiting");
 
   a_complete_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)

@@ -33,6 +33,7 @@ rtl/rsl_seq_ready.sv
 rtl/rsl_seq_merge.sv
 rtl/rsl_seq_complete.sv
 rtl/rsl_seq_hist.sv
+rtl/rsl_seq_dispatch.sv
 rtl/rsl_seq_table.sv
 rtl/rsl_seq_dedup.sv
 rtl/rsl_seq_oldest.sv

@@ -12,6 +12,7 @@ rtl/rsl_seq_merge.sv
 rtl/rsl_seq_complete.sv
 rtl/rsl_seq_check.sv
 rtl/rsl_seq_hist.sv
+rtl/rsl_seq_dispatch.sv
 rtl/rsl_seq_table.sv
 rtl/rsl_slot_seq.sv
 rtl/rsl_result_writer.sv
