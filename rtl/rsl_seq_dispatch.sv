@@ -61,7 +61,7 @@ module rsl_seq_dispatch
 
   logic     [      ENTRIES-1:0][  DEC_SIZES-1:0] eligible;
   logic     [      ENTRIES-1:0]                  request;
-  logic     [      INDEX_W-1:0]                  oldest_index;
+  logic     [      INDEX_W-1:0]                  dispatch_index;
 
   logic                                          select_valid_r;
   logic                                          select_valid_nxt;
@@ -103,7 +103,7 @@ module rsl_seq_dispatch
       .i_check  (1'b1),
       .i_request(request),
       .i_older  (i_older),
-      .o_index  (oldest_index)
+      .o_index  (dispatch_index)
   );
 
   assign job_load = select_valid_r && !job_valid_r && i_pending[select_entry_r][select_size_r] &&
@@ -165,8 +165,8 @@ module rsl_seq_dispatch
 
     if (!select_valid_r && !job_valid_r && (|request) && !i_dispatch_hold) begin
       select_valid_nxt = 1'b1;
-      select_entry_nxt = oldest_index;
-      select_size_nxt  = !eligible[oldest_index][0];
+      select_entry_nxt = dispatch_index;
+      select_size_nxt  = !eligible[dispatch_index][0];
     end
 
     // In flight until the outcome is accepted or the context aborts
