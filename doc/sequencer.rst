@@ -16,9 +16,11 @@ The checks of the descriptor are in ``rsl_seq_check``.
 The candidate table (``rsl_seq_table``) holds every admitted candidate with
 its decodes, dispatches and merges outcomes. Its parts are in modules of
 their own: deduplication in ``rsl_seq_dedup``, the oldest-entry pick in
-``rsl_seq_oldest``, the readiness queries in ``rsl_seq_ready``, the merges
-of an outcome in ``rsl_seq_merge`` and the complete commands in
-``rsl_seq_complete``. The slot context logic keeps the two open slots with
+``rsl_seq_oldest``, the dispatch pick with the job register and the
+in-flight counts in ``rsl_seq_dispatch``, the readiness queries in
+``rsl_seq_ready``, the merges of an outcome in ``rsl_seq_merge``, the
+complete commands in ``rsl_seq_complete`` and the PBCH history state in
+``rsl_seq_hist``. The slot context logic keeps the two open slots with
 their regions, deadlines, aborts and decoding mode. Types and channel formats are in
 ``rsl_seq_pkg``.
 

@@ -1546,7 +1546,7 @@ they now also start only in a cycle sampled out of reset.
      - ``a_rec_stable``
    * - ``rsl_fifo``
      - ``a_out_valid_held``
-   * - ``rsl_seq_table``
+   * - ``rsl_seq_dispatch``
      - ``a_job_stable``
    * - ``rsl_slot_seq``
      - ``a_stage_stable``, ``a_current_left_closed``
