@@ -956,10 +956,16 @@ Open points
 - A decode that the constructor answers with ``OUTCOME_ERROR`` is treated
   like ``nodci``. Admission checks make it unreachable.
 - Synthesis of ``rsl_slot_seq`` at 64 entries (``make synth
-  TOP=rsl_slot_seq``) gives 133,612 cells, of them 25,149 registers, and a
-  worst setup slack of +86.1 ps at the slow corner before layout, from the
+  TOP=rsl_slot_seq``) gives 133,033 cells, of them 25,149 registers, and a
+  worst setup slack of +201.6 ps at the slow corner before layout, from the
+  outcome tag input into the decode states. Before the dispatch pick moved
+  into ``rsl_seq_dispatch`` it gave 133,612 cells and +86.1 ps, from the
   outcome tag to the merge's held flag (128,072, 24,170 and +197.4 ps in
-  the range query's pick before the history candidates). The first run
+  the range query's pick before the history candidates). The move kept
+  every register and its cycle, so the gain is the spread of synthesis
+  rather than a shorter path. In the whole block (``make synth
+  TOP=rsl_top``) no path of the sequencer, host, result writer or rate
+  recovery is among the worst 20, which end at +104.2 ps. The first run
   with the history candidates gave +29.3 ps into the merge's held fields,
   which now follow the outcome port while nothing is held, so the tag
   check no longer enables them. The outcome tag input (given 30 percent of the
