@@ -44,6 +44,11 @@ module rsl_code_frozen
   localparam int SCAN_GROUPS = RELIABILITY_LEN / LANES;
   localparam int SCAN_GROUP_W = $clog2(SCAN_GROUPS);
   localparam int LOG2_W = $clog2(((E_WIDTH > K_WIDTH) ? E_WIDTH : K_WIDTH) + 5);
+  localparam int THREE_N_W = SIZE_W + 1;
+  localparam int NINE_N_W = SIZE_W + 3;
+  localparam int LIMIT_HIGH_W = SIZE_W + 2;
+  localparam int LIMIT_LOW_W = SIZE_W + 4;
+  localparam int RATE_W = ((E_WIDTH + 3 > K_WIDTH + 4) ? E_WIDTH + 3 : K_WIDTH + 4) + 1;
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -80,6 +85,11 @@ module rsl_code_frozen
   logic         [      SIZE_W-1:0] punctured_nxt;
   logic         [      SIZE_W-1:0] low_limit_r;
   logic         [      SIZE_W-1:0] low_limit_nxt;
+  // The low bits of each limit only carry into the bits kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [LIMIT_HIGH_W-1:0] limit_high;
+  logic         [ LIMIT_LOW_W-1:0] limit_low;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         [  N_CODE_MAX-1:0] selected_mask_r;
   logic         [  N_CODE_MAX-1:0] selected_mask_nxt;
   logic         [  N_CODE_MAX-1:0] low_mask_r;
@@ -196,27 +206,26 @@ module rsl_code_frozen
     n_log2_nxt = (state_r == ST_CLAMP) ? N_LOG_W'(n_value) : n_log2_r;
   end
 
-  // Selection mode and pre-frozen limits
+  // Selection mode and pre-frozen limits. N is a power of two, so 3N and 9N
+  // are two shifted copies of it. Each limit wraps in its own width, which
+  // leaves the bits kept after the shift as full-width arithmetic had them.
   always_comb begin
-    int n_value;
-    int e_value;
-    int k_value;
-    n_value = int'(n_size);
-    e_value = int'(e_r);
-    k_value = int'(k_r);
+    logic [THREE_N_W-1:0] three_n;
+    logic [ NINE_N_W-1:0] nine_n;
+    three_n = {n_size, 1'b0} | THREE_N_W'(n_size);
+    nine_n = {n_size, 3'b000} | NINE_N_W'(n_size);
+    limit_high = LIMIT_HIGH_W'(three_n) + LIMIT_HIGH_W'(3) - LIMIT_HIGH_W'({e_r, 1'b0});
+    limit_low = LIMIT_LOW_W'(nine_n) + LIMIT_LOW_W'(15) - LIMIT_LOW_W'({e_r, 2'b00});
     mode_nxt = mode_r;
     punctured_nxt = punctured_r;
     low_limit_nxt = low_limit_r;
     if (state_r == ST_LIMIT) begin
-      if (e_value >= n_value) mode_nxt = SELECT_REPEAT;
-      else if (16 * k_value <= 7 * e_value) mode_nxt = SELECT_PUNCTURE;
+      if (RATE_W'(e_r) >= RATE_W'(n_size)) mode_nxt = SELECT_REPEAT;
+      else if (RATE_W'({k_r, 4'b0000}) <= RATE_W'(e_r) * RATE_W'(7)) mode_nxt = SELECT_PUNCTURE;
       else mode_nxt = SELECT_SHORTEN;
-      punctured_nxt = SIZE_W'(n_value - e_value);
-      if (4 * e_value >= 3 * n_value) begin
-        low_limit_nxt = SIZE_W'((3 * n_value - 2 * e_value + 3) >>> 2);
-      end else begin
-        low_limit_nxt = SIZE_W'((9 * n_value - 4 * e_value + 15) >>> 4);
-      end
+      punctured_nxt = n_size - SIZE_W'(e_r);
+      if (RATE_W'({e_r, 2'b00}) >= RATE_W'(three_n)) low_limit_nxt = limit_high[LIMIT_HIGH_W-1:2];
+      else low_limit_nxt = limit_low[LIMIT_LOW_W-1:4];
     end
   end
 
