@@ -115,9 +115,38 @@ module rsl_sc_frame_metric
   // result would otherwise drive all 88 gap bits. Only the low byte is
   // subtracted after the search, and its borrow picks the upper bits, less
   // one or not, which are both formed beside the search. A gap of 1,024 or
-  // more shows in its top bit.
+  // more shows in its top bit. The 8-bit sum before the search and the
+  // difference after it use a parallel prefix carry, because synthesis
+  // builds a plain add as a ripple of full adders.
   localparam int NEAR_W = MAG_W + 1;
   localparam int UPPER_W = FROZEN_TOTAL_W - NEAR_W;
+
+  // Sum of two bytes and a carry in, with the carry out on top
+  function automatic logic [NEAR_W:0] prefix_sum(input logic [NEAR_W-1:0] a,
+                                                 input logic [NEAR_W-1:0] b, input logic carry_in);
+    logic [NEAR_W-1:0] propagate;
+    logic [NEAR_W-1:0] generate_level;
+    logic [NEAR_W-1:0] propagate_level;
+    logic [NEAR_W-1:0] generate_next;
+    logic [NEAR_W-1:0] propagate_next;
+    logic [  NEAR_W:0] carry;
+    propagate = a ^ b;
+    generate_level = a & b;
+    generate_level[0] = generate_level[0] | (propagate[0] & carry_in);
+    propagate_level = propagate;
+    for (int span = 1; span < NEAR_W; span = span * 2) begin
+      generate_next  = generate_level;
+      propagate_next = propagate_level;
+      for (int i = span; i < NEAR_W; i++) begin
+        generate_next[i]  = generate_level[i] | (propagate_level[i] & generate_level[i-span]);
+        propagate_next[i] = propagate_level[i] & propagate_level[i-span];
+      end
+      generate_level  = generate_next;
+      propagate_level = propagate_next;
+    end
+    carry = {generate_level, carry_in};
+    return {carry[NEAR_W], propagate ^ carry[NEAR_W-1:0]};
+  endfunction
 
   function automatic logic [LIST_SIZE-1:0][PM_W-1:0] frozen_settle(
       input logic [LIST_SIZE-1:0][PM_W-1:0] metric, input logic [LIST_SIZE-1:0][MAG_W-1:0] cost,
@@ -127,12 +156,17 @@ module rsl_sc_frame_metric
     logic [LIST_SIZE-1:0][FROZEN_TOTAL_W-1:0] total;
     logic [LIST_SIZE-1:0][UPPER_W-1:0] upper_less;
     logic [NEAR_W-1:0] low;
+    logic [NEAR_W:0] near_sum;
+    logic [NEAR_W:0] low_difference;
     logic [NEAR_W:0] low_gap;
     logic [FROZEN_TOTAL_W-1:0] gap;
     logic [LIST_SIZE-1:0][PM_W-1:0] result;
     for (int p = 0; p < LIST_SIZE; p++) begin
-      near[p] = (metric[p] > PM_W'(LLR_MAX)) ? '1 : NEAR_W'(metric[p]) + NEAR_W'(cost[p]);
-      total[p] = FROZEN_TOTAL_W'(metric[p]) + FROZEN_TOTAL_W'(cost[p]);
+      near_sum = prefix_sum(NEAR_W'(metric[p]), NEAR_W'(cost[p]), 1'b0);
+      near[p] = (metric[p] > PM_W'(LLR_MAX)) ? '1 : near_sum[NEAR_W-1:0];
+      total[p] = {
+        UPPER_W'(metric[p][PM_W-1:NEAR_W]) + UPPER_W'(near_sum[NEAR_W]), near_sum[NEAR_W-1:0]
+      };
       upper_less[p] = total[p][FROZEN_TOTAL_W-1:NEAR_W] - 1'b1;
     end
     for (int q = 0; q < LIST_SIZE; q++) begin
@@ -145,7 +179,8 @@ module rsl_sc_frame_metric
     low = '0;
     for (int q = 0; q < LIST_SIZE; q++) low = low | (best[q] ? near[q] : '0);
     for (int p = 0; p < LIST_SIZE; p++) begin
-      low_gap = {1'b0, total[p][NEAR_W-1:0]} - {1'b0, low};
+      low_difference = prefix_sum(total[p][NEAR_W-1:0], ~low, 1'b1);
+      low_gap = {!low_difference[NEAR_W], low_difference[NEAR_W-1:0]};
       gap = {
         low_gap[NEAR_W] ? upper_less[p] : total[p][FROZEN_TOTAL_W-1:NEAR_W], low_gap[NEAR_W-1:0]
       };
