@@ -137,7 +137,11 @@ low byte of each total, and the borrow picks the upper bits of the total or
 those bits less one, both formed beside the search. An earlier version formed
 every path's difference to each candidate total and let the search pick one,
 but then each of the search's eight one-hot outputs drove 88 bits, and that
-fan-out cost more than the subtraction.
+fan-out cost more than the subtraction. The 8-bit sums that enter the search
+and the subtraction after it are written out with a parallel prefix carry,
+because synthesis built them as ripple chains of full adders when they were
+written as plain sums. Each path's full total takes its low byte from the
+same sum.
 
 The path metrics, the active flags and the rate-0 pipeline sit in a module of
 their own (``rsl_sc_frame_metric``), which the frame instantiates once. The

@@ -116,8 +116,8 @@ module rsl_sc_frame_metric
   // subtracted after the search, and its borrow picks the upper bits, less
   // one or not, which are both formed beside the search. A gap of 1,024 or
   // more shows in its top bit. The 8-bit sum before the search and the
-  // difference after it use a parallel prefix carry, because synthesis
-  // builds a plain add as a ripple of full adders.
+  // difference after it are written out with a parallel prefix carry.
+  // Written as plain sums, both came out of synthesis as ripple chains.
   localparam int NEAR_W = MAG_W + 1;
   localparam int UPPER_W = FROZEN_TOTAL_W - NEAR_W;
 
