@@ -131,17 +131,20 @@ previous one are back.
 
 The frozen update fits in one cycle because the best active metric is always
 0 after every update. The best total is therefore at most 127 and is found on
-8-bit sums, while every path's full total is formed beside that search. The
-search picks the best total as one 8-bit value, which is subtracted from the
-low byte of each total, and the borrow picks the upper bits of the total or
-those bits less one, both formed beside the search. An earlier version formed
-every path's difference to each candidate total and let the search pick one,
-but then each of the search's eight one-hot outputs drove 88 bits, and that
-fan-out cost more than the subtraction. The 8-bit sums that enter the search
-and the subtraction after it are written out with a parallel prefix carry,
-because synthesis built them as ripple chains of full adders when they were
-written as plain sums. Each path's full total takes its low byte from the
-same sum.
+8-bit sums. The search does not wait for those sums, though. It orders each
+pair of paths by the sign of one difference of four terms (the two metrics
+and the two costs), which synthesis builds as a single adder tree, and a
+metric above 127 puts its path last. Beside the search, we form the low byte
+of every path's total less each candidate's 8-bit sum, and the search's
+one-hot result picks one of these 9-bit differences for each path. Its borrow
+then picks the upper bits of the total or those bits less one, both also
+formed beside the search. For example, with totals 3, 40 and 300 and the first
+path best, the third path's low byte 44 less 3 is 41 with no borrow, so it
+keeps its upper bits and its new metric is 256 + 41 = 297.
+
+Two earlier forms put more in series with the search. Picking every path's
+full 11-bit gap to each candidate let each one-hot output drive 88 bits, and
+picking the best sum as one value left a subtraction behind the search.
 
 The path metrics, the active flags and the rate-0 pipeline sit in a module of
 their own (``rsl_sc_frame_metric``), which the frame instantiates once. The

@@ -108,79 +108,65 @@ module rsl_sc_frame_metric
   endfunction
 
   // Frozen-bit update in one cycle. The best active metric is always 0, so
-  // the best total is at most 127 and is found on 8-bit sums. Each path's
-  // full total is formed beside that search, and the best total is picked
-  // as one 8-bit value and subtracted after it. We pick the value rather
-  // than every path's gap to each candidate because the search's one-hot
-  // result would otherwise drive all 88 gap bits. Only the low byte is
-  // subtracted after the search, and its borrow picks the upper bits, less
-  // one or not, which are both formed beside the search. A gap of 1,024 or
-  // more shows in its top bit. The 8-bit sum before the search and the
-  // difference after it are written out with a parallel prefix carry.
-  // Written as plain sums, both came out of synthesis as ripple chains.
+  // the best total is at most 127 and is found on 8-bit sums. The search
+  // orders each pair of paths by the sign of one four-term difference of
+  // metrics and costs, so no sum has to settle before it, and a metric above
+  // 127 puts its path last. Beside the search, every path's low byte less
+  // each candidate's 8-bit sum is formed, and the search's one-hot result
+  // picks one of these 9-bit differences per path. Its borrow then picks the
+  // upper bits of the path's total, less one or not. Picking whole 11-bit
+  // gaps loaded each one-hot bit with 88 inputs, and picking the best sum and
+  // subtracting it after the search left a carry chain in series. A gap of
+  // 1,024 or more shows in its top bit.
   localparam int NEAR_W = MAG_W + 1;
   localparam int UPPER_W = FROZEN_TOTAL_W - NEAR_W;
-
-  // Sum of two bytes and a carry in, with the carry out on top
-  function automatic logic [NEAR_W:0] prefix_sum(input logic [NEAR_W-1:0] a,
-                                                 input logic [NEAR_W-1:0] b, input logic carry_in);
-    logic [NEAR_W-1:0] propagate;
-    logic [NEAR_W-1:0] generate_level;
-    logic [NEAR_W-1:0] propagate_level;
-    logic [NEAR_W-1:0] generate_next;
-    logic [NEAR_W-1:0] propagate_next;
-    logic [  NEAR_W:0] carry;
-    propagate = a ^ b;
-    generate_level = a & b;
-    generate_level[0] = generate_level[0] | (propagate[0] & carry_in);
-    propagate_level = propagate;
-    for (int span = 1; span < NEAR_W; span = span * 2) begin
-      generate_next  = generate_level;
-      propagate_next = propagate_level;
-      for (int i = span; i < NEAR_W; i++) begin
-        generate_next[i]  = generate_level[i] | (propagate_level[i] & generate_level[i-span]);
-        propagate_next[i] = propagate_level[i] & propagate_level[i-span];
-      end
-      generate_level  = generate_next;
-      propagate_level = propagate_next;
-    end
-    carry = {generate_level, carry_in};
-    return {carry[NEAR_W], propagate ^ carry[NEAR_W-1:0]};
-  endfunction
 
   function automatic logic [LIST_SIZE-1:0][PM_W-1:0] frozen_settle(
       input logic [LIST_SIZE-1:0][PM_W-1:0] metric, input logic [LIST_SIZE-1:0][MAG_W-1:0] cost,
       input logic [LIST_SIZE-1:0] active);
     logic [LIST_SIZE-1:0][NEAR_W-1:0] near;
+    logic [LIST_SIZE-1:0] wide;
+    logic [LIST_SIZE-1:0][LIST_SIZE-1:0] beaten;
+    logic [NEAR_W:0] order;
+    logic q_first;
     logic [LIST_SIZE-1:0] best;
     logic [LIST_SIZE-1:0][FROZEN_TOTAL_W-1:0] total;
     logic [LIST_SIZE-1:0][UPPER_W-1:0] upper_less;
-    logic [NEAR_W-1:0] low;
-    logic [NEAR_W:0] near_sum;
-    logic [NEAR_W:0] low_difference;
+    logic [LIST_SIZE-1:0][LIST_SIZE-1:0][NEAR_W:0] low_gaps;
     logic [NEAR_W:0] low_gap;
     logic [FROZEN_TOTAL_W-1:0] gap;
     logic [LIST_SIZE-1:0][PM_W-1:0] result;
+
+    // Sums and totals
     for (int p = 0; p < LIST_SIZE; p++) begin
-      near_sum = prefix_sum(NEAR_W'(metric[p]), NEAR_W'(cost[p]), 1'b0);
-      near[p] = (metric[p] > PM_W'(LLR_MAX)) ? '1 : near_sum[NEAR_W-1:0];
-      total[p] = {
-        UPPER_W'(metric[p][PM_W-1:NEAR_W]) + UPPER_W'(near_sum[NEAR_W]), near_sum[NEAR_W-1:0]
-      };
+      wide[p] = metric[p] > PM_W'(LLR_MAX);
+      near[p] = wide[p] ? '1 : NEAR_W'(metric[p]) + NEAR_W'(cost[p]);
+      total[p] = FROZEN_TOTAL_W'(metric[p]) + FROZEN_TOTAL_W'(cost[p]);
       upper_less[p] = total[p][FROZEN_TOTAL_W-1:NEAR_W] - 1'b1;
     end
-    for (int q = 0; q < LIST_SIZE; q++) begin
-      best[q] = active[q];
-      for (int r = 0; r < LIST_SIZE; r++) begin
-        if (r < q && active[r] && near[r] <= near[q]) best[q] = 1'b0;
-        if (r > q && active[r] && near[r] < near[q]) best[q] = 1'b0;
+    for (int p = 0; p < LIST_SIZE; p++) begin
+      for (int q = 0; q < LIST_SIZE; q++) begin
+        low_gaps[p][q] = {1'b0, total[p][NEAR_W-1:0]} - {1'b0, near[q]};
       end
     end
-    low = '0;
-    for (int q = 0; q < LIST_SIZE; q++) low = low | (best[q] ? near[q] : '0);
+
+    // Best path, the first of the least sums
+    beaten = '0;
+    for (int q = 0; q < LIST_SIZE; q++) begin
+      for (int r = q + 1; r < LIST_SIZE; r++) begin
+        order = (NEAR_W + 1)'(metric[r][MAG_W-1:0]) - (NEAR_W + 1)'(metric[q][MAG_W-1:0]) +
+            (NEAR_W + 1)'(cost[r]) - (NEAR_W + 1)'(cost[q]);
+        q_first = wide[r] || (!wide[q] && !order[NEAR_W]);
+        beaten[r][q] = q_first;
+        beaten[q][r] = !q_first;
+      end
+    end
+    for (int q = 0; q < LIST_SIZE; q++) best[q] = active[q] && !(|(active & beaten[q]));
+
+    // Gaps to the best total
     for (int p = 0; p < LIST_SIZE; p++) begin
-      low_difference = prefix_sum(total[p][NEAR_W-1:0], ~low, 1'b1);
-      low_gap = {!low_difference[NEAR_W], low_difference[NEAR_W-1:0]};
+      low_gap = '0;
+      for (int q = 0; q < LIST_SIZE; q++) low_gap = low_gap | (best[q] ? low_gaps[p][q] : '0);
       gap = {
         low_gap[NEAR_W] ? upper_less[p] : total[p][FROZEN_TOTAL_W-1:NEAR_W], low_gap[NEAR_W-1:0]
       };
