@@ -681,6 +681,10 @@ with a list of two or eight.
    * - Build (``make synth TOP=rsl_sc_engine``)
      - Cells (of them registers)
      - Worst setup slack, slow corner, 2,604 ps clock
+   * - full size, frozen update ordered by four-term differences, with
+       its low differences picked
+     - 676,430 (110,838)
+     - +56.1 ps
    * - full size, release 1.2, rate-0 partial sums written a cycle after
        the grant and the frozen update's best total picked by value
      - 682,955 (113,462)
@@ -717,6 +721,12 @@ instead moved it to +91.5 ps. In the final run the next paths are the CRC
 unit's alive bits (+76.1 ps), the other frame's operation stage through the
 grant into a frame's wait counter (+89.0 ps) and the frozen-bit update
 (+91.5 ps). The synthesis estimate of the layout meets the clock by 8 ps.
+
+With the frozen update's search ordered by four-term differences, the worst
+path runs from one frame's walk (the stage a leaf pair climbs to) through the
+grant into the other frame's wait counter (+56.1 ps), and the frozen-bit
+update follows at +77.5 ps. Before that change the update was the worst path,
+at +19.9 ps.
 
 With the fast nodes wired in, the worst path is a frame's frozen-bit update,
 from its metrics through the 8-bit best-total search back into the metrics,
