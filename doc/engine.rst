@@ -131,13 +131,20 @@ previous one are back.
 
 The frozen update fits in one cycle because the best active metric is always
 0 after every update. The best total is therefore at most 127 and is found on
-8-bit sums, while every path's full total is formed beside that search. The
-search picks the best total as one 8-bit value, which is subtracted from the
-low byte of each total, and the borrow picks the upper bits of the total or
-those bits less one, both formed beside the search. An earlier version formed
-every path's difference to each candidate total and let the search pick one,
-but then each of the search's eight one-hot outputs drove 88 bits, and that
-fan-out cost more than the subtraction.
+8-bit sums. The search does not wait for those sums, though. It orders each
+pair of paths by the sign of one difference of four terms (the two metrics
+and the two costs), which synthesis builds as a single adder tree, and a
+metric above 127 puts its path last. Beside the search, we form the low byte
+of every path's total less each candidate's 8-bit sum, and the search's
+one-hot result picks one of these 9-bit differences for each path. Its borrow
+then picks the upper bits of the total or those bits less one, both also
+formed beside the search. For example, with totals 3, 40 and 300 and the first
+path best, the third path's low byte 44 less 3 is 41 with no borrow, so it
+keeps its upper bits and its new metric is 256 + 41 = 297.
+
+Two earlier forms put more in series with the search. Picking every path's
+full 11-bit gap to each candidate let each one-hot output drive 88 bits, and
+picking the best sum as one value left a subtraction behind the search.
 
 The path metrics, the active flags and the rate-0 pipeline sit in a module of
 their own (``rsl_sc_frame_metric``), which the frame instantiates once. The
@@ -735,6 +742,10 @@ with a list of two or eight.
    * - Build (``make synth TOP=rsl_sc_engine``)
      - Cells (of them registers)
      - Worst setup slack, slow corner, 2,604 ps clock
+   * - full size, frozen update ordered by four-term differences, with
+       its low differences picked
+     - 676,430 (110,838)
+     - +56.1 ps
    * - full size, release 1.2, rate-0 partial sums written a cycle after
        the grant and the frozen update's best total picked by value
      - 682,955 (113,462)
@@ -771,6 +782,12 @@ instead moved it to +91.5 ps. In the final run the next paths are the CRC
 unit's alive bits (+76.1 ps), the other frame's operation stage through the
 grant into a frame's wait counter (+89.0 ps) and the frozen-bit update
 (+91.5 ps). The synthesis estimate of the layout meets the clock by 8 ps.
+
+With the frozen update's search ordered by four-term differences, the worst
+path runs from one frame's walk (the stage a leaf pair climbs to) through the
+grant into the other frame's wait counter (+56.1 ps), and the frozen-bit
+update follows at +77.5 ps. Before that change the update was the worst path,
+at +19.9 ps.
 
 With the fast nodes wired in, the worst path is a frame's frozen-bit update,
 from its metrics through the 8-bit best-total search back into the metrics,
