@@ -4,7 +4,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .decoder import LIST_SIZE, MAX_RNTI_SLOTS, clamp_input, decode
+from .decoder import LIST_SIZE, MAX_RNTI_SLOTS, clamp_input, decode, decode_mother, recover_fixed
+from .pbch_combine import HISTORY_ENTRIES, History, combine_pass, descriptor_error, pbch_code
 from .polar import DCI, PBCH, encode_uci
 
 # Descriptor and record kinds
@@ -100,6 +101,26 @@ F_OPEN_FAST = (73, 1)
 F_OPEN_ADAPTIVE = (74, 1)
 ALL_BITS = (1 << 256) - 1
 
+# PBCH history fields of the pbch descriptor and of its result record
+F_PBCH_KEEP = (32, 1)
+F_PBCH_KEEP_ENTRY = (33, 2)
+F_PBCH_KEEP_TAG = (40, 8)
+F_PBCH_MASK = (48, 4)
+F_PBCH_SFN_CHECK = (52, 1)
+F_PBCH_SFN6 = (53, 1)
+F_PBCH_SFN24 = (54, 1)
+F_REC_KEEP_ENTRY = (144, 2)
+F_REC_KEPT = (146, 1)
+F_REC_MASK = (148, 4)
+
+
+def pbch_tag_field(entry):
+    return (64 + 8 * entry, 8)
+
+
+def pbch_word_field(entry):
+    return (128 + 32 * entry, 32)
+
 
 def slot_open_desc(slot, deadline, region_mask, tag=0, mode=None):
     """mode is (fast_nodes, adaptive_list) with mode-valid set, or None for the CTRL bits."""
@@ -139,8 +160,25 @@ def dci_desc(tag, region, first_unit, al, sizes, rntis, E=0, link=None, rnti_cou
     return value
 
 
-def pbch_desc(tag, region, first_unit):
-    return put(put(put(put(0, 0, 4, DESC_PBCH), 8, 8, tag), 16, 3, region), 24, 8, first_unit)
+def pbch_desc(tag, region, first_unit, keep=None, keep_tag=0, mask=0, tags=None, words=None, sfn=None):
+    """keep is the keep entry or None; tags and words give each entry's tag and difference word;
+    sfn is the expected (a''(6), a''(24)) with the SFN check set, or None."""
+    value = put(put(put(put(0, 0, 4, DESC_PBCH), 8, 8, tag), 16, 3, region), 24, 8, first_unit)
+    if keep is not None:
+        value = put(value, *F_PBCH_KEEP, 1)
+        value = put(value, *F_PBCH_KEEP_ENTRY, keep)
+        value = put(value, *F_PBCH_KEEP_TAG, keep_tag)
+    value = put(value, *F_PBCH_MASK, mask)
+    for entry in range(HISTORY_ENTRIES):
+        if tags is not None:
+            value = put(value, *pbch_tag_field(entry), tags[entry])
+        if words is not None:
+            value = put(value, *pbch_word_field(entry), words[entry])
+    if sfn is not None:
+        value = put(value, *F_PBCH_SFN_CHECK, 1)
+        value = put(value, *F_PBCH_SFN6, sfn[0])
+        value = put(value, *F_PBCH_SFN24, sfn[1])
+    return value
 
 
 def uci_desc(tag, A, E, address):
@@ -205,6 +243,12 @@ class Decode:
     outcome: object = None
     started: bool = False
     llrs: object = None
+    history: object = None
+    exclusive: bool = False
+    sfn_check: object = None
+    candidate: object = None
+    alternatives: list = field(default_factory=list)
+    stopped: bool = False
 
 
 @dataclass
@@ -219,6 +263,31 @@ class Candidate:
     decodes: list = field(default_factory=list)
     error: bool = False
     record: object = None
+    history: object = None
+
+
+@dataclass
+class World:
+    """One history state that the block's timing allows.
+
+    stopped holds the racing slots whose deadline has already passed in this
+    state, so their later history candidates make no pass.
+    """
+    history: History = field(default_factory=History)
+    stopped: frozenset = frozenset()
+
+    def copy(self, stop=None):
+        history = History(llrs=self.history.llrs.copy(), valid=self.history.valid.copy(),
+                          tags=self.history.tags.copy())
+        return World(history, self.stopped | ({stop} if stop is not None else set()))
+
+    def key(self, live):
+        entries = tuple((int(self.history.tags[k]), self.history.llrs[k].tobytes())
+                        for k in range(HISTORY_ENTRIES) if self.history.valid[k])
+        return tuple(self.history.valid.tolist()), entries, frozenset(self.stopped & live)
+
+    def valid_bits(self):
+        return sum(1 << k for k in range(HISTORY_ENTRIES) if self.history.valid[k])
 
 
 @dataclass
@@ -233,6 +302,7 @@ class Slot:
     expired: bool = False
     done: bool = False
     race: bool = False
+    uncertain: bool = False
     fast_nodes: bool = False
     adaptive_list: bool = False
 
@@ -272,6 +342,7 @@ class SlotModel:
         self.completion = []
         self.counters = {"decodes": 0, "shared": 0, "late": 0, "dropped": 0, "second": 0}
         self.blocked = None
+        self.worlds = [World()]
 
     # Configuration
 
@@ -447,9 +518,15 @@ class SlotModel:
 
     def descriptor_fields(self, value, kind):
         if kind == DESC_PBCH:
+            history = {"keep": get(value, *F_PBCH_KEEP_ENTRY) if get(value, *F_PBCH_KEEP) else None,
+                       "keep_tag": get(value, *F_PBCH_KEEP_TAG), "mask": get(value, *F_PBCH_MASK),
+                       "tags": tuple(get(value, *pbch_tag_field(k)) for k in range(HISTORY_ENTRIES)),
+                       "words": tuple(get(value, *pbch_word_field(k)) for k in range(HISTORY_ENTRIES)),
+                       "sfn": ((get(value, *F_PBCH_SFN6), get(value, *F_PBCH_SFN24))
+                               if get(value, *F_PBCH_SFN_CHECK) else None)}
             return {"region": get(value, 16, 3), "unit": get(value, 24, 8), "al": PBCH_UNITS,
                     "rnti_count": 1, "E": PBCH_E, "sizes": [PBCH_A], "link": None, "rntis": [0],
-                    "rnti0": 0}
+                    "rnti0": 0, "history": history}
         count = get(value, 40, 3)
         link = (get(value, 81, 3), get(value, 88, 8)) if get(value, 80, 1) else None
         A0, A1 = get(value, 64, 8), get(value, 72, 8)
@@ -470,7 +547,7 @@ class SlotModel:
             if unit + al > self.regions[region][1]:
                 return True
         if kind == DESC_PBCH:
-            return False
+            return descriptor_error(fields["history"]["mask"], fields["history"]["keep"])
         if al not in LEVELS:
             return True
         if not 1 <= fields["rnti_count"] <= 4:
@@ -489,7 +566,7 @@ class SlotModel:
             return
         candidate = Candidate(ring_index=index, tag=tag, slot=slot, kind=kind,
                               sizes=fields["sizes"], rntis=fields["rntis"],
-                              rnti0=fields["rnti0"])
+                              rnti0=fields["rnti0"], history=fields.get("history"))
         slot.candidates.append(candidate)
         self.candidates.append(candidate)
         self.entries += 1
@@ -507,13 +584,20 @@ class SlotModel:
         if fields["link"] is not None:
             partner = [(fields["link"][0], fields["link"][1] + i) for i in range(fields["al"])]
         shared = False
+        # History candidates and SFN-checked pbch never share a decode
+        history, sfn_check = None, None
+        if kind == DESC_PBCH:
+            sfn_check = fields["history"]["sfn"]
+            if fields["history"]["keep"] is not None or fields["history"]["mask"]:
+                history = fields["history"]
+        exclusive = history is not None or sfn_check is not None
         for size_index, A in enumerate(fields["sizes"]):
             key = (fields["region"], fields["unit"], fields["al"], E, A, decode_kind, fields["link"])
             # Only the oldest pending match is tried; when the union does not
             # fit, the size gets its own decode even if a younger one would do.
             match = None
-            for other in self.decodes:
-                if other.slot is slot and not other.dispatched and other.key == key:
+            for other in [] if exclusive else self.decodes:
+                if other.slot is slot and not other.dispatched and other.key == key and not other.exclusive:
                     union = other.rntis + [r for r in candidate.rntis if r not in other.rntis]
                     if len(union) <= MAX_RNTI_SLOTS:
                         match = other
@@ -526,7 +610,8 @@ class SlotModel:
             new = Decode(index=len(self.decodes), slot=slot, kind=decode_kind, A=A, E=E,
                          al=fields["al"], units=units, partner_units=partner, key=key,
                          rntis=list(dict.fromkeys(candidate.rntis)), order=len(self.decodes),
-                         size_index=size_index)
+                         size_index=size_index, history=history, exclusive=exclusive,
+                         sfn_check=sfn_check, candidate=candidate)
             self.decodes.append(new)
             candidate.decodes.append(new)
         if shared:
@@ -584,21 +669,93 @@ class SlotModel:
                 continue
             if not self.ready(item):
                 continue
+            if item.history is not None and item is not self.oldest_history():
+                continue
             item.dispatched = True
             item.llrs = self.received(item)
-            item.outcome = decode(item.llrs, item.A, item.E, item.kind, item.rntis, et=self.early_term,
-                                  fast=item.slot.fast_nodes, adaptive=item.slot.adaptive_list)
-            if not item.outcome.error:
+            if item.history is not None:
+                self.history_pass(item)
+            else:
+                item.outcome = decode(item.llrs, item.A, item.E, item.kind, item.rntis, et=self.early_term,
+                                      fast=item.slot.fast_nodes, adaptive=item.slot.adaptive_list,
+                                      sfn_check=item.sfn_check)
+            if item.outcome is None or not item.outcome.error:
                 self.counters["decodes"] += 1
                 item.started = True
-                self.counters["second"] += int(item.outcome.second_pass)
+                self.counters["second"] += int(item.outcome is not None and item.outcome.second_pass)
             progress = True
         for candidate in self.candidates:
             if candidate.record is None and candidate.decodes and \
-                    all(item.outcome is not None for item in candidate.decodes):
+                    all(item.outcome is not None or item.stopped for item in candidate.decodes):
                 self.complete(candidate)
                 progress = True
         return progress
+
+    # PBCH history
+
+    def oldest_history(self):
+        """History candidates start in admission order over both slots."""
+        for item in self.decodes:
+            if item.history is not None and not item.dispatched and item.candidate.record is None:
+                return item
+        return None
+
+    def history_pass(self, item):
+        """The pass of a history candidate in every history state, and the decode of each sum.
+
+        In a slot whose deadline races the decodes the expiry can come before
+        the pass, in it or after it, so each state branches into those three.
+        """
+        history = item.history
+        own = recover_fixed(item.llrs[None, :], pbch_code())[0]
+        arguments = dict(mask=history["mask"], words=history["words"], tags=history["tags"],
+                         keep=history["keep"], keep_tag=history["keep_tag"])
+        slot = item.slot
+        worlds, decoded = [], {}
+        for world in self.worlds:
+            if id(slot) in world.stopped:
+                worlds.append(world)
+                continue
+            complete = world.copy()
+            passed = combine_pass(complete.history, own, **arguments)
+            worlds.append(complete)
+            key = passed.llrs.tobytes()
+            if key not in decoded:
+                decoded[key] = decode_mother(passed.llrs, item.A, item.E, item.kind, item.rntis,
+                                             et=self.early_term, fast=slot.fast_nodes,
+                                             adaptive=slot.adaptive_list, sfn_check=item.sfn_check)
+            outcome = decoded[key]
+            if all(self.result_key(outcome, passed) != self.result_key(*pair) for pair in item.alternatives):
+                item.alternatives.append((outcome, passed))
+            if slot.race:
+                worlds.append(world.copy(stop=id(slot)))
+                cut = world.copy(stop=id(slot))
+                combine_pass(cut.history, own, abort_row=0, **arguments)
+                worlds.append(cut)
+        self.worlds = self.distinct(worlds)
+        if item.alternatives:
+            item.outcome = item.alternatives[0][0]
+        else:
+            item.stopped = True
+
+    @staticmethod
+    def result_key(outcome, passed):
+        return (outcome.ok_mask, outcome.metric, outcome.list_size, outcome.payload.tobytes(), passed.keep,
+                passed.kept, passed.mask)
+
+    def distinct(self, worlds):
+        live = {id(slot) for slot in self.slots if not slot.done}
+        seen, kept = set(), []
+        for world in worlds:
+            key = world.key(live)
+            if key not in seen:
+                seen.add(key)
+                kept.append(world)
+        return kept
+
+    def hist_valid(self):
+        """Every HIST_VALID value that the block's timing allows now."""
+        return sorted({world.valid_bits() for world in self.worlds})
 
     def expire(self, slot):
         """Deadline of the slot reaches 0 now."""
@@ -623,7 +780,9 @@ class SlotModel:
                         best = (rank, item, rnti)
         return best
 
-    def result_value(self, candidate, status, item=None, rnti=None):
+    def result_value(self, candidate, status, item=None, rnti=None, outcome=None, passed=None):
+        if outcome is None and item is not None:
+            outcome = item.outcome
         value = put(0, 0, 4, REC_RESULT)
         value = put(value, 4, 4, status)
         value = put(value, 8, 8, candidate.tag)
@@ -634,23 +793,54 @@ class SlotModel:
         if candidate.slot and candidate.slot.adaptive_list:
             value = put(value, *F_ADAPTIVE, 1)
         # The list size of the pass that decided an ok, else the full list
-        value = put(value, *F_LIST, item.outcome.list_size if status == OK else LIST_SIZE)
+        value = put(value, *F_LIST, outcome.list_size if status == OK else LIST_SIZE)
         if status == OK:
             value = put(value, 48, 16, rnti)
             value = put(value, 64, 8, item.A)
-            value = put(value, 72, 10, item.outcome.metric)
-            for k, bit in enumerate(item.outcome.payload):
+            value = put(value, 72, 10, outcome.metric)
+            for k, bit in enumerate(outcome.payload):
                 value |= int(bit) << (112 + k)
         else:
             # RNTI slot 0 and A0 as the descriptor gives them, also when they are malformed
             value = put(value, 48, 16, candidate.rnti0)
             value = put(value, 64, 8, candidate.sizes[0])
+        if passed is not None and status in (OK, NODCI):
+            value = put(value, *F_REC_KEEP_ENTRY, max(passed.keep, 0))
+            value = put(value, *F_REC_KEPT, int(passed.kept))
+            value = put(value, *F_REC_MASK, passed.mask)
         return value
 
     def result_mask(self, status):
         return ALL_BITS & ~field_mask(F_CYCLES)
 
+    def complete_history(self, candidate):
+        """Record of a history candidate: one alternative for each pass and decode the timing allows."""
+        item = candidate.decodes[0]
+        slot = candidate.slot
+        expect = Expect(ring_index=candidate.ring_index, kind=REC_RESULT)
+        statuses = []
+        if item.outcome is not None:
+            for outcome, passed in item.alternatives:
+                status = OK if outcome.ok_mask & 1 else NODCI
+                statuses.append(status)
+                expect.add(self.result_value(candidate, status, item, 0, outcome, passed),
+                           self.result_mask(status))
+        if not statuses or slot.race:
+            statuses.append(LATE)
+            expect.add(self.result_value(candidate, LATE), self.result_mask(LATE))
+        if len(set(statuses)) > 1 and not slot.race:
+            slot.uncertain = True
+        candidate.record = (statuses[0], expect.alternatives[0][0])
+        if statuses[0] == LATE:
+            self.counters["late"] += 1
+        self.entries -= 1
+        self.completion.append(candidate.ring_index)
+        self.add_expect(expect)
+
     def complete(self, candidate):
+        if not candidate.error and candidate.decodes and candidate.decodes[0].history is not None:
+            self.complete_history(candidate)
+            return
         finished = [item for item in candidate.decodes if item.outcome is not None]
         if candidate.error:
             status = ERROR
@@ -721,7 +911,7 @@ class SlotModel:
                 value = put(value, 64 + 8 * status, 8, count)
             mask = field_mask(F_KIND, F_STATUS, F_TAG, F_SLOT, F_RING_INDEX, F_DONE_MODE,
                               F_DONE_ADAPTIVE)
-            if not slot.race:
+            if not slot.race and not slot.uncertain:
                 mask |= field_mask(F_COUNTS)
             expect = Expect(ring_index=slot.close_index, kind=REC_SLOT_DONE,
                             members=[candidate.ring_index for candidate in slot.candidates])

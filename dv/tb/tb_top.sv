@@ -263,6 +263,11 @@ module tb_top;
   int group_count[GROUPS];
   int late_started = 0;
   int late_started_longest = 0;
+  logic [31:0] last_read = '0;
+  int history_cut = 0;
+  int history_untouched = 0;
+  int history_written = 0;
+  int kept_with_late = 0;
   string case_path;
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -702,6 +707,26 @@ module tb_top;
           mask = 32'(read_hex());
           apb_check(address, value, mask);
         end
+        "readany": begin
+          logic [11:0] address;
+          logic [31:0] mask, data;
+          logic [31:0] allowed[$];
+          logic error;
+          int count;
+          bit matched;
+          address = 12'(read_hex());
+          mask = 32'(read_hex());
+          count = read_int();
+          repeat (count) allowed.push_back(32'(read_hex()));
+          apb_read(address, data, error);
+          last_read = data;
+          matched = 1'b0;
+          foreach (allowed[i]) if ((data & mask) === (allowed[i] & mask)) matched = 1'b1;
+          if (error !== 1'b0) fail($sformatf("APB read of %h answered with PSLVERR %b", address, error));
+          else if (!matched)
+            fail($sformatf("register %h reads %h, none of its %0d allowed values under mask %h",
+                           address, data, count, mask));
+        end
         "readerr": begin
           logic [11:0] address;
           logic [31:0] data;
@@ -983,6 +1008,82 @@ module tb_top;
               fail($sformatf("no record for ring index %0d", index));
           // Stay a while to catch late duplicates
           wait_cycles(500);
+        end
+        "histstate": begin
+          // A keep whose slot expired around its pass, then two combines naming its entry, one
+          // under the keep's tag and one under the tag the entry held before. The masks and the
+          // last HIST_VALID read must agree on one of the three outcomes.
+          int keep, fresh, stale, entry;
+          bit in_fresh, in_stale, valid, decoded;
+          keep = read_int();
+          fresh = read_int();
+          stale = read_int();
+          entry = read_int();
+          if (!seen_record.exists(keep) || !seen_record.exists(fresh) || !seen_record.exists(stale)) begin
+            fail("histstate: a record is missing");
+          end else begin
+            in_fresh = seen_record[fresh][148+entry];
+            in_stale = seen_record[stale][148+entry];
+            valid = last_read[entry];
+            decoded = seen_record[keep][7:4] < 4'd2;
+            if (in_fresh && !in_stale && valid) history_written++;
+            else if (!in_fresh && !in_stale && !valid && !decoded) history_cut++;
+            else if (!in_fresh && in_stale && valid && !decoded) history_untouched++;
+            else
+              fail($sformatf("keep %0d: status %0d, entry %0d combined under the new tag %b and the old tag %b, HIST_VALID %h",
+                             keep, seen_record[keep][7:4], entry, in_fresh, in_stale, last_read));
+          end
+        end
+        "histcut": begin
+          int least;
+          least = read_int();
+          $display("keeps around an expiry: %0d before the pass, %0d cut in the pass, %0d after it",
+                   history_untouched, history_cut, history_written);
+          if (history_cut < least)
+            fail($sformatf("%0d keeps cut in their pass, fewer than %0d", history_cut, least));
+        end
+        "keptholds": begin
+          // Every keep reported kept must still be found by a later combine
+          int combine, entry, count, index, kept, late;
+          combine = read_int();
+          entry = read_int();
+          count = read_int();
+          kept = 0;
+          late = 0;
+          repeat (count) begin
+            index = read_int();
+            if (!seen_record.exists(index)) fail($sformatf("keptholds: no record %0d", index));
+            else if (seen_record[index][7:4] == 4'd2) late++;
+            else if (seen_record[index][7:4] < 4'd2 && seen_record[index][146]) kept++;
+          end
+          if (!seen_record.exists(combine)) fail($sformatf("keptholds: no record %0d", combine));
+          else if (kept > 0 && !seen_record[combine][148+entry])
+            fail($sformatf("entry %0d reported kept %0d times, but combine %0d skipped it", entry, kept,
+                           combine));
+          if (kept > 0 && late > 0) kept_with_late++;
+        end
+        "keptlate": begin
+          int least;
+          least = read_int();
+          $display("slots with a keep reported kept and a late keep of the same burst: %0d",
+                   kept_with_late);
+          if (kept_with_late < least)
+            fail($sformatf("%0d such slots, fewer than %0d", kept_with_late, least));
+        end
+        "cyclediff": begin
+          int first, second;
+          string label;
+          first = read_int();
+          second = read_int();
+          void'($fscanf(file, "%s", label));
+          if (!seen_record.exists(first) || !seen_record.exists(second) ||
+              seen_record[first][111:88] == '0 || seen_record[second][111:88] == '0)
+            fail($sformatf("%s: record %0d or %0d missing or without cycles, no figure", label, first,
+                           second));
+          else
+            $display("%s = %0d cycles (cycles fields %0d and %0d)", label,
+                     int'(seen_record[first][111:88]) - int'(seen_record[second][111:88]),
+                     seen_record[first][111:88], seen_record[second][111:88]);
         end
         "reccount": begin
           int count;
