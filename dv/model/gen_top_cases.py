@@ -5,12 +5,16 @@ import functools
 import pathlib
 
 import numpy as np
+import py3gpp
 
 from . import slot_model as sm
 from .channel import qpsk_soft, quantise, llr_from_bits
-from .decoder import ListDecoder, clamp_input, decode, decode_batch, recover_fixed
+from .decoder import ListDecoder, clamp_input, decode, decode_batch, decode_mother, recover_fixed
 from .fast import NODE_RATE1, NODE_SPC, fast_walk as fast_nodes_walk
+from .pbch_combine import (SFN_LIMIT, History, combine_pass, difference_code_word, difference_word, flipped_sum,
+                           scrambled_payload, sfn_bits)
 from .polar import DCI, PBCH, downlink_code, encode_dci, encode_pbch
+from .tables import py3gpp_pbch_payload
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 OUT_DIR = ROOT / "dv" / "tests" / "cases" / "top"
@@ -42,6 +46,7 @@ REG_CNT_SHARED = 0x104
 REG_CNT_LATE = 0x108
 REG_CNT_DROPPED = 0x10C
 REG_CNT_SECOND = 0x110
+REG_HIST_VALID = 0x114
 ID_VALUE = 0x5253_4C01
 
 CTRL_ENABLE = 1
@@ -285,6 +290,15 @@ class Case:
         self.next_index = 0
         self.confirmed_cons = 0
         self.drops = [0, 0]
+
+    def hist_valid(self):
+        """HIST_VALID against every value the model allows now."""
+        values = self.model.hist_valid()
+        if len(values) == 1:
+            self.read(REG_HIST_VALID, values[0], 0xF)
+        else:
+            self.step("readany", hex_of(REG_HIST_VALID, 12), hex_of(0xF, 32), len(values),
+                      " ".join(hex_of(value, 32) for value in values))
 
     def check_counters(self):
         counters = self.model.counters
@@ -3325,6 +3339,519 @@ def adaptive_resets():
     return case
 
 
+# PBCH soft combining
+
+PBCH_CELL = 321
+PBCH_NEW_CELL = 587
+
+
+def history_options(keep=None, keep_tag=0, combine=(), sfn=None):
+    """pbch_desc fields; combine lists (entry, tag, word)."""
+    tags, words, mask = [0] * 4, [0] * 4, 0
+    for entry, tag, word in combine:
+        mask |= 1 << entry
+        tags[entry], words[entry] = tag, word
+    return dict(keep=keep, keep_tag=keep_tag, mask=mask, tags=tags, words=words, sfn=sfn)
+
+
+class Bursts:
+    """PBCH bursts of one cell from py3gpp's nrBCH, with the MIB bits fixed and the SFN varied."""
+
+    def __init__(self, case, cell, half_frame=0):
+        self.case = case
+        self.cell = cell
+        self.half_frame = half_frame
+        self.mib = case.rng.integers(0, 2, 24)
+
+    def coded(self, sfn):
+        block = self.mib.copy()
+        block[1:7] = [(sfn >> (9 - i)) & 1 for i in range(6)]
+        coded = np.asarray(py3gpp.nrBCH(block, sfn, self.half_frame, 8, 0, self.cell), dtype=np.int64)
+        payload = scrambled_payload(self.cell, sfn, self.half_frame, self.mib)
+        if not np.array_equal(py3gpp_pbch_payload(coded), payload):
+            raise RuntimeError(f"{self.case.name}: nrBCH and the model's payload differ at SFN {sfn}")
+        return coded, payload
+
+    def units(self, sfn, noise=None, magnitude=8, flip=0.0):
+        coded, payload = self.coded(sfn)
+        strength = None if noise is not None else np.full(len(coded), magnitude)
+        units = self.case.coded_units(coded, sm.PBCH_UNITS, noise, magnitude=strength)
+        if flip:
+            flat = units.reshape(-1)
+            flipped = self.case.rng.random(len(coded)) < flip
+            flat[:len(coded)][flipped] *= -1
+        return payload, units
+
+    def word(self, kept_sfn, sfn):
+        return difference_word(self.cell, self.half_frame, kept_sfn % SFN_LIMIT, sfn % SFN_LIMIT)
+
+
+def pbch_descriptors(number, region, candidates, deadline=NEVER, mode=None, first_tag=0x40):
+    descriptors = [sm.slot_open_desc(number, deadline, 1 << region, mode=mode)]
+    for position, (burst, options) in enumerate(candidates):
+        descriptors.append(sm.pbch_desc(first_tag + position, region, sm.PBCH_UNITS * burst, **options))
+    return descriptors + [sm.slot_close_desc(number)]
+
+
+def calibrated_deadline(case, index, value, offset):
+    """The testbench sets the deadline to the calibration plus offset; the model sees a racing one."""
+    case.steps = [line for line in case.steps if not line.startswith(f"desc {case.entry(index)} ")]
+    case.step("descd", case.entry(index), offset, hex_of(value, 256))
+
+
+def send_bursts(case, number, region, bursts):
+    for position, units in enumerate(bursts):
+        case.units(region, sm.PBCH_UNITS * position, number & 0xFF, units)
+
+
+def pbch_slot(case, number, region, bursts, candidates, deadline=NEVER, mode=None, units_late=False,
+              wait=True, first_tag=0x40, offset=None):
+    """A slot whose pbch candidates read the bursts placed 8 units apart; candidates are
+    (burst position, history options). With offset the deadline is calibrated."""
+    if offset is not None:
+        deadline = 5000
+    descriptors = pbch_descriptors(number, region, candidates, deadline, mode, first_tag)
+    if not units_late:
+        send_bursts(case, number, region, bursts)
+    indices = case.ring(*descriptors)
+    if offset is not None:
+        calibrated_deadline(case, indices[0], descriptors[0], offset)
+    case.publish(wait_admission=False)
+    if units_late:
+        send_bursts(case, number, region, bursts)
+    if wait:
+        case.wait_record(indices[-1])
+    return indices
+
+
+def search_candidates(bursts, kept, period, current, keep=None, keep_tag=0):
+    """Four SFN hypotheses for the burst at SFN period + current, each combining the kept bursts,
+    given as (entry, tag, SFN offset before the current burst)."""
+    candidates = []
+    for hypothesis in range(0, 8, 2):
+        sfn = period + hypothesis
+        combine = [(entry, tag, bursts.word(sfn - offset, sfn)) for entry, tag, offset in kept]
+        candidates.append((0, history_options(keep, keep_tag, combine, sfn_bits(sfn))))
+    right = (current - period) // 2
+    return candidates, right
+
+
+def check_search(case, indices, right, payload):
+    """Exactly one ok, from the right hypothesis, with the payload of the current burst."""
+    statuses = [case.model.status_of(index) for index in indices]
+    if statuses != [sm.OK if position == right else sm.NODCI for position in range(len(indices))]:
+        raise RuntimeError(f"{case.name}: search gives {statuses}, hypothesis {right} is right")
+    value = case.model.expects[indices[right]].alternatives[0][0]
+    decoded = [(value >> (112 + k)) & 1 for k in range(sm.PBCH_A)]
+    if not np.array_equal(decoded, payload):
+        raise RuntimeError(f"{case.name}: the right hypothesis decodes another payload")
+
+
+def period_search(case, bursts, number, period, first_tag, noise=None, magnitude=8, flips=(0.0,) * 4,
+                  check=True):
+    """The four bursts of one 80 ms period: the first is kept, and each later one is searched over
+    four hypotheses that combine every earlier burst and keep their own."""
+    kept = []
+    for burst in range(4):
+        sfn = period + 2 * burst
+        payload, units = bursts.units(sfn, noise, magnitude, flips[burst])
+        tag = first_tag + burst
+        if burst == 0:
+            candidates, right = [(0, history_options(0, tag))], None
+        else:
+            candidates, right = search_candidates(bursts, kept, period, sfn, keep=burst, keep_tag=tag)
+        indices = pbch_slot(case, number + burst, burst % 2, [units], candidates, units_late=True)
+        if right is not None and check:
+            check_search(case, indices[1:-1], right, payload)
+            case.step("resolve", indices[-1], 0)
+        case.hist_valid()
+        kept = [(entry, entry_tag, offset + 2) for entry, entry_tag, offset in kept] + [(burst, tag, 2)]
+    return number + 4
+
+
+def pbch_search():
+    """Four-hypothesis SFN searches over the four bursts of one period, noiseless at equal strength
+    and with noise, and the history pass measured against a plain pbch of the same burst."""
+    case = Case("pbch_search", 101)
+    case.setup([(0, 32), (32, 32), (64, 32)])
+    bursts = Bursts(case, PBCH_CELL)
+    number = period_search(case, bursts, 0x0B00, 8 * 37, 0x10)
+    number = period_search(case, bursts, number, 8 * 38, 0x20, noise=-4.0)
+
+    # The same burst as a plain pbch, a keep, and a keep with three entries combined
+    period = 8 * 39
+    for burst in range(3):
+        _, units = bursts.units(period + 2 * burst)
+        pbch_slot(case, number, 0, [units], [(0, history_options(burst, 0x30 + burst))])
+        number += 1
+    _, units = bursts.units(period + 6)
+    plain = pbch_slot(case, number, 1, [units], [(0, {})])
+    keep = pbch_slot(case, number + 1, 0, [units], [(0, history_options(3, 0x33))])
+    sfn = period + 6
+    combine = [(entry, 0x30 + entry, bursts.word(period + 2 * entry, sfn)) for entry in range(3)]
+    full = pbch_slot(case, number + 2, 1, [units], [(0, history_options(None, 0, combine, sfn_bits(sfn)))])
+    case.step("cyclediff", keep[1], plain[1], "history_pass_keep")
+    case.step("cyclediff", full[1], plain[1], "history_pass_three_entries")
+    case.hist_valid()
+    case.check_counters()
+    case.finish()
+    return case
+
+
+def combine_record(case, index):
+    """Keep entry, kept bit and combined mask of the model's first expected record."""
+    value = case.model.expects[index].alternatives[0][0]
+    return sm.get(value, *sm.F_REC_KEEP_ENTRY), sm.get(value, *sm.F_REC_KEPT), sm.get(value, *sm.F_REC_MASK)
+
+
+def expect_mask(case, index, mask):
+    if combine_record(case, index)[2] != mask:
+        raise RuntimeError(f"{case.name}: the model combines {combine_record(case, index)[2]:#x} for {index}")
+
+
+def pbch_stale():
+    """A keep answered late before its pass, and keeps cut short in their pass by an expiry swept
+    across it; combines name the entry under the keep's tag and under the tag it held before."""
+    case = Case("pbch_stale", 102)
+    case.setup([(0, 32), (32, 32)])
+    case.knob("step_limit", 100000)
+    bursts = Bursts(case, PBCH_CELL)
+    number = 0x0C00
+    period = 8 * 20
+
+    # X of the previous period in entry 0, H1's keep late at once, H2 names both tags
+    _, stale = bursts.units(period - 6)
+    pbch_slot(case, number, 0, [stale], [(0, history_options(0, 0x30))])
+    _, first = bursts.units(period + 2)
+    late = pbch_slot(case, number + 1, 1, [first], [(0, history_options(0, 0x31))], deadline=0)
+    if case.model.status_of(late[1]) != sm.LATE:
+        raise RuntimeError(f"{case.name}: the keep is not late")
+    case.hist_valid()
+    sfn = period + 4
+    _, current = bursts.units(sfn)
+    named = pbch_slot(case, number + 2, 0, [current], [
+        (0, history_options(None, 0, [(0, 0x31, bursts.word(period + 2, sfn))], sfn_bits(sfn))),
+        (0, history_options(None, 0, [(0, 0x30, bursts.word(period - 6, sfn))], sfn_bits(sfn)))])
+    expect_mask(case, named[1], 0)
+    expect_mask(case, named[2], 1)
+    number += 3
+
+    # Calibration: HIST_VALID bit 1 drops as the keep's pass starts
+    _, units = bursts.units(period + 8)
+    pbch_slot(case, number, 0, [units], [(0, history_options(1, 0x3E))])
+    _, units = bursts.units(period + 10)
+    indices = pbch_slot(case, number + 1, 1, [units], [(0, history_options(1, 0x3F))], wait=False)
+    case.step("calibreg", hex_of(REG_HIST_VALID, 12), hex_of(0, 32), hex_of(0x2, 32))
+    case.wait_record(indices[-1])
+    case.hist_valid()
+    number += 2
+
+    # Sweep: the entry holds P, the keep of Q races its deadline, then Q and P are named
+    for step, offset in enumerate(range(-40, 120, 10)):
+        period = 8 * (22 + step)
+        previous, fresh = 0x40 + 2 * step, 0x41 + 2 * step
+        _, units = bursts.units(period)
+        pbch_slot(case, number, 0, [units], [(0, history_options(1, previous))])
+        _, units = bursts.units(period + 2)
+        keep = pbch_slot(case, number + 1, 1, [units], [(0, history_options(1, fresh))], offset=offset)
+        case.hist_valid()
+        sfn = period + 4
+        _, units = bursts.units(sfn)
+        named = pbch_slot(case, number + 2, 0, [units], [
+            (0, history_options(None, 0, [(1, fresh, bursts.word(period + 2, sfn))], sfn_bits(sfn))),
+            (0, history_options(None, 0, [(1, previous, bursts.word(period, sfn))], sfn_bits(sfn)))])
+        case.step("histstate", keep[1], named[1], named[2], 1)
+        number += 3
+    case.step("histcut", 1)
+    case.step("cntlate")
+    case.finish()
+    return case
+
+
+def pbch_cell_change():
+    """An old-cell keep into entry 2 waits for its late units while the new cell's candidates,
+    under new tags, name the entry and keep into it; then the new cell searches on it."""
+    case = Case("pbch_cell_change", 103)
+    case.setup([(0, 32), (32, 32), (64, 32)])
+    old, new = Bursts(case, PBCH_CELL), Bursts(case, PBCH_NEW_CELL)
+    number = 0x0D00
+    period = 8 * 30
+    _, units = old.units(period)
+    pbch_slot(case, number, 0, [units], [(0, history_options(2, 0x50))])
+    case.hist_valid()
+
+    # Old cell, units late: a combine of the kept burst and a keep of its own
+    sfn = period + 2
+    _, old_units = old.units(sfn)
+    old_slot = pbch_slot(case, number + 1, 0, [], [
+        (0, history_options(None, 0, [(2, 0x50, old.word(period, sfn))], sfn_bits(sfn))),
+        (0, history_options(2, 0x51))], wait=False)
+
+    # New cell: a plain pbch, a combine of entry 2 before anything of the new cell is kept, and a keep
+    new_period = 8 * 61
+    _, new_units = new.units(new_period)
+    new_slot = pbch_slot(case, number + 2, 1, [new_units], [
+        (0, {}),
+        (0, history_options(None, 0, [(2, 0x60, new.word(new_period - 2, new_period))],
+                            sfn_bits(new_period))),
+        (0, history_options(2, 0x60))], wait=False)
+    case.wait_record(new_slot[1])
+    send_bursts(case, number + 1, 0, [old_units])
+    case.wait_record(old_slot[-1])
+    case.wait_record(new_slot[-1])
+    expect_mask(case, old_slot[1], 0x4)
+    expect_mask(case, new_slot[2], 0)
+    case.hist_valid()
+
+    # New cell, next burst: four hypotheses on entry 2
+    sfn = new_period + 2
+    payload, units = new.units(sfn)
+    candidates, right = search_candidates(new, [(2, 0x60, 2)], new_period, sfn)
+    indices = pbch_slot(case, number + 3, 2, [units], candidates)
+    check_search(case, indices[1:-1], right, payload)
+    for index in indices[1:-1]:
+        expect_mask(case, index, 0x4)
+    case.hist_valid()
+    case.check_counters()
+    case.finish()
+    return case
+
+
+def pbch_keep_expiry():
+    """Four hypotheses of one burst all keep entry 3: the first in a slot without a deadline and
+    three in a slot whose deadline is swept across their passes. A later burst names entry 3."""
+    case = Case("pbch_keep_expiry", 105)
+    case.setup([(0, 32), (32, 32), (64, 32)])
+    case.knob("step_limit", 100000)
+    bursts = Bursts(case, PBCH_CELL)
+    number = 0x0E00
+    sweep = [None] + list(range(0, 600, 40))
+    for step, offset in enumerate(sweep):
+        period = 8 * (70 + step)
+        tag = 0x70 + step
+        sfn = period + 2
+        _, units = bursts.units(sfn)
+        keeps = [(0, history_options(3, tag, (), sfn_bits(period + hypothesis))) for hypothesis in range(0, 8, 2)]
+        first = pbch_descriptors(number, 0, keeps[:1])
+        rest = pbch_descriptors(number + 1, 1, keeps[1:], deadline=NEVER if offset is None else 5000)
+        send_bursts(case, number, 0, [units])
+        send_bursts(case, number + 1, 1, [units])
+        indices = case.ring(*first, *rest)
+        if offset is not None:
+            calibrated_deadline(case, indices[len(first)], rest[0], offset)
+        started = case.model.counters["decodes"]
+        case.publish(wait_admission=False)
+        if offset is None:
+            case.step("calibreg", hex_of(REG_CNT_DECODES, 12), hex_of(started + 2, 32), hex_of(0xFFFFFFFF, 32))
+        case.wait_record(indices[len(first) - 1])
+        case.wait_record(indices[-1])
+        keep_indices = [indices[1]] + indices[len(first) + 1:-1]
+        case.hist_valid()
+
+        later = sfn + 2
+        _, units = bursts.units(later)
+        named = pbch_slot(case, number + 2, 2, [units], [
+            (0, history_options(None, 0, [(3, tag, bursts.word(sfn, later))], sfn_bits(later)))])
+        expect_mask(case, named[1], 0x8)
+        case.step("keptholds", named[1], 3, len(keep_indices), " ".join(str(i) for i in keep_indices))
+        number += 3
+    case.step("keptlate", 1)
+    case.step("cntlate")
+    case.finish()
+    return case
+
+
+def pbch_bad_keep():
+    """A keep entry in its own combine mask is an error at admission and changes no entry."""
+    case = Case("pbch_bad_keep", 106)
+    case.setup([(0, 32)])
+    bursts = Bursts(case, PBCH_CELL)
+    period = 8 * 12
+    _, units = bursts.units(period)
+    pbch_slot(case, 0x0F00, 0, [units], [(0, history_options(1, 0x70))])
+    case.hist_valid()
+    sfn = period + 2
+    word = bursts.word(period, sfn)
+    _, units = bursts.units(sfn)
+    indices = pbch_slot(case, 0x0F01, 0, [units], [
+        (0, history_options(1, 0x71, [(1, 0x70, word)], sfn_bits(sfn))),
+        (0, history_options(0, 0x72, [(0, 0, 0), (1, 0x70, word), (2, 0, 0), (3, 0, 0)])),
+        (0, history_options(2, 0x73, [(1, 0x70, word)], sfn_bits(sfn)))])
+    if [case.model.status_of(index) for index in indices[1:3]] != [sm.ERROR, sm.ERROR]:
+        raise RuntimeError(f"{case.name}: the bad keeps are not errors")
+    expect_mask(case, indices[3], 0x2)
+    case.read(REG_ERR_CAUSE, ERR_BAD_DESC, ERR_BAD_DESC)
+    case.hist_valid()
+    sfn += 2
+    _, units = bursts.units(sfn)
+    indices = pbch_slot(case, 0x0F02, 0, [units], [
+        (0, history_options(None, 0, [(1, 0x70, bursts.word(period, sfn)), (2, 0x73, bursts.word(sfn - 2, sfn))],
+                            sfn_bits(sfn)))])
+    expect_mask(case, indices[1], 0x6)
+    case.hist_valid()
+    case.check_counters()
+    case.finish()
+    return case
+
+
+def pbch_start_order():
+    """History candidates of two open slots: the older slot's units come late, the younger slot
+    decodes its plain pbch meanwhile, and its history candidates still wait for the older ones."""
+    case = Case("pbch_start_order", 107)
+    case.setup([(0, 32), (32, 32)])
+    bursts = Bursts(case, PBCH_CELL)
+    number = 0x0A00
+    for round_number in range(2):
+        period = 8 * (44 + round_number)
+        tag = 0x80 + 4 * round_number
+        _, older_units = bursts.units(period)
+        older = pbch_slot(case, number, 0, [], [
+            (0, history_options(0, tag)),
+            (0, history_options(2, tag + 2))], wait=False)
+        sfn = period + 2
+        _, younger_units = bursts.units(sfn)
+        younger = pbch_slot(case, number + 1, 1, [younger_units], [
+            (0, {}),
+            (0, history_options(1, tag + 1, [(0, tag, bursts.word(period, sfn))], sfn_bits(sfn))),
+            (0, history_options(None, 0, [(2, tag + 2, bursts.word(period, sfn))], sfn_bits(sfn)))], wait=False)
+        case.wait_record(younger[1])
+        case.wait(400)
+        send_bursts(case, number, 0, [older_units])
+        case.wait_record(older[-1])
+        case.wait_record(younger[-1])
+        expect_mask(case, younger[2], 0x1)
+        expect_mask(case, younger[3], 0x4)
+        case.hist_valid()
+        number += 2
+    case.check_counters()
+    case.finish()
+    return case
+
+
+def pbch_modes():
+    """A kept burst and four hypotheses combining it, in all four slot modes with early
+    termination on. The right hypothesis's combined buffer fails at a list of two and passes at
+    eight, so adaptive slots restart on the combined buffer."""
+    case = Case("pbch_modes", 108, early_term=True)
+    case.setup([(0, 32), (32, 32)])
+    bursts = Bursts(case, PBCH_CELL)
+    period = 8 * 50
+    kept_sfn, sfn = period + 2, period + 4
+    word = bursts.word(kept_sfn, sfn)
+    code = downlink_code(sm.PBCH_A, sm.PBCH_E)
+    for _ in range(400):
+        _, kept_units = bursts.units(kept_sfn, noise=-13.0)
+        payload, units = bursts.units(sfn, noise=-13.0)
+        history = History()
+        own = [recover_fixed(clamp_input(u.reshape(-1)[:sm.PBCH_E])[None, :], code)[0] for u in (kept_units, units)]
+        combine_pass(history, own[0], keep=0, keep_tag=1)
+        combined = combine_pass(history, own[1], mask=1, words=(word, 0, 0, 0), tags=(1, 0, 0, 0)).llrs
+        outcomes = [decode_mother(combined, sm.PBCH_A, sm.PBCH_E, PBCH, [0], et=True, fast=fast, adaptive=True,
+                                  sfn_check=sfn_bits(sfn)) for fast in (True, False)]
+        if all(outcome.ok_mask and outcome.list_size == 8 for outcome in outcomes):
+            break
+    else:
+        raise RuntimeError(f"{case.name}: no combined buffer needs the second pass")
+    number = 0x0A80
+    pbch_slot(case, number, 0, [kept_units], [(0, history_options(0, 0x90))])
+    for position, mode in enumerate(((True, False), (False, False), (True, True), (False, True))):
+        candidates, right = search_candidates(bursts, [(0, 0x90, 2)], period, sfn)
+        indices = pbch_slot(case, number + 1 + position, 1 - position % 2, [units], candidates, mode=mode)
+        check_search(case, indices[1:-1], right, payload)
+        if mode[1] and sm.get(case.model.expects[indices[1 + right]].alternatives[0][0], *sm.F_LIST) != 8:
+            raise RuntimeError(f"{case.name}: the right hypothesis passes at a list of two")
+        case.hist_valid()
+    case.check_counters()
+    case.finish()
+    return case
+
+
+def sequential_sum(own, entries, flips):
+    total = np.array(own, dtype=np.int64)
+    for llrs, mask in zip(entries, flips):
+        total = np.clip(total + np.where(mask == 1, -llrs, llrs), -127, 127)
+    return total
+
+
+def pbch_saturate():
+    """Every burst of a period at the demodulator's full scale, so combined sums reach the rails.
+    A share of each burst's LLRs is pinned with the wrong sign, so that saturating once gives
+    another outcome than saturating after each entry in index order or in reverse order."""
+    for attempt in range(20):
+        period = 8 * (90 + attempt)
+        flip = 0.3 + 0.01 * attempt
+        trial = Case("pbch_saturate", 109 + attempt)
+        trial.setup([(0, 32), (32, 32)])
+        trial_bursts = Bursts(trial, PBCH_CELL)
+        period_search(trial, trial_bursts, 0x0A40, period, 0x10, magnitude=31, flips=(flip,) * 4, check=False)
+        history = trial.model.worlds[0].history
+        sfn = period + 6
+        words = [trial_bursts.word(period + 2 * entry, sfn) for entry in range(3)]
+        flips = [difference_code_word(word) for word in words]
+        entries = [history.llrs[entry] for entry in range(3)]
+        once = flipped_sum(history.llrs[3], entries, flips)
+        outcomes = [decode_mother(total, sm.PBCH_A, sm.PBCH_E, PBCH, [0], fast=True, sfn_check=sfn_bits(sfn))
+                    for total in (once, sequential_sum(history.llrs[3], entries, flips),
+                                  sequential_sum(history.llrs[3], entries[::-1], flips[::-1]))]
+        if np.abs(once).max() == 127 and any(other.metric != outcomes[0].metric
+                                             or other.ok_mask != outcomes[0].ok_mask for other in outcomes[1:]):
+            trial.notes.append(f"flip {flip:.2f}: ok mask and metric {outcomes[0].ok_mask} {outcomes[0].metric}, "
+                               + ", ".join(f"{other.ok_mask} {other.metric}" for other in outcomes[1:])
+                               + " when saturating after each entry")
+            trial.hist_valid()
+            trial.check_counters()
+            trial.finish()
+            return trial
+    raise RuntimeError("pbch_saturate: no burst where saturating once changes the decode")
+
+
+def pbch_resets():
+    """Soft reset and hard reset while a keep's pass runs, seen by its valid bit dropping, with
+    HIST_VALID read in the first access after each reset and the cleared entries skipped later."""
+    case = Case("pbch_resets", 110)
+    case.setup([(0, 32)])
+    case.knob("step_limit", 100000)
+    bursts = Bursts(case, PBCH_CELL)
+    period = 8 * 100
+    number = 0x0A20
+    _, units = bursts.units(period)
+    pbch_slot(case, number, 0, [units, units], [(0, history_options(0, 0xA0)), (1, history_options(1, 0xA1))])
+    case.hist_valid()
+    _, units = bursts.units(period + 2)
+    pbch_slot(case, number + 1, 0, [units], [(0, history_options(0, 0xA2))], wait=False)
+    case.step("waitreg", hex_of(REG_HIST_VALID, 12), hex_of(0, 32), hex_of(0x1, 32))
+    case.soft_reset()
+    case.read(REG_HIST_VALID, 0)
+    case.read(REG_CTRL, CTRL_ENABLE | CTRL_FAST_NODES)
+    for address in (REG_JOB_PROD, REG_JOB_CONS, REG_CNT_DECODES):
+        case.read(address, 0)
+
+    sfn = period + 4
+    _, units = bursts.units(sfn)
+    indices = pbch_slot(case, number + 2, 0, [units], [
+        (0, history_options(None, 0, [(0, 0xA0, bursts.word(period, sfn)), (1, 0xA1, bursts.word(period, sfn))],
+                            sfn_bits(sfn))),
+        (0, history_options(2, 0xA3))])
+    expect_mask(case, indices[1], 0)
+    case.hist_valid()
+    _, units = bursts.units(sfn + 2)
+    pbch_slot(case, number + 3, 0, [units], [(0, history_options(2, 0xA4))], wait=False)
+    case.step("waitreg", hex_of(REG_HIST_VALID, 12), hex_of(0, 32), hex_of(0x4, 32))
+    case.hard_reset(4)
+    case.read(REG_HIST_VALID, 0)
+    case.read(REG_CTRL, CTRL_FAST_NODES)
+    case.setup([(0, 32)])
+    sfn += 4
+    _, units = bursts.units(sfn)
+    indices = pbch_slot(case, number + 4, 0, [units], [
+        (0, history_options(None, 0, [(2, 0xA3, bursts.word(sfn - 4, sfn))], sfn_bits(sfn)))])
+    expect_mask(case, indices[1], 0)
+    case.hist_valid()
+    case.check_counters()
+    case.finish()
+    return case
+
+
 CASES = {
     "dci_levels": dci_levels,
     "dci_levels_uci": lambda: dci_levels("dci_levels_uci", 24, uci=(
@@ -3393,6 +3920,15 @@ CASES = {
     "adaptive_modes": adaptive_modes,
     "adaptive_resets": adaptive_resets,
     "soak_1_adaptive": lambda: soak(1, adaptive_list=True),
+    "pbch_search": pbch_search,
+    "pbch_stale": pbch_stale,
+    "pbch_cell_change": pbch_cell_change,
+    "pbch_keep_expiry": pbch_keep_expiry,
+    "pbch_bad_keep": pbch_bad_keep,
+    "pbch_start_order": pbch_start_order,
+    "pbch_modes": pbch_modes,
+    "pbch_saturate": pbch_saturate,
+    "pbch_resets": pbch_resets,
 }
 
 

@@ -398,7 +398,9 @@ def test_soft_reset_keeps_regions():
                                   "stall_hard_reset", "level16_adaptive", "level16_adaptive_standard",
                                   "adaptive_retry", "adaptive_pbch", "adaptive_rnti_pair",
                                   "adaptive_crc_fail", "adaptive_saturate", "adaptive_modes",
-                                  "adaptive_resets"])
+                                  "adaptive_resets", "pbch_search", "pbch_stale", "pbch_cell_change",
+                                  "pbch_keep_expiry", "pbch_bad_keep", "pbch_start_order", "pbch_modes",
+                                  "pbch_saturate", "pbch_resets"])
 def test_committed_top_cases_are_current(name):
     from dv.model import gen_top_cases
     committed = (gen_top_cases.OUT_DIR / f"{name}.txt").read_text()
