@@ -14,7 +14,12 @@ module cover_top
     input logic [AXI_ID_W-1:0] write_id,
     input logic [         1:0] write_resp,
     input logic                write_beat,
-    input logic [AXI_DATA_W-1:0] write_data
+    input logic [AXI_DATA_W-1:0] write_data,
+    input logic [AXI_DATA_W-1:0] read_data,
+    input logic                apb_access,
+    input logic                apb_write,
+    input logic [APB_ADDR_W-1:0] apb_address,
+    input logic [          31:0] apb_read_data
 );
 
   // SLVERR and DECERR both have bit 1 set
@@ -133,6 +138,129 @@ module cover_top
       ((record_adaptive && plain_open && plain_slot != slot) ||
        (!record_adaptive && adaptive_open && adaptive_slot != slot)));
 
+  // PBCH history
+  // Descriptors are taken from the job ring's read data, first beats only,
+  // and matched with records by slot and tag in a small table. Tags may
+  // repeat in other slots, so the newest descriptor of a slot and tag wins.
+  localparam int DESC_SLOTS = 16;
+
+  logic                         descriptor_half;
+  logic [15:0]                  ring_slot;
+  logic [DESC_SLOTS-1:0]        desc_valid;
+  logic [DESC_SLOTS-1:0][15:0]  desc_slot;
+  logic [DESC_SLOTS-1:0][7:0]   desc_tag;
+  logic [DESC_SLOTS-1:0][3:0]   desc_mask;
+  logic [DESC_SLOTS-1:0][7:0]   desc_keep_tag;
+  logic [$clog2(DESC_SLOTS)-1:0] desc_next;
+  logic                         job_beat;
+  assign job_beat = read_response && read_id == AXI_ID_JOB;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      descriptor_half <= 1'b0;
+      ring_slot       <= '0;
+      desc_valid      <= '0;
+      desc_next       <= '0;
+    end else if (job_beat) begin
+      descriptor_half <= !descriptor_half;
+      if (!descriptor_half && read_data[3:0] == 4'd1) ring_slot <= read_data[31:16];
+      if (!descriptor_half && read_data[3:0] == 4'd3) begin
+        desc_valid[desc_next]    <= 1'b1;
+        desc_slot[desc_next]     <= ring_slot;
+        desc_tag[desc_next]      <= read_data[15:8];
+        desc_mask[desc_next]     <= read_data[51:48];
+        desc_keep_tag[desc_next] <= read_data[47:40];
+        desc_next                <= desc_next + 1'b1;
+      end
+    end
+  end
+
+  // Record fields of the pbch history sit in the second beat
+  logic [15:0] record_slot;
+  logic [7:0]  record_tag;
+  logic        record_decided;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      record_decided <= 1'b0;
+    end else if (first_beat) begin
+      record_slot    <= slot;
+      record_tag     <= write_data[15:8];
+      record_decided <= result_record && status < 4'd2 && write_data[71:64] == 8'(PBCH_A) &&
+                        write_data[63:48] == '0;
+    end
+  end
+
+  logic       second_beat;
+  logic [1:0] record_keep_entry;
+  logic       record_kept;
+  logic [3:0] record_mask;
+  assign second_beat       = write_beat && !record_start && record_decided;
+  assign record_keep_entry = write_data[17:16];
+  assign record_kept       = write_data[18];
+  assign record_mask       = write_data[23:20];
+
+  logic       desc_found;
+  logic [3:0] requested_mask;
+  logic [7:0] requested_keep_tag;
+  always_comb begin
+    desc_found         = 1'b0;
+    requested_mask     = '0;
+    requested_keep_tag = '0;
+    for (int i = 0; i < DESC_SLOTS; i++) begin
+      if (desc_valid[i] && desc_slot[i] == record_slot && desc_tag[i] == record_tag) begin
+        desc_found         = 1'b1;
+        requested_mask     = desc_mask[i];
+        requested_keep_tag = desc_keep_tag[i];
+      end
+    end
+  end
+
+  pbch_combine_skips_an_entry :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      second_beat && desc_found && |(requested_mask & ~record_mask));
+
+  // Tag each entry was last reported kept with, from the records
+  logic [3:0]      holder_valid;
+  logic [3:0][7:0] holder_tag;
+  logic            keep_into_same_tag;
+  assign keep_into_same_tag = second_beat && desc_found && record_kept &&
+                              holder_valid[record_keep_entry] &&
+                              holder_tag[record_keep_entry] == requested_keep_tag;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear) begin
+      holder_valid <= '0;
+    end else if (second_beat && desc_found && record_kept) begin
+      holder_valid[record_keep_entry] <= 1'b1;
+      holder_tag[record_keep_entry]   <= requested_keep_tag;
+    end
+  end
+
+  pbch_keep_into_valid_same_tag :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) keep_into_same_tag);
+
+  // HIST_VALID read nonzero, a soft reset, then read as 0
+  logic hist_read;
+  logic hist_seen_set;
+  logic hist_soft_reset;
+  assign hist_read = apb_access && !apb_write && apb_address == REG_HIST_VALID;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_seen_set   <= 1'b0;
+      hist_soft_reset <= 1'b0;
+    end else begin
+      if (hist_read && apb_read_data[3:0] != '0) begin
+        hist_seen_set   <= 1'b1;
+        hist_soft_reset <= 1'b0;
+      end else if (clear && hist_seen_set) begin
+        hist_soft_reset <= 1'b1;
+      end
+    end
+  end
+
+  hist_valid_cleared_by_soft_reset :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      hist_read && hist_soft_reset && apb_read_data[3:0] == '0);
+
 endmodule
 
 bind rsl_top cover_top u_cover (
@@ -148,5 +276,10 @@ bind rsl_top cover_top u_cover (
     .write_id      (i_axi_bid),
     .write_resp    (i_axi_bresp),
     .write_beat    (o_axi_wvalid && i_axi_wready),
-    .write_data    (o_axi_wdata)
+    .write_data    (o_axi_wdata),
+    .read_data     (i_axi_rdata),
+    .apb_access    (i_apb_psel && i_apb_penable && o_apb_pready),
+    .apb_write     (i_apb_pwrite),
+    .apb_address   (i_apb_paddr),
+    .apb_read_data (o_apb_prdata)
 );
