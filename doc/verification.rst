@@ -2021,3 +2021,120 @@ figures come from the ``_standard`` target tests.
 
 The noise slot misses its target in adaptive mode because every noise
 decode runs both passes. The default modes meet it.
+
+Top level with PBCH soft combining
+----------------------------------
+
+The slot model reads a ``pbch`` descriptor's keep, combine mask, tags,
+difference words and SFN-check bits. A ``pbch`` with keep set or a nonzero
+mask is a history candidate. It never shares a decode, and neither does a
+``pbch`` with the SFN check set. At dispatch the model rate-recovers the
+burst, runs the pass of ``dv/model/pbch_combine.py`` on its history and
+decodes the sum with the SFN check, in the slot's modes. A history
+candidate is dispatched only when every older history candidate, of either
+slot, has been dispatched or answered, so passes run in admission order.
+Its ``ok`` and ``nodci`` records carry the keep entry, the kept bit and the
+mask the pass combined, and ``late`` and ``error`` records carry 0.
+
+The model is untimed, so where a deadline races a pass it keeps a set of
+history states. Each history candidate of a racing slot splits every state
+in three: the slot expired before the pass (no entry changes), in the pass
+(an entry being written is left invalid) or after it. Later candidates of
+that slot make no pass in the first two. States that agree in valid bits,
+tags and kept LLRs are merged. A record then accepts the outcome of every
+state, ``HIST_VALID`` is read with ``readany`` against the valid bits of
+every state, and the ``slot_done`` counts are checked against the records
+where the states disagree on a status. Soft and hard reset leave one empty
+state. Where several records and a register read must agree on one state,
+the testbench checks that with ``histstate`` and ``keptholds``
+(``dv/tb/README.rst``).
+
+Bursts come from py3gpp's ``nrBCH`` for cell 321 (and 587 for a cell
+change) with the MIB fixed and the SFN varied. The generator checks each
+burst's payload against the model's ``scrambled_payload``, and takes each
+hypothesis's difference word and SFN bits from the firmware helper. A
+search posts four descriptors for one burst, one for each SFN the burst
+can have in its period, and the generator checks in the model that exactly
+one gives ``ok`` with the burst's payload. ``HIST_VALID`` is read after
+every slot that changes the history and in the first access after each
+reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``top_pbch_search``
+     - the four bursts of one 80 ms period, the first kept, each later one
+       searched over four hypotheses that combine every earlier burst, all
+       keeping the burst's own entry; noiseless at equal strength and at an
+       Es/N0 of -4 dB, in the default modes; then a plain ``pbch``, a keep
+       and a keep-free combine of three entries of one burst for the pass
+       figure (review row P1)
+   * - ``top_pbch_stale``
+     - a keep answered ``late`` before its pass (deadline 0), and keeps
+       whose deadline is swept in 10-cycle steps across their pass, each
+       followed by combines naming the entry under the keep's tag and under
+       the tag it held before; at least one keep must be cut in its pass (P2)
+   * - ``top_pbch_cell_change``
+     - an old-cell keep into entry 2 whose units come late, while the new
+       cell's plain ``pbch`` decodes and its combine and keep of entry 2
+       under a new tag wait; then a new-cell search on entry 2 (P3)
+   * - ``top_pbch_keep_expiry``
+     - four hypotheses of one burst keep entry 3, the first in a slot
+       without a deadline and three in a slot whose deadline is swept in
+       40-cycle steps from the dispatch of the second; a later burst names
+       entry 3 and must find it whenever a keep reported ``kept`` (P5)
+   * - ``top_pbch_bad_keep``
+     - keeps whose entry is in their own mask get ``error`` and
+       ``ERR_CAUSE.BAD_DESC``, and change no entry
+   * - ``top_pbch_start_order``
+     - history candidates of two open slots where the older slot's units
+       come late; the younger slot's plain ``pbch`` decodes first, and its
+       combines must see the older slot's keeps
+   * - ``top_pbch_modes``
+     - a noisy kept burst and four hypotheses combining it in all four slot
+       modes with early termination on; the right hypothesis's combined
+       buffer fails at a list of two and passes at eight
+   * - ``top_pbch_saturate``
+     - every burst of a period at the full demodulator scale with 40 % of
+       the LLRs of the wrong sign, so sums reach ±127; the last search
+       decodes the right hypothesis where saturating after each entry, in
+       reverse order, would not (review row P4)
+   * - ``top_pbch_resets``
+     - a soft reset and then a hard reset as soon as ``HIST_VALID`` shows a
+       keep's pass started, ``HIST_VALID`` read 0 in the first access after
+       each, and combines of the cleared entries skipped (P3)
+
+Two figures are printed. ``top_pbch_search`` prints the history pass as
+the difference of cycles fields between the keep (and the three-entry
+combine) and the plain ``pbch`` of one burst, and each search from the
+last LLR write to its ``slot_done`` (``resolve``). The requirements set no
+target for either.
+
+The sweeps depend on the block's timing, which the cases calibrate in a
+first slot without a deadline. ``top_pbch_stale`` takes the time from the
+ring write to the drop of the keep's valid bit (``calibreg`` on
+``HIST_VALID``), and ``top_pbch_keep_expiry`` the time to the dispatch of
+the second hypothesis (``CNT_DECODES``). Neither port shows when the pass
+of a keep that writes nothing runs, so ``top_pbch_keep_expiry`` cannot
+confirm that one expiry fell inside such a pass. It checks the rule on
+every step of the sweep instead.
+
+The cover points of the feature in ``dv/cover/cover_top.sv`` read the
+``pbch`` descriptors from the job ring's read data and the records'
+second beats, and match them by slot and tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Event
+   * - ``pbch_combine_skips_an_entry``
+     - an ``ok`` or ``nodci`` record whose combined mask lacks an entry of
+       its descriptor's mask
+   * - ``pbch_keep_into_valid_same_tag``
+     - a kept record whose entry an earlier record reported kept under the
+       same tag
+   * - ``hist_valid_cleared_by_soft_reset``
+     - ``HIST_VALID`` read nonzero, a soft reset, then read as 0
