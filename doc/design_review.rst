@@ -961,3 +961,95 @@ sorter at a list limit of two, and found no fault there.
      - ``top_adaptive_modes`` (descriptor modes against ``CTRL`` in both
        orders with two slots open, every record's mode fields checked),
        ``seq_modes``
+
+Review of the PBCH soft-combining plan
+--------------------------------------
+
+The PBCH soft-combining plan of the architecture was reviewed before its
+RTL by a reviewer who had the requirements and the whole plan. The reviewer
+rebuilt the PBCH chain from py3gpp (cell 321, Lmax 8) and confirmed the
+linearity argument: the CRC starts from zero, so the code word of x XOR y
+is the XOR of their code words, the difference does not depend on the MIB
+bits, and repetition at E = 864 happens before the combine. The history
+macro and the budget of the pass were found right. The rows keep the
+review's own numbering, so P1 to P5 here are not the rows of the release
+review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Entry 0 holds the burst of SFN 8k+2 and the current burst is at
+       8k+4. Hypotheses 1, 2 and 3 each combine entry 0 with their own
+       difference word. Under a wrong hypothesis the flipped entry is the
+       code word of another valid payload, so the sum holds two valid code
+       words. Noiseless with bursts of equal strength all three pass the
+       CRC, and the wrong two give the payload of another SFN.
+     - high
+     - Each hypothesis gives the two SFN bits it assumes, a''(6) and
+       a''(24), which are sent unscrambled. A path whose decided bit differs
+       loses its alive bit, as for an RNTI mismatch, and early termination
+       stops the wrong hypotheses.
+     - ``top_pbch_search`` (four hypotheses over each burst of a period,
+       noiseless at equal strength and with noise, exactly one ``ok`` with
+       the right payload), ``top_pbch_modes``,
+       ``test_p1_only_the_right_hypothesis_passes`` and
+       ``test_p1_with_noise`` in ``test_pbch_combine.py``, the
+       wrong-hypothesis pass rate of ``make fer-combine``
+   * - P2
+     - Entry 0 holds burst X of the previous period. H1 (keep 0, SFN 8k+2)
+       expires before its pass, so the entry keeps X. H2 (SFN 8k+4) combines
+       entry 0 with a word computed against H1's burst. X flipped by that
+       code word is the valid code word of SFN 8(k-1)+4, which passes the
+       CRC and the SFN check with an SFN 80 ms off, and the record's mask
+       looks like a good combine.
+     - high
+     - Each entry keeps the 8-bit burst tag of its keep, each difference
+       word names the tag it was computed against, and an entry that is
+       invalid or holds another tag is skipped and left out of the record's
+       mask.
+     - ``top_pbch_stale`` (a keep ``late`` before its pass, keeps cut short
+       in their pass by a swept deadline, combines naming the entry under
+       both tags), ``test_p2_stale_entry_is_skipped``
+   * - P3
+     - At a cell change firmware clears valid bit 2 by register while an
+       old-cell keep into entry 2 is in its pass or waits for dispatch. The
+       pass ends and sets the bit again, and the next new-cell combine adds
+       old-cell LLRs under a new-cell word. A register write cannot be
+       ordered against admitted candidates.
+     - high
+     - No register clears entries. Tags keep stale entries out, and
+       firmware moves on to new tags at a cell change. ``HIST_VALID`` shows
+       the valid bits, and soft and hard reset clear them.
+     - ``top_pbch_cell_change`` (an old-cell keep in flight, new-cell
+       combines and a keep of entry 2 under new tags, then a new-cell
+       search), ``top_pbch_resets`` (soft and hard reset during a pass)
+   * - P4
+     - One mother position over four bursts: own +62, entries +62, +62 and
+       -62. Saturating at 127 after each entry gives 124, 127, 127, 65,
+       although the exact sum 124 fits, and another entry order gives 124.
+       Three or four bursts lose gain against the floating-point sum.
+     - low
+     - Each row adds the own LLRs and every combined entry at full width and
+       saturates once.
+     - ``test_sum_saturates_once_in_any_entry_order`` in
+       ``test_pbch_combine.py``, ``top_pbch_saturate`` (every burst at full
+       scale, and a decode that saturating per entry would change)
+   * - P5
+     - Four hypotheses of one burst all keep entry 3. H0 ends its pass with
+       kept 1, then an expiry cuts H1's pass and leaves entry 3 invalid.
+       Firmware that trusts H0's kept bit names entry 3 later, and it is
+       skipped.
+     - low
+     - A keep into an entry that is valid with the same tag writes nothing,
+       and the kept bit means that at the end of the candidate's pass its
+       entry was valid with its tag.
+     - ``top_pbch_keep_expiry`` (the kept bits and a later combine of entry 3
+       on every step of a deadline sweep),
+       ``test_p5_keeps_of_one_burst_survive_an_abort``
