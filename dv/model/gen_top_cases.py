@@ -3819,7 +3819,8 @@ def pbch_resets():
     case.hist_valid()
     _, units = bursts.units(period + 2)
     pbch_slot(case, number + 1, 0, [units], [(0, history_options(0, 0xA2))], wait=False)
-    case.step("waitreg", hex_of(REG_HIST_VALID, 12), hex_of(0, 32), hex_of(0x1, 32))
+    # Back-to-back reads, so the reset comes early in the pass
+    case.step("calibreg", hex_of(REG_HIST_VALID, 12), hex_of(0, 32), hex_of(0x1, 32))
     case.soft_reset()
     case.read(REG_HIST_VALID, 0)
     case.read(REG_CTRL, CTRL_ENABLE | CTRL_FAST_NODES)
@@ -3836,7 +3837,7 @@ def pbch_resets():
     case.hist_valid()
     _, units = bursts.units(sfn + 2)
     pbch_slot(case, number + 3, 0, [units], [(0, history_options(2, 0xA4))], wait=False)
-    case.step("waitreg", hex_of(REG_HIST_VALID, 12), hex_of(0, 32), hex_of(0x4, 32))
+    case.step("calibreg", hex_of(REG_HIST_VALID, 12), hex_of(0, 32), hex_of(0x4, 32))
     case.hard_reset(4)
     case.read(REG_HIST_VALID, 0)
     case.read(REG_CTRL, CTRL_FAST_NODES)
