@@ -495,3 +495,110 @@ def test_candidate_behind_a_full_table_gets_a_decode_of_its_own(rng):
     assert model.counters["shared"] == 0
     assert field(record(model, 1)[0], sm.F_STATUS) == sm.OK
     assert field(record(model, 65)[0], sm.F_STATUS) == sm.NODCI
+
+
+# PBCH history
+
+def burst_units(sfn, rng, magnitude=8):
+    from dv.model.pbch_combine import scrambled_payload
+    payload = scrambled_payload(321, sfn, 0, np.zeros(24, dtype=np.int64))
+    return payload, unit_llrs(encode_pbch(payload), 8, rng, magnitude)
+
+
+def combine(entry, tag, kept_sfn, sfn):
+    from dv.model.pbch_combine import difference_word, sfn_bits
+    tags, words = [0] * 4, [0] * 4
+    tags[entry], words[entry] = tag, difference_word(321, 0, kept_sfn, sfn)
+    return dict(mask=1 << entry, tags=tags, words=words, sfn=sfn_bits(sfn))
+
+
+def history_fields(value):
+    return field(value, sm.F_REC_KEEP_ENTRY), field(value, sm.F_REC_KEPT), field(value, sm.F_REC_MASK)
+
+
+def test_plain_pbch_descriptor_is_unchanged():
+    assert sm.pbch_desc(4, 1, 16) == sm.pbch_desc(4, 1, 16, keep=None, mask=0, sfn=None)
+    assert sm.pbch_desc(4, 1, 16) >> 32 == (16 << 24 | 1 << 16) >> 32
+
+
+def test_keep_then_combine_reports_fields_and_valid_bits(rng):
+    model = fresh()
+    _, kept = burst_units(8 * 5, rng)
+    payload, units = burst_units(8 * 5 + 2, rng)
+    load(model, 0, 0, 7, kept)
+    load(model, 0, 8, 7, units)
+    run(model, [sm.slot_open_desc(7, sm.DEADLINE_NEVER, 1), sm.pbch_desc(1, 0, 0, keep=2, keep_tag=9),
+                sm.pbch_desc(2, 0, 8, **combine(2, 9, 8 * 5, 8 * 5 + 2)),
+                sm.pbch_desc(3, 0, 8, **combine(2, 8, 8 * 5, 8 * 5 + 2)),
+                sm.slot_close_desc(7)])
+    assert history_fields(record(model, 1)[0]) == (2, 1, 0)
+    assert history_fields(record(model, 2)[0]) == (0, 0, 4)
+    assert history_fields(record(model, 3)[0]) == (0, 0, 0)
+    value = record(model, 2)[0]
+    assert [(value >> (112 + k)) & 1 for k in range(32)] == list(payload)
+    assert model.hist_valid() == [4]
+    assert model.counters["shared"] == 0 and model.counters["decodes"] == 3
+
+
+def test_keep_in_its_own_mask_is_an_error(rng):
+    model = fresh()
+    _, units = burst_units(8, rng)
+    load(model, 0, 0, 7, units)
+    run(model, [sm.slot_open_desc(7, sm.DEADLINE_NEVER, 1), sm.pbch_desc(1, 0, 0, keep=1, mask=2),
+                sm.slot_close_desc(7)])
+    value = record(model, 1)[0]
+    assert field(value, sm.F_STATUS) == sm.ERROR and history_fields(value) == (0, 0, 0)
+    assert model.hist_valid() == [0]
+
+
+def test_sfn_checked_pbch_does_not_share(rng):
+    model = fresh()
+    _, units = burst_units(8 * 3 + 4, rng)
+    load(model, 0, 0, 7, units)
+    run(model, [sm.slot_open_desc(7, sm.DEADLINE_NEVER, 1), sm.pbch_desc(1, 0, 0), sm.pbch_desc(2, 0, 0),
+                sm.pbch_desc(3, 0, 0, sfn=(1, 0)), sm.pbch_desc(4, 0, 0, sfn=(0, 1)), sm.slot_close_desc(7)])
+    assert model.counters["shared"] == 1 and model.counters["decodes"] == 3
+    assert [field(record(model, i)[0], sm.F_STATUS) for i in (1, 2, 3, 4)] == [sm.OK, sm.OK, sm.OK, sm.NODCI]
+
+
+def test_history_candidates_start_in_admission_order_over_both_slots(rng):
+    model = fresh()
+    _, older = burst_units(8 * 9, rng)
+    _, younger = burst_units(8 * 9 + 2, rng)
+    load(model, 1, 0, 8, younger)
+    run(model, [sm.slot_open_desc(7, sm.DEADLINE_NEVER, 1), sm.pbch_desc(1, 0, 0, keep=0, keep_tag=3),
+                sm.slot_close_desc(7),
+                sm.slot_open_desc(8, sm.DEADLINE_NEVER, 2), sm.pbch_desc(2, 1, 0),
+                sm.pbch_desc(3, 1, 0, **combine(0, 3, 8 * 9, 8 * 9 + 2)), sm.slot_close_desc(8)])
+    assert 4 in model.expects and 5 not in model.expects
+    load(model, 0, 0, 7, older)
+    assert history_fields(record(model, 5)[0]) == (0, 0, 1)
+
+
+def test_racing_keep_allows_each_history_state(rng):
+    model = fresh()
+    _, first = burst_units(8 * 11, rng)
+    _, second = burst_units(8 * 11 + 2, rng)
+    load(model, 0, 0, 7, first)
+    run(model, [sm.slot_open_desc(7, sm.DEADLINE_NEVER, 1), sm.pbch_desc(1, 0, 0, keep=1, keep_tag=1),
+                sm.slot_close_desc(7)])
+    load(model, 1, 0, 8, second)
+    for index, value in enumerate([sm.slot_open_desc(8, 3000, 2), sm.pbch_desc(2, 1, 0, keep=1, keep_tag=2),
+                                   sm.slot_close_desc(8)], start=3):
+        model.write_descriptor(index, value)
+    model.publish(6)
+    assert model.hist_valid() == [0, 2]
+    assert len(model.worlds) == 3
+    statuses = {field(value, sm.F_STATUS) for value, _ in model.expects[4].alternatives}
+    assert statuses == {sm.OK, sm.LATE}
+
+
+def test_soft_reset_clears_the_history(rng):
+    model = fresh()
+    _, units = burst_units(8, rng)
+    load(model, 0, 0, 7, units)
+    run(model, [sm.slot_open_desc(7, sm.DEADLINE_NEVER, 1), sm.pbch_desc(1, 0, 0, keep=3, keep_tag=1),
+                sm.slot_close_desc(7)])
+    assert model.hist_valid() == [8]
+    model.soft_reset()
+    assert model.hist_valid() == [0]
