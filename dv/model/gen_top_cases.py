@@ -243,6 +243,8 @@ class Case:
         lines = []
         for index in sorted(expects):
             expect = expects[index]
+            if len(expect.alternatives) > 8:
+                raise RuntimeError(f"{self.name}: ring index {index} has more than 8 allowed records")
             lines.append(f"expect {index} {int(optional or expect.optional)} {expect.uplink_beats} "
                          f"{len(expect.alternatives)}")
             for value, mask in expect.alternatives:
@@ -1223,9 +1225,10 @@ class Soak:
     depends on timing is kept out of the checks or given every allowed outcome.
     """
 
-    def __init__(self, seed, fast_nodes=True, adaptive_list=False):
-        suffix = mode_suffix(fast_nodes, adaptive_list)
+    def __init__(self, seed, fast_nodes=True, adaptive_list=False, history=False):
+        suffix = mode_suffix(fast_nodes, adaptive_list) + ("_pbch" if history else "")
         self.case = Case(f"soak_{seed}{suffix}", 7000 + seed, fast_nodes=fast_nodes, adaptive_list=adaptive_list)
+        self.history = history
         self.rng = self.case.rng
         self.number = 0x1000 * seed + 0x40
         self.payload_next = PAYLOAD_BASE + 0x4000
@@ -1375,17 +1378,32 @@ class Soak:
             if all(downlink_code(A, E).usable for A in sizes):
                 return sizes, E_field, E
 
+    def history_options(self):
+        """Random history fields from a small pool of tags, so that some combines find their entry.
+        The words are random, so a combine mostly gives nodci."""
+        keep = self.pick(0, 3) if self.chance(0.6) else None
+        mask = self.pick(0, 15)
+        if keep is not None and not self.chance(0.1):
+            mask &= ~(1 << keep)
+        tags = [self.pick(1, 3) for _ in range(4)]
+        words = [int(self.rng.integers(0, 1 << 32)) for _ in range(4)]
+        sfn = (self.pick(0, 1), self.pick(0, 1)) if self.chance(0.5) else None
+        self.count("history keep" if keep is not None else "history combine" if mask else "sfn check only")
+        return dict(keep=keep, keep_tag=self.pick(1, 3), mask=mask, tags=tags, words=words, sfn=sfn)
+
     def levels_that_fit(self, allocator, regions):
         return [al for al in sm.LEVELS if any(allocator.free[region] >= al for region in regions)]
 
     def site(self, allocator, regions, shared):
         """Descriptors and packets of one decode site: a candidate, and copies of it with other RNTIs."""
         case = self.case
-        if self.chance(0.08) and any(allocator.free[region] >= sm.PBCH_UNITS for region in regions):
+        if self.chance(0.5 if self.history else 0.08) and \
+                any(allocator.free[region] >= sm.PBCH_UNITS for region in regions):
             place = allocator.take(sm.PBCH_UNITS, regions)
             _, units = case.pbch_units(None if self.chance(0.7) else float(self.rng.uniform(-2, 2)))
             self.count("pbch")
-            return [sm.pbch_desc(self.pick(0, 255), *place)], [(*place, units)]
+            options = self.history_options() if self.history else {}
+            return [sm.pbch_desc(self.pick(0, 255), *place, **options)], [(*place, units)]
         levels = self.levels_that_fit(allocator, regions)
         if not levels:
             return None
@@ -1822,8 +1840,8 @@ class Soak:
         self.close_epoch("end")
 
 
-def soak(seed, fast_nodes=True, adaptive_list=False):
-    run = Soak(seed, fast_nodes, adaptive_list)
+def soak(seed, fast_nodes=True, adaptive_list=False, history=False):
+    run = Soak(seed, fast_nodes, adaptive_list, history)
     endings = list(SOAK_ENDINGS)
     run.rng.shuffle(endings)
     flood_epoch = run.pick(0, len(endings))
@@ -3930,6 +3948,7 @@ CASES = {
     "pbch_modes": pbch_modes,
     "pbch_saturate": pbch_saturate,
     "pbch_resets": pbch_resets,
+    "soak_2_pbch": lambda: soak(2, history=True),
 }
 
 

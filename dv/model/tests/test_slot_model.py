@@ -400,7 +400,7 @@ def test_soft_reset_keeps_regions():
                                   "adaptive_crc_fail", "adaptive_saturate", "adaptive_modes",
                                   "adaptive_resets", "pbch_search", "pbch_stale", "pbch_cell_change",
                                   "pbch_keep_expiry", "pbch_bad_keep", "pbch_start_order", "pbch_modes",
-                                  "pbch_saturate", "pbch_resets"])
+                                  "pbch_saturate", "pbch_resets", "soak_2_pbch"])
 def test_committed_top_cases_are_current(name):
     from dv.model import gen_top_cases
     committed = (gen_top_cases.OUT_DIR / f"{name}.txt").read_text()
