@@ -2105,6 +2105,11 @@ reset.
      - a soft reset and then a hard reset as soon as ``HIST_VALID`` shows a
        keep's pass started, ``HIST_VALID`` read 0 in the first access after
        each, and combines of the cleared entries skipped (P3)
+   * - ``top_pbch_soak``
+     - the soak's second seed with half of its sites a ``pbch`` with random
+       keep, combine, tag and SFN-check fields drawn from three tags, so
+       that some combines find their entry, including keeps in their own
+       mask and history candidates in slots whose deadline races
 
 Two figures are printed. ``top_pbch_search`` prints the history pass as
 the difference of cycles fields between the keep (and the three-entry
