@@ -2108,8 +2108,8 @@ reset.
    * - ``top_pbch_soak``
      - the soak's second seed with half of its sites a ``pbch`` with random
        keep, combine, tag and SFN-check fields drawn from three tags, so
-       that some combines find their entry, including keeps in their own
-       mask and history candidates in slots whose deadline races
+       that some combines find their entry (25 such ``pbch``, eight of
+       them in slots whose deadline races)
 
 Two figures are printed. ``top_pbch_search`` prints the history pass as
 the difference of cycles fields between the keep (and the three-entry
