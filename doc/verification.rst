@@ -2083,7 +2083,7 @@ reset.
    * - ``top_pbch_keep_expiry``
      - four hypotheses of one burst keep entry 3, the first in a slot
        without a deadline and three in a slot whose deadline is swept in
-       40-cycle steps from the dispatch of the second; a later burst names
+       40-cycle steps from the pass start of the first; a later burst names
        entry 3 and must find it whenever a keep reported ``kept`` (P5)
    * - ``top_pbch_bad_keep``
      - keeps whose entry is in their own mask get ``error`` and
@@ -2120,11 +2120,11 @@ target for either.
 The sweeps depend on the block's timing, which the cases calibrate in a
 first slot without a deadline. ``top_pbch_stale`` takes the time from the
 ring write to the drop of the keep's valid bit (``calibreg`` on
-``HIST_VALID``), and ``top_pbch_keep_expiry`` the time to the dispatch of
-the second hypothesis (``CNT_DECODES``). Neither port shows when the pass
-of a keep that writes nothing runs, so ``top_pbch_keep_expiry`` cannot
-confirm that one expiry fell inside such a pass. It checks the rule on
-every step of the sweep instead.
+``HIST_VALID``), and ``top_pbch_keep_expiry`` the same for its first
+hypothesis, whose keep writes. No port shows when the pass of a keep that
+writes nothing runs, so ``top_pbch_keep_expiry`` cannot confirm that one
+expiry fell inside such a pass. It checks the rule on every step of the
+sweep instead.
 
 The cover points of the feature in ``dv/cover/cover_top.sv`` read the
 ``pbch`` descriptors from the job ring's read data and the records'

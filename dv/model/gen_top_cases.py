@@ -3637,12 +3637,18 @@ def pbch_cell_change():
 
 def pbch_keep_expiry():
     """Four hypotheses of one burst all keep entry 3: the first in a slot without a deadline and
-    three in a slot whose deadline is swept across their passes. A later burst names entry 3."""
+    three in a slot whose deadline is swept from the first one's pass start across the passes of
+    the others. A later burst names entry 3."""
     case = Case("pbch_keep_expiry", 105)
     case.setup([(0, 32), (32, 32), (64, 32)])
     case.knob("step_limit", 100000)
     bursts = Bursts(case, PBCH_CELL)
     number = 0x0E00
+
+    # Entry 3 valid under another tag, so that the calibration sees the first keep's pass start
+    _, units = bursts.units(8 * 69)
+    pbch_slot(case, number, 2, [units], [(0, history_options(3, 0x6F))])
+    number += 1
     sweep = [None] + list(range(0, 600, 40))
     for step, offset in enumerate(sweep):
         period = 8 * (70 + step)
@@ -3657,10 +3663,9 @@ def pbch_keep_expiry():
         indices = case.ring(*first, *rest)
         if offset is not None:
             calibrated_deadline(case, indices[len(first)], rest[0], offset)
-        started = case.model.counters["decodes"]
         case.publish(wait_admission=False)
         if offset is None:
-            case.step("calibreg", hex_of(REG_CNT_DECODES, 12), hex_of(started + 2, 32), hex_of(0xFFFFFFFF, 32))
+            case.step("calibreg", hex_of(REG_HIST_VALID, 12), hex_of(0, 32), hex_of(0x8, 32))
         case.wait_record(indices[len(first) - 1])
         case.wait_record(indices[-1])
         keep_indices = [indices[1]] + indices[len(first) + 1:-1]

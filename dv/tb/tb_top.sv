@@ -459,6 +459,7 @@ module tb_top;
     logic [31:0] data;
     logic error;
     apb_read(address, data, error);
+    last_read = data;
     if (error !== 1'b0) fail($sformatf("APB read of %h answered with PSLVERR %b", address, error));
     else if ((data & mask) !== (value & mask))
       fail($sformatf("register %h reads %h, expected %h under mask %h", address, data, value, mask));
