@@ -88,6 +88,10 @@ module rsl_top
   logic                                                             fast_nodes;
   logic                                                             adaptive_list;
   logic                                                             second_pass;
+  logic                    [       HIST_ENTRIES-1:0]                hist_valid;
+  logic                                                             hist_report_valid;
+  dec_tag_t                                                         hist_report_tag;
+  hist_report_t                                                     hist_report;
   logic                    [            REGIONS-1:0][   UNIT_W-1:0] region_base;
   logic                    [            REGIONS-1:0][   UNIT_W-1:0] region_count;
   logic                                                             seq_busy;
@@ -222,6 +226,7 @@ module rsl_top
       .i_decode_start (count_decode),
       .i_decode_shared(count_shared),
       .i_second_pass  (second_pass),
+      .i_hist_valid   (hist_valid),
       .o_region_base  (region_base),
       .o_region_count (region_count),
       .i_rec_valid    (rec_valid),
@@ -243,55 +248,58 @@ module rsl_top
 
   // Slot sequencer
   rsl_slot_seq u_slot_seq (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_clear          (clear),
-      .i_desc_valid     (desc_valid),
-      .o_desc_ready     (desc_ready),
-      .i_desc           (desc),
-      .i_desc_index     (desc_index),
-      .i_job_halted     (job_halted),
-      .i_early_term     (early_term),
-      .i_fast_nodes     (fast_nodes),
-      .i_adaptive_list  (adaptive_list),
-      .i_region_base    (region_base),
-      .i_region_count   (region_count),
-      .o_claim_valid    (claim_valid),
-      .o_claim_regions  (claim_regions),
-      .o_claim_tag      (claim_tag),
-      .o_release_valid  (release_valid),
-      .o_release_regions(release_regions),
-      .o_range_valid    (range_valid),
-      .o_range_base     (range_base),
-      .o_range_count    (range_count),
-      .o_range_tag      (range_tag),
-      .i_range_ok       (range_ok),
-      .o_job_valid      (job_valid),
-      .i_job_ready      (job_ready),
-      .o_job            (job),
-      .o_abort_valid    (abort_valid),
-      .o_abort_slot_ctx (abort_slot_ctx),
-      .i_abort_busy     (abort_busy),
-      .i_outcome_valid  (outcome_valid),
-      .o_outcome_ready  (outcome_ready),
-      .i_outcome        (outcome),
-      .o_stage_valid    (stage_valid),
-      .i_stage_ready    (stage_ready),
-      .o_stage          (stage),
-      .i_handoff_valid  (handoff_valid),
-      .i_handoff        (handoff),
-      .i_direct_room    (direct_room),
-      .o_uci_valid      (uci_valid),
-      .i_uci_ready      (uci_ready),
-      .o_uci            (uci),
-      .o_count_decode   (count_decode),
-      .o_count_shared   (count_shared),
-      .o_count_late     (unused_count_late),
-      .o_bad_desc       (bad_desc),
-      .o_entries_used   (entries_used),
-      .o_open_slots     (open_slots),
-      .o_busy           (seq_busy),
-      .o_time           (time_now)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_clear            (clear),
+      .i_desc_valid       (desc_valid),
+      .o_desc_ready       (desc_ready),
+      .i_desc             (desc),
+      .i_desc_index       (desc_index),
+      .i_job_halted       (job_halted),
+      .i_early_term       (early_term),
+      .i_fast_nodes       (fast_nodes),
+      .i_adaptive_list    (adaptive_list),
+      .i_region_base      (region_base),
+      .i_region_count     (region_count),
+      .o_claim_valid      (claim_valid),
+      .o_claim_regions    (claim_regions),
+      .o_claim_tag        (claim_tag),
+      .o_release_valid    (release_valid),
+      .o_release_regions  (release_regions),
+      .o_range_valid      (range_valid),
+      .o_range_base       (range_base),
+      .o_range_count      (range_count),
+      .o_range_tag        (range_tag),
+      .i_range_ok         (range_ok),
+      .o_job_valid        (job_valid),
+      .i_job_ready        (job_ready),
+      .o_job              (job),
+      .o_abort_valid      (abort_valid),
+      .o_abort_slot_ctx   (abort_slot_ctx),
+      .i_abort_busy       (abort_busy),
+      .i_outcome_valid    (outcome_valid),
+      .o_outcome_ready    (outcome_ready),
+      .i_outcome          (outcome),
+      .i_hist_report_valid(hist_report_valid),
+      .i_hist_report_tag  (hist_report_tag),
+      .i_hist_report      (hist_report),
+      .o_stage_valid      (stage_valid),
+      .i_stage_ready      (stage_ready),
+      .o_stage            (stage),
+      .i_handoff_valid    (handoff_valid),
+      .i_handoff          (handoff),
+      .i_direct_room      (direct_room),
+      .o_uci_valid        (uci_valid),
+      .i_uci_ready        (uci_ready),
+      .o_uci              (uci),
+      .o_count_decode     (count_decode),
+      .o_count_shared     (count_shared),
+      .o_count_late       (unused_count_late),
+      .o_bad_desc         (bad_desc),
+      .o_entries_used     (entries_used),
+      .o_open_slots       (open_slots),
+      .o_busy             (seq_busy),
+      .o_time             (time_now)
   );
 
   // LLR buffer and gather
@@ -330,6 +338,13 @@ module rsl_top
       .o_llr            (llr),
       .o_llr_last       (llr_last)
   );
+
+  // The decoder core has no history ports yet, so its valid bits and pass
+  // reports are held at zero here until it does
+  assign hist_valid = '0;
+  assign hist_report_valid = 1'b0;
+  assign hist_report_tag = '0;
+  assign hist_report = '0;
 
   // Decoder core
   rsl_dec_core u_dec_core (
