@@ -131,8 +131,13 @@ previous one are back.
 
 The frozen update fits in one cycle because the best active metric is always
 0 after every update. The best total is therefore at most 127 and is found on
-8-bit sums, while every path's difference to each candidate total is formed
-beside that search.
+8-bit sums, while every path's full total is formed beside that search. The
+search picks the best total as one 8-bit value, which is subtracted from the
+low byte of each total, and the borrow picks the upper bits of the total or
+those bits less one, both formed beside the search. An earlier version formed
+every path's difference to each candidate total and let the search pick one,
+but then each of the search's eight one-hot outputs drove 88 bits, and that
+fan-out cost more than the subtraction.
 
 The path metrics, the active flags and the rate-0 pipeline sit in a module of
 their own (``rsl_sc_frame_metric``), which the frame instantiates once. The
@@ -274,6 +279,43 @@ holds the first bit's generator row.
      - high while nothing handed over before this cycle is queued or in the
        step register, so every bit is in the alive bits and payloads
 
+SFN check
+~~~~~~~~~
+
+A PBCH decode can carry the SFN check of the Decoding rules page (PBCH soft
+combining). The unit takes ``i_sfn_check`` and ``i_sfn_bits`` with the
+frame's start, as it takes the RNTIs, keeps them over a restart, and drops
+the check for a DCI. In every step it compares each of the step's bits whose
+original index is 6 or 24 with the expected bit, and a path whose bit
+differs loses all its alive bits in that step. Leaf bits and a node's bits
+are treated alike, and either bit of a two-bit step can be the checked one.
+The compare needs only the step register's indices and bits, so it runs
+beside the row subtraction and joins the CRC compare at the alive bits'
+final AND, off the unit's worst path. With the check off the alive bits are
+those of the CRC compare alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning and timing
+   * - ``i_sfn_check``
+     - 1
+     - the decode compares a''(6) and a''(24), taken with ``i_start``
+   * - ``i_sfn_bits``
+     - 2
+     - expected a''(6) in bit 0 and a''(24) in bit 1, taken with ``i_start``
+
+A path cleared this way shows in ``o_alive_any`` with the same timing as an
+RNTI mismatch, and the winner rule is unchanged. For early termination the
+frame adds the two checked leaves to its check points in standard decoding
+(``sfn_bit`` beside ``crc_bit``), so with the check on a decode can stop
+right after the leaf of a''(24) (leaf 441 of the PBCH code) or of a''(6)
+(leaf 469). In fast mode the frame already checks after every leaf bit and
+node. The engine hands the job's ``sfn_check`` and ``sfn_bits`` to the unit
+from the start job, and nothing else in the engine changes.
+
 The valid-to-result times below hold when the frame's queue is empty at the
 handover. With S = ceil(n/2):
 
@@ -401,6 +443,9 @@ flushed frame.
    * - with the node queues, reading the frames' tables
      - 34,696 (3,990)
      - +275.4 ps
+   * - with the SFN check
+     - 34,749 (3,996)
+     - +384.9 ps
 
 The unit grows by the node and leaf registers and an apply stage per frame
 with two bits a step. It used to hold a copy of the interleaver table per
@@ -424,6 +469,15 @@ cells (95,945 registers) at +183.6 ps, and the reduced build 153,372 cells
 build of the same RTL before the queues. The worst paths of all three runs
 lie outside the CRC unit, in the frames, the path memories and a PE group.
 
+The SFN check adds 53 cells to the unit, six of them registers (the check
+and the expected bits of each frame). The worst path is still the one from
+the step register's index through the row subtraction, and its slack moved
+by +109.5 ps with no logic on it changed, which again is synthesis buffering
+the subtraction's fan-out in another way.
+With its check flop and the two compares on the leaf's index, the frame gives
+35,680 cells (5,765 registers) at +74.3 ps, and its worst path is still the
+walk's path to ``o_pm_done_valid``.
+
 The test ``crc_node_unit`` (and ``crc_node_unit_seed2``) runs 400 decodes
 over both frames, mixing leaf bits and nodes of 1 to 16 bits, against a model
 that applies every bit one after another and a model of the queue's timing.
@@ -436,6 +490,18 @@ bit inside a node, so that the frame stops on the pulse, PBCH, and the RNTIs
 winner. The test fails if one of these cases never occurs. The frames hand
 over nodes in fast mode, so the engine's and core's fast cases run the queue
 too.
+
+One decode in seven of that test is a PBCH decode for the SFN check. Its
+paths follow two code words whose a''(6), a''(24) or both differ, so both
+pass the CRC, and in three of four decodes the check is on with random
+expected bits. The bench's model clears a path whose bit differs from the
+expected one when it applies that bit, and in half the decodes the bench
+acts as a frame with early termination and stops on the pulse after which
+no path is alive. The test fails unless the check clears paths by leaf bits,
+inside nodes and as the second bit of a step, unless some path differs in
+one bit and some in both, and unless the check stops a decode, leaves the
+winner on either code word, leaves no winner, and is off in a decode that
+has a winner. The CRC unit's own bench (``crc_unit``) ties the check off.
 
 Two frames
 ----------
@@ -455,8 +521,29 @@ select settles late. The frame also keeps its two state decodes that start a
 sort request (``FS_BIT`` and ``FS_SORT_WAIT``) as flops of their own, which
 takes a few gates off that select. The leaf unit's rows are picked in the
 same spirit, from the frames' leaf requests (flops, older frame first) rather
-than from the grant, and its operand registers load in every cycle. When a
-leaf completes, the frame looks up the last-row and rate-0 flags of the next
+than from the grant, and its operand registers load in every cycle.
+
+The grant compares both frames' requests, so it settles late and must not
+reach the path memories in the same cycle. A rate-0 node completes with the
+grant of its last row, and that completion folds the node's partial sums
+(all zero) up the tree. The arbiter (``rsl_sc_engine_arbiter``) knows that
+grant from the frame's fetch flags, registers the completion's stage and
+target, and hands the write to the path memory in the next cycle, beside the
+frame's own leaf-pair and fast-node completions, which do not depend on the
+grant. This costs no cycle. The first reader of the written stage is the
+next operation's write-back, and that operation is granted in the cycle
+after the node's last row at the earliest and reads the partial sums one
+cycle after its grant. A sort that remaps the paths in the cycle of the
+delayed write does no harm, because folding zero sums does the same on every
+path. We chose this over a grant from registered requests, which would add
+a cycle to every operation, and over delaying every completion's write,
+which would need a bypass for the G that a leaf pair's completion fetches in
+its own cycle. For example, if frame 1 is granted the last row of a rate-0
+node of stage 4 that is a left child in cycle 200, frame 1's path memory
+writes the node's sums in cycle 201, and the parent's G issued in cycle 201
+reads them in cycle 202.
+
+When a leaf completes, the frame looks up the last-row and rate-0 flags of the next
 operation from its registers beside those of the current one, and the late
 completion only picks one. A frame waiting for its sorter result or
 its write-back leaves every group free, and the other frame fills those
@@ -481,6 +568,68 @@ Outcomes leave the first-started frame first. Once an outcome is shown and
 is taken, even if the older frame finishes in the meantime. For example, a
 short decode started after a long one finishes first, waits at the port, and
 leaves before the long one.
+
+Unit arbiter
+------------
+
+Each frame shows the arbiter (``rsl_sc_engine_arbiter``) at most one request
+a cycle, and every grant comes back in the same cycle. A request names a
+unit by its code. The PE groups take the codes below ``GROUPS`` (the number
+of groups, 5 at full size), the leaf unit has ``GROUPS``, the sorter
+``GROUPS + 1`` and the CRC unit's final port ``GROUPS + 2``. A frame's leaf
+request is high exactly when it asks for the leaf unit. ``i_older`` names the
+frame that started first, and every rule below that settles a tie between
+the frames gives it to that frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value in a cycle
+   * - ``o_grant[f]``
+     - frame f asks, unless the other frame asks for the same unit and is
+       the older one
+   * - ``o_leaf_issue``
+     - a frame is granted the leaf unit
+   * - ``o_leaf_frame``
+     - the frame whose leaf request is high, the older one when both are.
+       With no leaf request the value is don't-care.
+   * - ``o_final_issue``, ``o_final_frame``
+     - a frame is granted the final port, and which one. The frame number
+       is don't-care without an issue.
+   * - ``o_restart_grant[f]``
+     - frame f is ready to restart, unless the other frame is ready too and
+       is the older one
+   * - ``o_done_valid[f]``, ``o_done_stage[f]``, ``o_done_target[f]``
+     - frame f's own completion (``i_done_*``), or in the cycle after a
+       rate-0 completion the delayed write, with the stage and target that
+       ``i_done_stage`` and ``i_done_target`` carried in the grant cycle
+
+A rate-0 completion is a frame's grant of a PE group for the last row of a
+rate-0 node, that is, with ``i_fetch_last`` and ``i_fetch_rate0`` high and
+``i_fetch_rep`` low. A repetition node's sums depend on its decision, so
+it completes later through the frame's own completion. The fold must also
+end below the code's top stage (``i_done_target`` below ``i_n_log2``), and
+a fold that reaches the top stage is not written. A flush of the
+frame or an initialisation of its path memory (``i_init``) in the grant
+cycle drops the write, and so does a reset. The frames keep two rules that
+the arbiter asserts: in a grant cycle of a rate-0 completion the fold runs
+from stage 2 or more up to its target, and in the write cycle the frame has
+no completion of its own and its partial sums are zero.
+
+The unit test ``arbiter_unit`` (with ``arbiter_unit_seed2``, and
+``arbiter_unit_random`` from random register values) drives both frames'
+ports and compares every output in every cycle with a model of the rules
+above. It steps through every pair of requests, unit codes and older
+frame, then runs a rate-0 completion that each frame wins, loses, or has
+dropped, and then 24,000 cycles of random traffic with resets in
+mid-traffic and requests from both frames in the first cycle after each
+reset. Both frames ask for the leaf unit together in half of the random
+phases, which the engine never does, so the test switches off the
+arbiter's ``a_leaf_alone`` there (in Verilator this switches off every
+assertion for those phases). The engine tests alone cannot catch a fault in
+the leaf pick's tie rule (mutant m986), and this test catches it and the
+arbiter's other mutants in under a second.
 
 Measured cycles
 ---------------
@@ -517,7 +666,8 @@ its outcome.
 
 The 28 cases take 16,192 busy cycles one at a time and 8,580 two at a time,
 so two frames give 1.89 times the throughput of one. In the two-frame run a
-request had to wait for a unit in 172 cycles.
+request had to wait for a unit in 173 cycles, the same with and without
+the arbiter of release 1.2.
 
 The other figures come from the decoder core and the whole block.
 
@@ -570,9 +720,10 @@ groups, the leaf unit, the sorter with its chained source and the CRC unit.
 The pipeline depths do not change. N = 128 is the smallest size at which
 group A reads the path memory (parent stage 6) as well as the mother-code
 buffer, from which it fetches two rows per operation. At full size the worst
-path runs from one frame's next operation through the unit arbitration into
-the other frame's partial sums, and at the reduced size from a frame's
-operation stage through the arbitration into group A's operand registers.
+path runs inside the CRC unit, from a queue's step index into the alive
+bits, and at the reduced size from a frame's next operation (the stage a
+leaf pair climbs to) through the arbitration into group A's operand
+registers.
 The test ``engine_reduced`` runs the engine
 testbench at this size on ``dv/tests/cases/engine/reduced.txt``, which the
 model decodes with a list of four. A few of those cases decode differently
@@ -584,6 +735,17 @@ with a list of two or eight.
    * - Build (``make synth TOP=rsl_sc_engine``)
      - Cells (of them registers)
      - Worst setup slack, slow corner, 2,604 ps clock
+   * - full size, release 1.2, rate-0 partial sums written a cycle after
+       the grant and the frozen update's best total picked by value
+     - 682,955 (113,462)
+     - +76.1 ps
+   * - full size, release 1.2, rate-0 partial sums written a cycle after
+       the grant only
+     - 687,731 (113,462)
+     - −34.8 ps
+   * - full size, release 1.2 before these two changes
+     - 691,696 (113,444)
+     - −109.2 ps
    * - full size, final RTL of the fast nodes (after the mother-buffer
        hand-back fix)
      - 685,508 (113,348)
@@ -598,6 +760,17 @@ with a list of two or eight.
        sequencers
      - 151,854 (20,857)
      - +340.7 ps
+
+Before release 1.2 the worst path ran from one frame's operation stage
+through the unit grant, which that frame won against the younger frame, into
+the younger frame's partial-sum write enable and its fan-out over every
+partial-sum flop of its path memory. With the rate-0 write registered in the
+arbiter, the frozen-bit update came next (−34.8 ps). Its one-hot search
+result drove 88 gap bits per candidate, and picking the best total by value
+instead moved it to +91.5 ps. In the final run the next paths are the CRC
+unit's alive bits (+76.1 ps), the other frame's operation stage through the
+grant into a frame's wait counter (+89.0 ps) and the frozen-bit update
+(+91.5 ps). The synthesis estimate of the layout meets the clock by 8 ps.
 
 With the fast nodes wired in, the worst path is a frame's frozen-bit update,
 from its metrics through the 8-bit best-total search back into the metrics,
@@ -618,6 +791,34 @@ size. Both were run again on the final RTL of this release. Its changes to
 the engine since the first layout are assertions, comments and two named
 wires, synthesis of the earlier and the final RTL writes the same netlist
 file, and the layout gave the same figures.
+
+With the arbiter and the frozen update's pick by value (release 1.2),
+``make pnr PNR_UNITS='rsl_sc_frame rsl_sc_engine'`` gives the results below.
+Both units route every net with no DRC violation, and ``make equiv`` proves
+both routed netlists equal to the RTL. The reduced engine's own synthesis in
+that run meets the clock by 41.0 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Setup, slow corner
+     - Hold, slow corner
+     - Setup, fast corner
+     - Hold, fast corner
+   * - ``rsl_sc_engine``, list of four, N up to 128
+     - 288,338
+     - +521.0 ps
+     - +66.5 ps
+     - +747.7 ps
+     - +16.5 ps
+   * - ``rsl_sc_frame``
+     - 53,293
+     - +386.0 ps
+     - +48.2 ps
+     - +689.0 ps
+     - +16.0 ps
 
 Sorter and node unit ports
 --------------------------
@@ -788,10 +989,18 @@ Assertions
      - one write-back, one node row and one row sum per frame and cycle, node
        rows only from groups of at most 16 PEs, and the registered write-back
        fields equal the groups' own
+   * - ``rsl_sc_engine_arbiter``
+     - a unit is granted only on request and never to both frames, the older
+       frame wins a conflict and a request without one is granted, the leaf
+       unit and the final port serve the frame that holds the grant, and at
+       most one frame restarts in a cycle, only when ready
+   * - ``rsl_sc_engine_arbiter``, ``rsl_sc_frame``
+     - the arbiter's rate-0 completion equals the frame's own, and its
+       delayed write lands in a cycle with no other completion of that frame,
+       folding from stage 2 or more up to its target
    * - ``rsl_sc_engine``
-     - no unit granted to both frames, the sorter's and the leaf unit's
-       inputs taken from the frame that holds the grant, and a node handed
-       to the CRC unit only while that frame's queue is free
+     - the sorter's inputs are taken from the frame that holds the grant, and
+       a node is handed to the CRC unit only while that frame's queue is free
    * - ``rsl_sc_engine``
      - a frame's hand-overs to the CRC unit, leaf bits and nodes, are at
        least two cycles apart, which the leaf FIFO's four entries rely on
@@ -1113,9 +1322,11 @@ The engine's own logic is split three ways as well. ``rsl_sc_engine_groups``
 holds the five PE groups, the top-stage rows from the mother-code buffer and
 the merge of the groups' results by frame (the row to write, the row sums,
 and the node rows for the node unit). ``rsl_sc_engine_start`` starts frames,
-flushes them on an abort and picks the outcome, and ``rsl_sc_engine`` keeps
-the frames, path memories, arbitration, the leaf unit, the node unit, the
-sorter and the CRC unit.
+flushes them on an abort and picks the outcome. ``rsl_sc_engine_arbiter``
+grants the units, picks the frame of the leaf unit, the final port and a
+restart, and writes a rate-0 node's partial sums a cycle after its grant.
+``rsl_sc_engine`` keeps the frames, path memories, the leaf unit, the node
+unit, the sorter and the CRC unit.
 
 .. list-table::
    :header-rows: 1

@@ -37,7 +37,8 @@ Levels of test
    * - Unit
      - ``dv/unit/*``
      - FIFO and RAM wrappers, constructor tables, rate recovery buffers,
-       sorter, CRC unit, path memory, host registers and rings, gather
+       sorter, engine arbiter, CRC unit, path memory, host registers and
+       rings, gather
        accept and drop rules, sequencer ordering, result writer
    * - Decoder core
      - ``dv/core``
@@ -532,8 +533,11 @@ bounded run to depth 12 breaks the FIFO assertion at step 4 (its bound for
 a queued node), and with leaf bits allowed to carry paths that are not
 active, it breaks the queued-paths assertion at step 2. With m912 applied
 to a copy of the CRC unit, the induction fails on the alive-paths
-assertion. The cover task reaches a full FIFO behind a node at step 11 and
-an alive bit on frame 1's last path.
+assertion. The cover task reaches a full FIFO behind a node at step 11,
+an alive bit on frame 1's last path, and at step 4 an SFN check that clears
+an active path while the frame has a path alive. The harness leaves the
+SFN check and its expected bits free at every start, so the proof holds
+with the check on and off.
 
 Cover points
 ------------
@@ -599,6 +603,39 @@ reads, which gives three error points.
      - ``rsl_rate_recover``
      - the last LLR of a PBCH job written
      - ``top_dci_levels``, ``core_clear``
+   * - ``history_combined_one``, ``history_combined_three_with_keep``,
+       ``history_combined_four``
+     - ``rsl_rate_history``
+     - a history pass combines one entry, three entries with a keep that
+       writes, and all four entries
+     - ``rate_history``
+   * - ``history_skip_invalid``, ``history_skip_mistagged``
+     - ``rsl_rate_history``
+     - a pass starts with an entry of its mask invalid, and with one valid
+       under another tag
+     - ``rate_history``
+   * - ``history_keep_writes``, ``history_keep_already_held``,
+       ``history_keep_completed``
+     - ``rsl_rate_history``
+     - a keep that writes, a keep into an entry already valid with its tag,
+       and a pass with a writing keep that ends
+     - ``rate_history``
+   * - ``history_saturate_positive``, ``history_saturate_negative``,
+       ``history_sum_eleven_bits``
+     - ``rsl_rate_history``
+     - a finished row with a sum above 127, below -127, and beyond the
+       10-bit range
+     - ``rate_history``
+   * - ``history_abort_in_pass``, ``history_clear_in_pass``
+     - ``rsl_rate_history``
+     - an abort during a pass whose keep writes, and soft reset during a
+       pass
+     - ``rate_history``
+   * - ``history_back_to_back``
+     - ``rsl_rate_recover``
+     - a history candidate's header waits while another candidate's pass
+       runs
+     - ``rate_history``
    * - ``linked_pair``, ``second_payload_size``, ``four_rntis``
      - ``rsl_slot_seq``
      - a decode dispatched with a linked partner, for the second size of its candidate, and with four RNTIs
@@ -647,6 +684,14 @@ reads, which gives three error points.
      - ``rsl_sc_engine``
      - both frames show a node row to the node unit in the same cycle
      - ``engine_fast``, ``core_fast``, ``top_fast_pbch``
+   * - ``sfn_check_clears_path``
+     - ``rsl_crc_et``
+     - the SFN check clears a path that was alive before its step
+     - ``crc_node_unit``, ``core_sfn``
+   * - ``early_stop_by_sfn_check``
+     - ``rsl_sc_engine``
+     - a frame stops early at the check after a leaf bit or node in which the SFN check cleared a path that was alive
+     - ``core_sfn``
    * - ``node_end_queue_busy``
      - ``rsl_sc_node_seq``
      - a fast node's last split is back while the CRC unit's queue still holds the hand-off of the node before
@@ -2056,6 +2101,63 @@ figures come from the ``_standard`` target tests.
 
 The noise slot misses its target in adaptive mode because every noise
 decode runs both passes. The default modes meet it.
+
+PBCH history pass
+-----------------
+
+``rate_history``, ``rate_history_seed2`` and ``rate_history_random`` run
+rate recovery with its history pass through a sequence of 89 steps written
+by ``dv/unit/history/gen_cases.py``. The generator keeps one history of the
+combining model (``dv/model/pbch_combine.py``) across the sequence, takes
+each job's own buffer from the model's rate recovery, and writes the
+expected buffer, report and valid bits of every job. The pytest
+``test_history_cases.py`` checks that the committed file is what the
+generator writes and that its code table agrees with the model.
+
+Jobs are streamed back to back, except around an abort, a soft reset or an
+entry load, which wait until every earlier job has been checked. An entry
+load writes LLRs pinned at ±127 into the macro model behind the design and
+into the model's history at the same point. The real PBCH code unit runs
+inside, and the testbench skips the case file's code table, which the
+pytest checks against the model. The steps hold the review's case of entries pinned at ±127 in
+three entry orders with own LLRs pinned at ±62, invalid and mistagged
+entries, a keep into an entry already held, an abort of the other slot
+context that the pass rides through, aborts and soft resets at
+several points of a pass, and 40 random back-to-back candidates between
+plain DCI and PBCH jobs.
+
+Deliberate test bugs m1011 to m1015 each fail ``rate_history`` in the
+simulator: m1011 saturates the running sum after every entry, m1012 drops
+the tag compare of the combined set, m1013 keeps a writing keep's entry
+valid through its pass, m1014 lets a keep into an entry already held
+write, and m1015 lets soft reset leave a pass running.
+
+PBCH SFN check
+--------------
+
+The SFN check of the CRC unit is tested in the unit and in the decoder core.
+``crc_node_unit`` and its two other seeds add PBCH decodes whose paths follow
+two code words that differ in a''(6), a''(24) or both (SC tree engine page,
+CRC unit). ``core_sfn`` runs ``core/sfn.txt``, written by ``sfn_set`` of the
+core case generator with the model's ``sfn_check``: PBCH with the check in
+all four modes, with early termination on and off, clean code words with
+each expected bit right or wrong, noisy decodes, noise alone, and two PBCH
+decodes without the check and two DCIs. Case flags bit 3 is the check and
+bits 4 and 5 are the expected a''(6) and a''(24). Besides comparing every
+record with the model, the core bench checks where a standard decode with
+the check stops. The model names the leaf, and the bench checks that the
+last bit the frame checked before its stop was a''(24) for leaf 441, a''(6)
+for leaf 469, and a CRC bit otherwise. ``test_core_sfn.py`` checks that
+these are the leaves of the two bits in the PBCH code. A stop at leaf 441
+needs all eight paths to agree on a''(24) before the first CRC leaf, which
+about one noisy decode in 10,000 does, so the generator searches for one.
+The other core case files are unchanged, byte for byte.
+
+Deliberate test bug m1031 swaps the two expected bits in the CRC unit's
+compare and fails ``crc_node_unit`` on the alive bits after a completion.
+m1032 removes the frame's check points at the two leaves and fails
+``core_sfn`` on the stop bit of three cases, while every record still
+matches the model, because the decode then stops at the next CRC bit.
 
 Top level with PBCH soft combining
 ----------------------------------

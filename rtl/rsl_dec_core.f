@@ -1,6 +1,10 @@
 rtl/rsl_pkg.sv
 rtl/rsl_polar_pkg.sv
 rtl/rsl_code_scatter.sv
+rtl/rsl_ram_sp.sv
+rtl/rsl_pbch_pkg.sv
+rtl/rsl_pbch_code.sv
+rtl/rsl_rate_history.sv
 rtl/rsl_rate_recover.sv
 rtl/rsl_code_frozen.sv
 rtl/rsl_code_construct.sv
@@ -18,5 +22,6 @@ rtl/rsl_sc_frame_metric.sv
 rtl/rsl_sc_frame.sv
 rtl/rsl_sc_engine_groups.sv
 rtl/rsl_sc_engine_start.sv
+rtl/rsl_sc_engine_arbiter.sv
 rtl/rsl_sc_engine.sv
 rtl/rsl_dec_core.sv

@@ -6,6 +6,9 @@ rtl/rsl_fifo.sv
 rtl/rsl_ram_sp.sv
 rtl/rsl_ram_1r1w.sv
 rtl/rsl_code_scatter.sv
+rtl/rsl_pbch_pkg.sv
+rtl/rsl_pbch_code.sv
+rtl/rsl_rate_history.sv
 rtl/rsl_rate_recover.sv
 rtl/rsl_code_frozen.sv
 rtl/rsl_code_construct.sv
@@ -23,6 +26,7 @@ rtl/rsl_sc_frame_metric.sv
 rtl/rsl_sc_frame.sv
 rtl/rsl_sc_engine_groups.sv
 rtl/rsl_sc_engine_start.sv
+rtl/rsl_sc_engine_arbiter.sv
 rtl/rsl_sc_engine.sv
 rtl/rsl_dec_core.sv
 rtl/rsl_seq_ready.sv

@@ -162,6 +162,7 @@ module rsl_top
   logic                    [             FRAMES-1:0]                unused_frames_busy;
   logic                                                             unused_pprot;
 
+
   assign unused_pprot = ^i_apb_pprot;
 
   // Host interface
@@ -339,33 +340,30 @@ module rsl_top
       .o_llr_last       (llr_last)
   );
 
-  // The decoder core has no history ports yet, so its valid bits and pass
-  // reports are held at zero here until it does
-  assign hist_valid = '0;
-  assign hist_report_valid = 1'b0;
-  assign hist_report_tag = '0;
-  assign hist_report = '0;
-
   // Decoder core
   rsl_dec_core u_dec_core (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_clear         (clear),
-      .i_job_valid     (core_job_valid),
-      .o_job_ready     (core_job_ready),
-      .i_job           (core_job),
-      .i_llr_valid     (llr_valid),
-      .o_llr_ready     (llr_ready),
-      .i_llr           (llr),
-      .i_llr_last      (llr_last),
-      .i_abort_valid   (abort_valid),
-      .i_abort_slot_ctx(abort_slot_ctx),
-      .o_abort_busy    (abort_busy),
-      .o_outcome_valid (outcome_valid),
-      .i_outcome_ready (outcome_ready),
-      .o_outcome       (outcome),
-      .o_frames_busy   (unused_frames_busy),
-      .o_second_pass   (second_pass)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_clear            (clear),
+      .i_job_valid        (core_job_valid),
+      .o_job_ready        (core_job_ready),
+      .i_job              (core_job),
+      .i_llr_valid        (llr_valid),
+      .o_llr_ready        (llr_ready),
+      .i_llr              (llr),
+      .i_llr_last         (llr_last),
+      .i_abort_valid      (abort_valid),
+      .i_abort_slot_ctx   (abort_slot_ctx),
+      .o_abort_busy       (abort_busy),
+      .o_outcome_valid    (outcome_valid),
+      .i_outcome_ready    (outcome_ready),
+      .o_outcome          (outcome),
+      .o_frames_busy      (unused_frames_busy),
+      .o_second_pass      (second_pass),
+      .o_hist_valid       (hist_valid),
+      .o_hist_report_valid(hist_report_valid),
+      .o_hist_report_tag  (hist_report_tag),
+      .o_hist_report      (hist_report)
   );
 
   // Result writer

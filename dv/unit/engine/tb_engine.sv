@@ -466,6 +466,21 @@ module tb_engine #(
     check_second_passes(count_before, expected_before);
   endtask
 
+  // Wait until no buffer is loaded and no frame is busy. A frame that never
+  // goes idle ends the run here, as every later step would wait for it too.
+  task automatic wait_idle();
+    longint limit;
+    limit = cycle + TIMEOUT;
+    while ((mother_full != '0 || tables_valid != '0 || frames_busy != '0) && cycle < limit) begin
+      @(negedge i_clk);
+    end
+    if (cycle >= limit) begin
+      $display("FAIL time-out waiting for the frames to go idle");
+      $display("FAIL tb_engine with %0d errors", errors + 1);
+      $finish;
+    end
+  endtask
+
   // Cases two at a time, both loaded in one cycle, so both frames reach the same nodes together
   task automatic run_pairs();
     int count_before;
@@ -475,7 +490,7 @@ module tb_engine #(
     expected_before = second_expected;
     done_count = 0;
     for (int c = 0; c + 1 < case_count; c += 2) begin
-      while (mother_full != '0 || tables_valid != '0 || frames_busy != '0) @(negedge i_clk);
+      wait_idle();
       finished[c]   = 1'b0;
       finished[c+1] = 1'b0;
       load(0, c);
@@ -498,7 +513,7 @@ module tb_engine #(
     longint limit;
     done_count = 0;
     for (int c = 0; c + 1 < case_count; c += 2) begin
-      while (mother_full != '0 || tables_valid != '0 || frames_busy != '0) @(negedge i_clk);
+      wait_idle();
       finished[c]   = 1'b0;
       finished[c+1] = 1'b0;
       load(0, c);
@@ -557,7 +572,7 @@ module tb_engine #(
   task automatic run_last_pair(input int offset, output bit timed_out);
     longint limit;
     timed_out = 1'b0;
-    while (mother_full != '0 || tables_valid != '0 || frames_busy != '0) @(negedge i_clk);
+    wait_idle();
     finished[case_count-2] = 1'b0;
     finished[case_count-1] = 1'b0;
     ready_cycle = '{0, 0};
@@ -630,7 +645,7 @@ module tb_engine #(
     bit skip;
     longint limit;
     skip = 1'b0;
-    while (mother_full != '0 || tables_valid != '0 || frames_busy != '0) @(negedge i_clk);
+    wait_idle();
     finished[first]  = 1'b0;
     finished[second] = 1'b0;
     load(0, first, 1'b0);
