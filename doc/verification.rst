@@ -2280,3 +2280,34 @@ second beats, and match them by slot and tag.
        same tag
    * - ``hist_valid_cleared_by_soft_reset``
      - ``HIST_VALID`` read nonzero, a soft reset, then read as 0
+
+Results
+~~~~~~~
+
+With the history RTL of the sequencer, the host, rate recovery, the code
+word unit and the CRC unit merged, all eleven ``top_pbch_*`` tests pass, and
+every record of them matched the model by ring index. ``top_pbch_stale``
+saw its swept keeps expire 3 times before the pass, 2 times in it and 11
+times after it. In ``top_pbch_keep_expiry`` all 15 steps of the sweep had a
+kept keep and a ``late`` keep of the same burst, and the later combine
+found entry 3 every time. The figures below come from one run of
+``top_pbch_search`` in the default modes (fast nodes, early termination off).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Cycles
+   * - history pass, keep alone, over a plain ``pbch`` of the same burst
+       (difference of cycles fields)
+     - 0
+   * - history pass, three entries combined, over a plain ``pbch``
+     - 38
+   * - four-hypothesis search, last LLR write to ``slot_done``, combining
+       one, two and three entries
+     - 1,089, 1,115 and 1,147
+
+The keep alone adds nothing to the record's cycles field, and a combine of
+three entries adds 38 cycles, which is below the plan's estimate of about 70
+cycles for a pass. The cover points above were built with the design in
+Verilator but not run, because ``make coverage`` was not run.
