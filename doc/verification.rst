@@ -2309,5 +2309,5 @@ found entry 3 every time. The figures below come from one run of
 
 The keep alone adds nothing to the record's cycles field, and a combine of
 three entries adds 38 cycles, which is below the plan's estimate of about 70
-cycles for a pass. The cover points above were built with the design in
+cycles for a pass. The cover points above were linted with the design in
 Verilator but not run, because ``make coverage`` was not run.
