@@ -998,7 +998,7 @@ review.
        stops the wrong hypotheses.
      - ``top_pbch_search`` (four hypotheses over each burst of a period,
        noiseless at equal strength and with noise, exactly one ``ok`` with
-       the right payload), ``top_pbch_modes``,
+       the right payload), ``top_pbch_modes``, ``core_sfn``,
        ``test_p1_only_the_right_hypothesis_passes`` and
        ``test_p1_with_noise`` in ``test_pbch_combine.py``, the
        wrong-hypothesis pass rate of ``make fer-combine``
@@ -1038,7 +1038,8 @@ review.
      - low
      - Each row adds the own LLRs and every combined entry at full width and
        saturates once.
-     - ``test_sum_saturates_once_in_any_entry_order`` in
+     - ``rate_history`` (entries pinned at ±127 in three entry orders),
+       ``test_sum_saturates_once_in_any_entry_order`` in
        ``test_pbch_combine.py``, ``top_pbch_saturate`` (every burst at full
        scale, and a decode that saturating per entry would change)
    * - P5
