@@ -3360,6 +3360,7 @@ def adaptive_resets():
 # PBCH soft combining
 
 PBCH_CELL = 321
+PBCH_MOTHER = 512
 PBCH_NEW_CELL = 587
 
 
@@ -3395,8 +3396,10 @@ class Bursts:
         strength = None if noise is not None else np.full(len(coded), magnitude)
         units = self.case.coded_units(coded, sm.PBCH_UNITS, noise, magnitude=strength)
         if flip:
+            # Both copies of a repeated position flip together, so the mother LLR stays at +-62
             flat = units.reshape(-1)
             flipped = self.case.rng.random(len(coded)) < flip
+            flipped[PBCH_MOTHER:] = flipped[:len(coded) - PBCH_MOTHER]
             flat[:len(coded)][flipped] *= -1
         return payload, units
 
@@ -3685,7 +3688,9 @@ def pbch_keep_expiry():
 
 
 def pbch_bad_keep():
-    """A keep entry in its own combine mask is an error at admission and changes no entry."""
+    """A keep entry in its own combine mask is an error at admission and changes no entry, while a
+    combine of entry 0 without keep is no error. SFN-checked and history pbch never share a decode,
+    in either order with plain ones."""
     case = Case("pbch_bad_keep", 106)
     case.setup([(0, 32)])
     bursts = Bursts(case, PBCH_CELL)
@@ -3699,10 +3704,12 @@ def pbch_bad_keep():
     indices = pbch_slot(case, 0x0F01, 0, [units], [
         (0, history_options(1, 0x71, [(1, 0x70, word)], sfn_bits(sfn))),
         (0, history_options(0, 0x72, [(0, 0, 0), (1, 0x70, word), (2, 0, 0), (3, 0, 0)])),
-        (0, history_options(2, 0x73, [(1, 0x70, word)], sfn_bits(sfn)))])
+        (0, history_options(2, 0x73, [(1, 0x70, word)], sfn_bits(sfn))),
+        (0, history_options(None, 0, [(0, 0x74, 0)]))])
     if [case.model.status_of(index) for index in indices[1:3]] != [sm.ERROR, sm.ERROR]:
         raise RuntimeError(f"{case.name}: the bad keeps are not errors")
     expect_mask(case, indices[3], 0x2)
+    expect_mask(case, indices[4], 0)
     case.read(REG_ERR_CAUSE, ERR_BAD_DESC, ERR_BAD_DESC)
     case.hist_valid()
     sfn += 2
@@ -3712,6 +3719,18 @@ def pbch_bad_keep():
                             sfn_bits(sfn)))])
     expect_mask(case, indices[1], 0x6)
     case.hist_valid()
+
+    # Sharing, with every candidate admitted before its units come
+    sfn += 2
+    _, units = bursts.units(sfn)
+    wrong = tuple(1 - bit for bit in sfn_bits(sfn))
+    indices = pbch_slot(case, 0x0F03, 0, [units], [
+        (0, history_options(sfn=wrong)), (0, {}), (0, {}),
+        (0, history_options(None, 0, [(1, 0x70, bursts.word(period, sfn))], sfn_bits(sfn))), (0, {})],
+        units_late=True)
+    statuses = [case.model.status_of(index) for index in indices[1:-1]]
+    if statuses != [sm.NODCI, sm.OK, sm.OK, sm.OK, sm.OK] or case.model.counters["shared"] != 2:
+        raise RuntimeError(f"{case.name}: sharing gives {statuses}")
     case.check_counters()
     case.finish()
     return case
@@ -3799,10 +3818,10 @@ def sequential_sum(own, entries, flips):
 def pbch_saturate():
     """Every burst of a period at the demodulator's full scale, so combined sums reach the rails.
     A share of each burst's LLRs is pinned with the wrong sign, so that saturating once gives
-    another outcome than saturating after each entry in index order or in reverse order."""
-    for attempt in range(20):
-        period = 8 * (90 + attempt)
-        flip = 0.3 + 0.01 * attempt
+    another outcome than saturating after each entry, in index order and in reverse order."""
+    for attempt in range(60):
+        period = 8 * (90 + attempt % 30)
+        flip = 0.3 + 0.005 * attempt
         trial = Case("pbch_saturate", 109 + attempt)
         trial.setup([(0, 32), (32, 32)])
         trial_bursts = Bursts(trial, PBCH_CELL)
@@ -3816,7 +3835,7 @@ def pbch_saturate():
         outcomes = [decode_mother(total, sm.PBCH_A, sm.PBCH_E, PBCH, [0], fast=True, sfn_check=sfn_bits(sfn))
                     for total in (once, sequential_sum(history.llrs[3], entries, flips),
                                   sequential_sum(history.llrs[3], entries[::-1], flips[::-1]))]
-        if np.abs(once).max() == 127 and any(other.metric != outcomes[0].metric
+        if np.abs(once).max() == 127 and all(other.metric != outcomes[0].metric
                                              or other.ok_mask != outcomes[0].ok_mask for other in outcomes[1:]):
             trial.notes.append(f"flip {flip:.2f}: ok mask and metric {outcomes[0].ok_mask} {outcomes[0].metric}, "
                                + ", ".join(f"{other.ok_mask} {other.metric}" for other in outcomes[1:])
