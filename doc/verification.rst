@@ -2224,7 +2224,10 @@ reset.
        entry 3 and must find it whenever a keep reported ``kept`` (P5)
    * - ``top_pbch_bad_keep``
      - keeps whose entry is in their own mask get ``error`` and
-       ``ERR_CAUSE.BAD_DESC``, and change no entry
+       ``ERR_CAUSE.BAD_DESC`` and change no entry, a combine of entry 0
+       without keep is no error, and an SFN-checked ``pbch`` and a history
+       candidate admitted around plain ones of the same units share with
+       none of them
    * - ``top_pbch_start_order``
      - history candidates of two open slots where the older slot's units
        come late; the younger slot's plain ``pbch`` decodes first, and its
@@ -2234,10 +2237,11 @@ reset.
        modes with early termination on; the right hypothesis's combined
        buffer fails at a list of two and passes at eight
    * - ``top_pbch_saturate``
-     - every burst of a period at the full demodulator scale with 40 % of
-       the LLRs of the wrong sign, so sums reach ±127; the last search
-       decodes the right hypothesis where saturating after each entry, in
-       reverse order, would not (review row P4)
+     - every burst of a period at the full demodulator scale with 30 % of
+       the LLRs of the wrong sign (both copies of a repeated position), so
+       sums reach ±127; the last search decodes the right hypothesis where
+       saturating after each entry, in index order or in reverse, would not
+       (review row P4)
    * - ``top_pbch_resets``
      - a soft reset and then a hard reset as soon as ``HIST_VALID`` shows a
        keep's pass started, ``HIST_VALID`` read 0 in the first access after
@@ -2309,5 +2313,12 @@ found entry 3 every time. The figures below come from one run of
 
 The keep alone adds nothing to the record's cycles field, and a combine of
 three entries adds 38 cycles, which is below the plan's estimate of about 70
-cycles for a pass. The cover points above were linted with the design in
+cycles for a pass.
+
+We also applied deliberate test bugs of the history RTL from
+``dv/mutants/mutants.tsv`` to a copy and ran the top-level tests against
+them. m1011, m1012, m1013, m1014, m1015, m1021, m1022, m1024, m1025, m1026
+and m1031 each failed at least one ``top_pbch_*`` test. m1023 (a stale pass
+report kept) passed ``top_pbch_stale``, because no top-level case makes a
+pass report arrive after its decode was released. The cover points above were linted with the design in
 Verilator but not run, because ``make coverage`` was not run.
