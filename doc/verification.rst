@@ -2318,7 +2318,7 @@ cycles for a pass.
 We also applied deliberate test bugs of the history RTL from
 ``dv/mutants/mutants.tsv`` to a copy and ran the top-level tests against
 them. m1011, m1012, m1013, m1014, m1015, m1021, m1022, m1024, m1025, m1026
-and m1031 each failed at least one ``top_pbch_*`` test. m1023 (a stale pass
-report kept) passed ``top_pbch_stale``, because no top-level case makes a
-pass report arrive after its decode was released. The cover points above were linted with the design in
+and m1031 each failed at least one ``top_pbch_*`` test. m1023 (the check of
+stale pass reports) passed ``top_pbch_stale``, the only top-level test it
+was run against. The cover points above were linted with the design in
 Verilator but not run, because ``make coverage`` was not run.
