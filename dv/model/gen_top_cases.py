@@ -775,17 +775,20 @@ def hard_reset():
     case.read(REG_CTRL, CTRL_FAST_NODES)
     for address in (REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_CAUSE, REG_JOB_BASE_LO,
                     REG_JOB_SIZE, REG_JOB_PROD, REG_JOB_CONS, REG_RES_PROD, REG_RES_CONS,
-                    REG_REGION0, REG_CNT_DECODES, REG_CNT_DROPPED, REG_CNT_SECOND):
+                    REG_REGION0, REG_CNT_DECODES, REG_CNT_DROPPED, REG_CNT_SECOND,
+                    REG_HIST_VALID):
         case.read(address, 0)
     case.read(REG_STATUS, 0, 0x0003_7F0F)
 
     # Register rules: unmapped addresses, read-only fields, locked
     # configuration and out-of-range indices
-    for address in (0x018, 0x034, 0x0A0, 0x0FC, 0x114, 0xFFC):
+    for address in (0x018, 0x034, 0x0A0, 0x0FC, 0x118, 0xFFC):
         case.step("readerr", hex_of(address, 12))
         case.step("writeerr", hex_of(address, 12), hex_of(0xFFFF_FFFF, 32))
     case.write(0x000, 0)
     case.read(0x000, ID_VALUE)
+    case.write(REG_HIST_VALID, 0xF)
+    case.read(REG_HIST_VALID, 0)
     case.setup([(0, 64)])
     case.write(REG_REGION0, 5 | (9 << 16))
     case.read(REG_REGION0, 64 << 16)
