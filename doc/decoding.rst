@@ -462,10 +462,10 @@ The one split (t = 2) offers 0, 1, 2 and 7, and the survivors are path 0
 PBCH soft combining
 -------------------
 
-The block's RTL has the SFN-bit check (in the CRC unit) and the difference
-code word unit, but not yet the history and the sum. The reference model
-has all of it (``dv/model/pbch_combine.py`` and the SFN-bit check of its
-decoder), and this section is the rule that the RTL follows bit for bit.
+This section is the rule that rate recovery's history pass, the PBCH code
+word unit and the CRC unit's SFN-bit check follow bit for bit. The
+reference model implements it in ``dv/model/pbch_combine.py`` and in the
+SFN-bit check of its decoder.
 
 A PBCH transport block is repeated in every SS burst of its 80 ms period,
 but the SFN bits of the payload and the part of the scrambling sequence

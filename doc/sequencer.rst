@@ -525,7 +525,7 @@ Model checking
 The slot protocol and the dispatch pipeline were checked with Murphi
 (``model/slot_protocol.m`` and ``model/dispatch_pipeline.m``, run by ``make
 model``) before the RTL was written. The history protocol of PBCH soft
-combining, which is not yet in the RTL, has a model of its own
+combining was checked the same way before its RTL, in a model of its own
 (``model/pbch_history.m``, see PBCH history model below).
 
 .. list-table::
@@ -794,9 +794,9 @@ true, and the variant above checks it at the smaller size.
 PBCH history model
 ~~~~~~~~~~~~~~~~~~
 
-PBCH soft combining is planned but not yet in the RTL. It adds a history of
-mother-code LLRs of earlier bursts to rate recovery, and ``model/pbch_history.m``
-checks its protocol ahead of the RTL. Each history entry has a valid bit and a
+PBCH soft combining adds a history of mother-code LLRs of earlier bursts to
+rate recovery, and ``model/pbch_history.m`` checked its protocol before the
+RTL was written. Each history entry has a valid bit and a
 burst tag chosen by firmware. A ``pbch`` descriptor can keep its own burst in one
 entry under a tag, and combine a mask of entries, each under the tag that its
 difference word was computed against. Such a ``pbch`` is a history candidate. It
@@ -933,6 +933,14 @@ of a candidate whose pass has ended is not modelled, and with
 register of valid bits is not modelled. A combine is checked against
 firmware's expectation at its pass start only, so a combine that misses an
 entry because an older keep had not run yet is caught by the order check.
+
+The RTL stops a pass at the slot's abort, which follows the expiry by a few
+cycles, as the interface page states. It therefore does not have the
+model's ``PASS_SEES_EXPIRY`` rule: a keep dispatched before its slot
+expires can still start its pass in that gap and leave its entry invalid
+although its record says ``late``. Tags keep every combine correct, and the
+top-level tests accept both outcomes, but firmware must treat the entry of
+a ``late`` keep as lost.
 
 Proof
 -----
