@@ -134,11 +134,18 @@ package rsl_pkg;
 
   // UCI encoder
   localparam int UCI_A_MIN = 12;
-  localparam int UCI_A_MAX = 1012;
-  localparam int UCI_A_W = 10;
+  localparam int UCI_A_MAX = 1706;
+  localparam int UCI_A_W = 11;
+  localparam int UCI_K_W = 10;
   localparam int UCI_E_MAX = 8192;
   localparam int UCI_E_W = 14;
+  localparam int UCI_JOB_E_W = 15;
   localparam int UCI_N_MAX = 1024;
+
+  // Two code blocks when A >= 1,013, or A >= 360 and E >= 1,088
+  localparam int UCI_SEGMENT_A = 360;
+  localparam int UCI_SEGMENT_E = 1088;
+  localparam int UCI_SEGMENT_A_ALWAYS = 1013;
 
   // AXI4 master
   localparam int AXI_ADDR_W = 40;
@@ -254,9 +261,9 @@ package rsl_pkg;
     logic [87:0]             reserved3;
     logic [AXI_ADDR_W-1:0]   address;
     logic [31:0]             reserved2;
-    logic [1:0]              reserved1b;
-    logic [UCI_E_W-1:0]      e;
-    logic [5:0]              reserved1a;
+    logic                    reserved1b;
+    logic [UCI_JOB_E_W-1:0]  e;
+    logic [4:0]              reserved1a;
     logic [UCI_A_W-1:0]      a;
     logic [47:0]             reserved0b;
     logic [TAG_W-1:0]        tag;
@@ -477,7 +484,7 @@ package rsl_pkg;
   } select_mode_e;
 
   function automatic select_mode_e select_mode(input logic [N_LOG_W-1:0] n_log2,
-                                               input logic [UCI_A_W-1:0] k,
+                                               input logic [UCI_K_W-1:0] k,
                                                input logic [UCI_E_W-1:0] e);
     if (32'(e) >= (32'd1 << n_log2)) return SELECT_REPEAT;
     if (32'd16 * 32'(k) <= 32'd7 * 32'(e)) return SELECT_PUNCTURE;

@@ -13,8 +13,6 @@ package rsl_seq_pkg;
   localparam int CRC_LONG_W = 11;
   localparam int CRC_SHORT_W = 6;
   localparam int UCI_PC_W = 3;
-  localparam int UCI_SEGMENT_A = 360;
-  localparam int UCI_SEGMENT_E = 1088;
 
   // Decode key fields shared by every size of a candidate
   typedef struct packed {
@@ -117,7 +115,7 @@ package rsl_seq_pkg;
     logic [TAG_W-1:0]        tag;
     logic [RING_INDEX_W-1:0] ring_index;
     logic [UCI_A_W-1:0]      a;
-    logic [UCI_E_W-1:0]      e;
+    logic [UCI_JOB_E_W-1:0]  e;
     logic [AXI_ADDR_W-1:0]   address;
     logic [TIME_W-1:0]       admit_time;
   } uci_job_t;

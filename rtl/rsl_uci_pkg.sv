@@ -6,7 +6,6 @@ package rsl_uci_pkg;
 
   // Code sizes
   localparam int UCI_N_LOG_MAX = 10;
-  localparam int UCI_K_W = 10;
   localparam int UCI_CRC_SHORT_W = 6;
   localparam int UCI_CRC_LONG_W = 11;
   localparam int UCI_CRC_LONG_A_MIN = 20;
@@ -26,8 +25,11 @@ package rsl_uci_pkg;
   localparam int UCI_BUFFER_HALF_WORDS = UCI_E_MAX / UCI_BUFFER_WIDTH;
   localparam int UCI_BUFFER_WORDS = 2 * UCI_BUFFER_HALF_WORDS;
 
-  // One encoded job from the front end. The codeword bits travel beside it,
-  // y(n) of TS 38.212 section 5.4.1.1 in bit n and zero from N up.
+  // One encoded code block from the front end. The codeword bits travel
+  // beside it, y(n) of TS 38.212 section 5.4.1.1 in bit n and zero from N up.
+  // A two-segment job hands over segment 0 and then segment 1, each with the
+  // segment's E_r in e, or a single code with error set. e_odd marks a
+  // two-segment job whose E is odd, so its packet ends with one zero bit.
   typedef struct packed {
     logic [TAG_W-1:0]               tag;
     logic [RING_INDEX_W-1:0]        ring_index;
@@ -35,6 +37,9 @@ package rsl_uci_pkg;
     logic [UCI_E_W-1:0]             e;
     logic [N_LOG_W-1:0]             n_log2;
     select_mode_e                   mode;
+    logic                           two_segments;
+    logic                           segment;
+    logic                           e_odd;
     logic                           error;
   } uci_code_t;
 
