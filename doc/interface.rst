@@ -94,8 +94,9 @@ and ``AxPROT`` = 000. No burst crosses a 4 KB boundary.
        at most two bursts outstanding
    * - UCI payload reads
      - 1
-     - up to 8 beats from the descriptor's 16-byte aligned address, one
-       burst per job, or two where the payload crosses a 4 KB boundary
+     - up to 8 beats per read, one read for a one-segment job and two for a
+       two-segment job (Uplink stream, below); a read is one burst, or two
+       where it crosses a 4 KB boundary
    * - Result ring writes
      - 0
      - 2 beats per record, ``WSTRB`` all ones; responses in order; at most
@@ -221,8 +222,8 @@ and are ignored.
      - 159:128 to 255:224
      - difference word of entry 0 to 3, d(i) in bit i of the word
    * - ``uci``
-     - 73:64, 93:80, 167:128
-     - A (12 to 1,012), E (up to 8,192), 16-byte aligned payload address
+     - 74:64, 94:80, 167:128
+     - A (12 to 1,706), E (up to 16,385), 16-byte aligned payload address
    * - ``slot_close``
      - 31:16
      - slot number (informative)
@@ -283,11 +284,14 @@ counts. A malformed candidate of an expired slot gets ``error``, not
 the current slot has no ``slot_close`` closes that slot first, as its
 ``slot_close`` would, before the ``slot_open`` itself is admitted or waits, and sets ``ERR_CAUSE.BAD_DESC``. That slot's
 ``slot_done`` then carries the ring index and tag of the ``slot_open``. A ``uci`` job is
-answered with ``error`` when A is outside 12 to 1,012, E exceeds 8,192, E is
-less than A plus its CRC length (plus the three parity-check bits where A
-is 19 or less), A is 360 or more with E of 1,088 or more
-(two segments), or the address is not 16-byte aligned. Every such error also
-sets ``ERR_CAUSE.BAD_DESC``.
+answered with ``error`` when A is outside 12 to 1,706 or the address is not
+16-byte aligned. A one-segment job (Uplink stream, below) is also answered
+with ``error`` when E exceeds 8,192 or E is less than A plus its CRC length
+(plus the three parity-check bits where A is 19 or less). A two-segment job
+is answered with ``error`` when E_r exceeds 8,192 (E above 16,385) or E_r is
+less than K_r. Every such error also sets ``ERR_CAUSE.BAD_DESC``. For
+example, A = 1,706 needs E of at least 1,728, and A = 360 with E = 1,088 is
+sent as two segments of K_r = 191 and E_r = 544.
 
 Deduplication and RNTIs
 -----------------------
@@ -614,14 +618,47 @@ Uplink stream
 -------------
 
 A UCI job produces ceil(E/8) beats. Coded bit f(j) is in bit j mod 8 of beat
-j / 8. ``TUSER`` holds the job's tag (bits 7:0) and the number of valid bits
+j / 8. A job is sent as one code block or, where TS 38.212 section
+6.3.1.2.1 segments it, as two:
+
+- A job has two segments when A is 1,013 or more, or when A is 360 or more
+  and E is 1,088 or more. Otherwise it has one.
+- A' is A rounded up to even, and F = A' - A is 0 or 1. Segment 0 holds F
+  zero filler bits followed by a(0) to a(s - 1), with s = A'/2 - F, and
+  segment 1 holds a(s) to a(A - 1). Each segment is A'/2 bits and gets its
+  own CRC11, so K_r = A'/2 + 11 (191 to 864). There are no parity-check
+  bits.
+- Both segments are encoded with E_r = floor(E/2), so they have the same N,
+  frozen set and bit selection, and each is rate matched and coded-bit
+  interleaved over its own E_r bits.
+- f(0) to f(E_r - 1) are segment 0's rate-matched bits, f(E_r) to
+  f(2E_r - 1) segment 1's, and for odd E the last bit f(E - 1) is 0.
+
+For example, A = 1,013 and E = 2,001 give A' = 1,014, F = 1, s = 506,
+K_r = 518 and E_r = 1,000. Segment 0 is a zero followed by a(0) to a(505),
+and the packet's last bit, f(2,000), is 0.
+
+A one-segment job reads ceil(A/128) beats from the descriptor's address. A
+two-segment job makes two reads, segment 0's first: ceil(s/128) beats from
+the address, and then the beats from floor(s/128) to floor((A - 1)/128),
+starting at the address plus 16 x floor(s/128). The beat that holds a(s - 1)
+and a(s) is read by both when s is not a multiple of 128. In the example
+above, a payload at 0x1000 is read as 4 beats from 0x1000 and then 4 beats
+from 0x1030. ``TUSER`` holds the job's tag (bits 7:0) and the number of valid bits
 of the beat (bits 11:8, 8 except possibly on the last beat). ``TLAST`` marks
 the job's last beat. Unused bits of the last beat are 0. Beats of one job
 are contiguous, and jobs leave in admission order.
 
+``TLAST`` is set on the job's last beat only, also for two segments, and a
+two-segment job's beats follow each other at one a cycle while ``TREADY``
+is high, across the segment boundary too.
+
 A job's ``uci_done`` reports ``ok`` once its ``TLAST`` has been taken, so
 its cycles field includes the whole stream. A job whose payload read ends
 with an error response on any beat sends nothing and reports ``error``.
+For a two-segment job this holds for a beat of either read, so its packet
+is either sent whole or not at all, and every job gets exactly one
+``uci_done``.
 ``uci_done`` records keep admission order among UCI jobs that pass the
 admission checks. The encoding itself is specified in the UCI encoder
 page.
@@ -822,3 +859,14 @@ Where requests meet
        clears every valid bit
    * - A hard reset during a pass
      - every valid bit is cleared
+   * - The two payload reads of a two-segment job
+     - segment 0's read is issued first, and segment 1's only after segment
+       0's last beat has returned; the beat that holds a(s - 1) and a(s) can
+       be read by both
+   * - A payload read error in segment 1 after segment 0 is encoded
+     - nothing of the job is sent, and its one ``uci_done`` reports
+       ``error`` in its place among the UCI completions
+   * - A soft reset between the two segments of a job
+     - a job that has sent no beat is dropped with both segments and gets
+       no ``uci_done``; a packet whose first beat is out runs to its
+       ``TLAST`` across the boundary
