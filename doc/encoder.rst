@@ -2,11 +2,13 @@ UCI encoder
 ===========
 
 The UCI encoder (``rsl_uci_enc``) turns one ``uci`` job into ``ceil(E/8)``
-bytes on the uplink stream. It covers single-segment UCI of TS 38.212
-sections 6.3.1.2 to 6.3.1.4: A from 12 to 1,012, CRC6 or CRC11, N up to
-1,024, parity-check bits, bit selection and the coded-bit interleaver, with E
-up to 8,192. The sequencer refuses every other job before it reaches the
-encoder (see the Interface specification, Admission and errors).
+bytes on the uplink stream. It covers UCI of TS 38.212 sections 6.3.1.2 to
+6.3.1.5 on the PUCCH and PUSCH polar path: A from 12 to 1,706, CRC6 or CRC11,
+N up to 1,024, parity-check bits, bit selection and the coded-bit
+interleaver, with E up to 8,192 for one code block and up to 16,385 for a
+job split into two. The sequencer refuses every other job before it reaches
+the encoder (see the Interface specification, Admission and errors, and
+Uplink stream for the segmentation rules).
 
 The encoder is two units with a valid/ready hand-off between them. The front
 end (``rsl_uci_front``) fetches the payload through the host, computes the
@@ -84,6 +86,14 @@ bits of y when 16K is at most 7E, and shortens (keeps the first E) otherwise.
 The coded-bit interleaver writes e row by row into the triangle of the
 smallest T with T(T + 1)/2 at least E and reads it column by column,
 skipping empty cells.
+
+A two-segment job is two such codes with the same K_r and E_r, one per
+segment, each with CRC11 and no parity-check bits (Interface specification,
+Uplink stream). The rules above apply to each segment with K = K_r and
+E = E_r. The CRC of segment 0 covers its filler bit too, but a leading zero
+leaves a register that starts at zero unchanged, so segment 0's CRC is that
+of a(0) to a(s - 1) alone. For example, A = 1,706 and E = 16,384 give
+K_r = 864, E_r = 8,192 and N = 1,024 with repetition in both segments.
 
 Front end
 ---------
