@@ -484,7 +484,7 @@ package rsl_pkg;
   } select_mode_e;
 
   function automatic select_mode_e select_mode(input logic [N_LOG_W-1:0] n_log2,
-                                               input logic [UCI_K_W-1:0] k,
+                                               input logic [UCI_A_W-1:0] k,
                                                input logic [UCI_E_W-1:0] e);
     if (32'(e) >= (32'd1 << n_log2)) return SELECT_REPEAT;
     if (32'd16 * 32'(k) <= 32'd7 * 32'(e)) return SELECT_PUNCTURE;

@@ -252,7 +252,7 @@ module rsl_rate_recover
         state_nxt  = ST_MODE;
       end
       ST_MODE: begin
-        mode_nxt  = select_mode(n_log2_r, UCI_K_W'(k_value), UCI_E_W'(job_r.e));
+        mode_nxt  = select_mode(n_log2_r, UCI_A_W'(k_value), UCI_E_W'(job_r.e));
         base_nxt  = (mode_nxt == SELECT_PUNCTURE) ? POSITION_W'(n_size - SIZE_W'(job_r.e)) : '0;
         count_nxt = '0;
         for (int n = 0; n < N_MAX; n++) begin
