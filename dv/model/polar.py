@@ -1,4 +1,4 @@
-"""Code construction and encoding chains of TS 38.212 for the downlink and single-segment UCI."""
+"""Code construction and encoding chains of TS 38.212 for the downlink and UCI."""
 
 from dataclasses import dataclass, field, fields, replace
 from functools import lru_cache
@@ -14,6 +14,14 @@ DL_CRC = "24C"
 DL_N_MAX = 9
 UL_N_MAX = 10
 N_MIN = 5
+
+# UCI job limits and segmentation thresholds
+UCI_A_MIN = 12
+UCI_A_MAX = 1706
+UCI_E_MAX = 8192
+UCI_SEGMENT_A = 360
+UCI_SEGMENT_E = 1088
+UCI_SEGMENT_A_ALWAYS = 1013
 
 REPETITION = "repetition"
 PUNCTURING = "puncturing"
@@ -167,6 +175,61 @@ def uci_code(A, E):
     return build_code(A, E, "6", UL_N_MAX, False, n_pc=3, n_pc_wm=wm)
 
 
+def uci_segment_code(A_r, E_r):
+    """One segment of a two-segment UCI job: CRC11, no parity-check bits, no input interleaver."""
+    return build_code(A_r, E_r, "11", UL_N_MAX, False)
+
+
+@dataclass(frozen=True)
+class UciSegments:
+    """Section 6.3.1.2.1 split of a UCI job.
+
+    A one-segment job has A_prime = s = A, F = 0, K_r its K (CRC6 codes
+    without their parity-check bits) and E_r = E.
+    """
+    two: bool
+    A_prime: int
+    F: int
+    s: int
+    K_r: int
+    E_r: int
+
+
+def uci_two_segments(A, E):
+    return A >= UCI_SEGMENT_A_ALWAYS or (A >= UCI_SEGMENT_A and E >= UCI_SEGMENT_E)
+
+
+def uci_segments(A, E):
+    if not uci_two_segments(A, E):
+        return UciSegments(two=False, A_prime=A, F=0, s=A, K_r=A + (11 if A >= 20 else 6), E_r=E)
+    A_prime = A + A % 2
+    F = A_prime - A
+    return UciSegments(two=True, A_prime=A_prime, F=F, s=A_prime // 2 - F, K_r=A_prime // 2 + 11,
+                       E_r=E // 2)
+
+
+def uci_job_valid(A, E):
+    """Admission of a UCI job's A and E (the address is checked apart)."""
+    if not UCI_A_MIN <= A <= UCI_A_MAX:
+        return False
+    plan = uci_segments(A, E)
+    if not plan.two:
+        # Three parity-check bits ride with the CRC6 codes
+        needed = plan.K_r + (3 if A < 20 else 0)
+        return needed <= E <= UCI_E_MAX
+    return plan.K_r <= plan.E_r <= UCI_E_MAX
+
+
+def uci_job_blocks(payload, E):
+    """The payload of each segment, filler first in segment 0 (one block for a one-segment job)."""
+    payload = np.asarray(payload, dtype=np.int64)
+    plan = uci_segments(len(payload), E)
+    if not plan.two:
+        return [payload]
+    first = np.concatenate([np.zeros(plan.F, dtype=np.int64), payload[: plan.s]])
+    return [first, payload[plan.s:]]
+
+
 # CRC
 
 def crc_register(bits, name, register=0):
@@ -295,3 +358,29 @@ def encode_uci(payload, E, interleave_coded_bits=True):
     code = uci_code(len(payload), E)
     e = encode_block(attach_crc(payload, code.crc), code)
     return coded_bit_interleave(e) if interleave_coded_bits else e
+
+
+
+def encode_uci_segment(block, E_r, interleave_coded_bits=True):
+    block = np.asarray(block, dtype=np.int64)
+    code = uci_segment_code(len(block), E_r)
+    e = encode_block(attach_crc(block, code.crc), code)
+    return coded_bit_interleave(e) if interleave_coded_bits else e
+
+
+def encode_uci_job(payload, E):
+    """The E bits of a UCI job's uplink packet.
+
+    A two-segment job sends segment 0's E_r bits, then segment 1's, and one
+    zero bit when E is odd.
+    """
+    payload = np.asarray(payload, dtype=np.int64)
+    A = len(payload)
+    if not uci_job_valid(A, E):
+        raise ValueError(f"UCI job with A = {A} and E = {E} is refused at admission")
+    plan = uci_segments(A, E)
+    if not plan.two:
+        return encode_uci(payload, E).astype(np.uint8)
+    halves = [encode_uci_segment(block, plan.E_r) for block in uci_job_blocks(payload, E)]
+    tail = np.zeros(E % 2, dtype=np.int64)
+    return np.concatenate(halves + [tail]).astype(np.uint8)
