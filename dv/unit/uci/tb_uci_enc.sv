@@ -3,19 +3,24 @@ module tb_uci_enc;
   import rsl_pkg::*;
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int PAYLOAD_BITS = 1024;
-  localparam int CODED_BITS = UCI_E_MAX;
+  localparam int PAYLOAD_BITS = AXI_DATA_W * ((UCI_A_MAX + AXI_DATA_W - 1) / AXI_DATA_W);
+  localparam int CODED_BITS = 2 * UCI_E_MAX + UPLINK_DATA_W;
   localparam int WATCHDOG_CYCLES = 2000000;
   localparam int IDLE_WAIT_MAX = 40000;
   localparam int JOBS_PER_ROUND = 5;
   localparam int SOFT_ROUNDS = 3;
   localparam int HARD_ROUNDS = 3;
   localparam int REPORT_LIMIT = 20;
+  localparam int COMPLETION_QUEUE = 4;
+  localparam int HOLD_WAIT_MAX = 20000;
+  localparam int ERROR_SETTLE = 400;
 
   typedef struct {
     int                      line;
     int                      a;
     int                      e;
+    bit                      two;
+    int                      e_r;
     int                      n;
     int                      mode;
     int                      weight;
@@ -72,6 +77,8 @@ module tb_uci_enc;
   bit                                         uplink_idle = 1'b0;
   bit                                         check_reset = 1'b0;
   case_t                                      runs                  [$];
+  case_t                                      held                  [$];
+  int                                         boundary_stall = 50;
 
   always #1 clk = ~clk;
 
@@ -178,6 +185,10 @@ module tb_uci_enc;
     previous_clear = clear;
   end
 
+  function automatic bit two_segments(input int a, input int e);
+    return a >= UCI_SEGMENT_A_ALWAYS || (a >= UCI_SEGMENT_A && e >= UCI_SEGMENT_E);
+  endfunction
+
   task automatic load_cases(input string path, ref case_t cases[$]);
     int fd;
     int line_number;
@@ -217,7 +228,8 @@ module tb_uci_enc;
         $display("FAIL tb_uci_enc: %s line %0d does not parse", path, line_number);
         $fatal(1);
       end
-      cases.push_back('{line: line_number, a: a, e: e, n: n, mode: mode, weight: weight,
+      cases.push_back('{line: line_number, a: a, e: e, two: two_segments(a, e),
+                      e_r: two_segments(a, e) ? e / 2 : e, n: n, mode: mode, weight: weight,
                       tag: TAG_W'(tag), ring_index: RING_INDEX_W'(ring_index),
                       admit_time: admit_time, address: address, error_beat: error_beat,
                       payload: payload, coded: coded});
@@ -235,7 +247,7 @@ module tb_uci_enc;
     value.tag        = job_case.tag;
     value.ring_index = job_case.ring_index;
     value.a          = UCI_A_W'(job_case.a);
-    value.e          = UCI_E_W'(job_case.e);
+    value.e          = UCI_JOB_E_W'(job_case.e);
     value.address    = job_case.address;
     value.admit_time = job_case.admit_time;
     return value;
@@ -246,7 +258,7 @@ module tb_uci_enc;
     value.tag        = TAG_W'($urandom);
     value.ring_index = RING_INDEX_W'($urandom);
     value.a          = UCI_A_W'($urandom);
-    value.e          = UCI_E_W'($urandom);
+    value.e          = UCI_JOB_E_W'($urandom);
     value.address    = {8'($urandom), 32'($urandom)};
     value.admit_time = $urandom;
     return value;
@@ -261,10 +273,12 @@ module tb_uci_enc;
     completion.tag = job_case.tag;
     completion.ring_index = job_case.ring_index;
     completion.admit_time = job_case.admit_time;
+    u_memory.expect_job(id, job_case.address, job_case.a, job_case.e);
     if (job_case.error_beat < 0) begin
       completion.status = STATUS_OK;
       u_done.expect_done(id, completion, u_sink.packets + u_sink.expected.size());
-      u_sink.expect_packet(id, job_case.tag, job_case.e, job_case.coded);
+      u_sink.expect_packet(id, job_case.tag, job_case.e,
+                           job_case.two ? job_case.e_r / UPLINK_DATA_W : -1, job_case.coded);
     end else begin
       completion.status = STATUS_ERROR;
       u_done.expect_done(id, completion, -1);
@@ -321,6 +335,7 @@ module tb_uci_enc;
                                       input int pay_gap);
     u_sink.ready_percent = tready;
     u_sink.always_ready = tready >= 100;
+    u_sink.boundary_stall_percent = (tready >= 100) ? 0 : boundary_stall;
     u_done.ready_percent = done_ready_percent;
     u_done.always_ready = done_ready_percent >= 100;
     u_memory.ready_percent = pay_ready_percent;
@@ -365,8 +380,10 @@ module tb_uci_enc;
     return (a + AXI_DATA_W - 1) / AXI_DATA_W;
   endfunction
 
+  // -1 where no figure is stated
   function automatic int latency_bound(input case_t job_case, input int delay);
     int front;
+    if (job_case.two) return -1;
     front = delay + payload_beats(job_case.a) + 10;
     if (front < 82) front = 82;
     return front + job_case.n / 32 + walk_cycles(job_case.e) + 9;
@@ -390,7 +407,26 @@ module tb_uci_enc;
     int sizes[int];
     int largest;
     int equal;
+    int two;
+    int odd_a;
+    int odd_e;
+    int byte_edge;
+    int word_edge;
+    int two_modes[3];
+    int two_errors;
     foreach (cases[index]) begin
+      if (cases[index].two) begin
+        if (cases[index].error_beat >= 0) begin
+          two_errors++;
+          continue;
+        end
+        two++;
+        odd_a += cases[index].a % 2;
+        odd_e += cases[index].e % 2;
+        if (cases[index].e_r % 8 == 0) byte_edge++;
+        if (cases[index].e_r % 64 == 0) word_edge++;
+        two_modes[cases[index].mode]++;
+      end
       if (cases[index].error_beat >= 0) continue;
       if (cases[index].a < 20) short_crc[cases[index].weight]++;
       modes[cases[index].mode]++;
@@ -405,6 +441,14 @@ module tb_uci_enc;
     $display("tb_uci_enc: cover: repetition, puncturing, shortening: %0d %0d %0d", modes[0],
              modes[1], modes[2]);
     $display("tb_uci_enc: cover: E = N: %0d, E = 8192: %0d", equal, largest);
+    $display("tb_uci_enc: cover: two segments: %0d jobs, %0d with A odd, %0d with E odd, %0d read errors",
+             two, odd_a, odd_e, two_errors);
+    $display("tb_uci_enc: cover: two segments with E_r a multiple of 8, of 64: %0d %0d",
+             byte_edge, word_edge);
+    $display("tb_uci_enc: cover: two segments in repetition, puncturing, shortening: %0d %0d %0d",
+             two_modes[0], two_modes[1], two_modes[2]);
+    $display("tb_uci_enc: cover: %0d beats read by both segments, %0d boundary beats, %0d stalled",
+             u_memory.shared_beats, u_sink.boundary_beats, u_sink.boundary_stalls);
   endfunction
 
   // Each job alone, with the payload returned at once, for its latency
@@ -424,7 +468,10 @@ module tb_uci_enc;
       bound   = latency_bound(cases[index], u_memory.first_beat_delay);
       $display("uci latency A=%0d E=%0d N=%0d cycles=%0d stated=%0d", cases[index].a,
                cases[index].e, cases[index].n, latency, bound);
-      if (latency > bound) begin
+      if (bound < 0) begin
+        fail($sformatf("line %0d: no stated latency for A = %0d, E = %0d", cases[index].line,
+                       cases[index].a, cases[index].e));
+      end else if (latency > bound) begin
         fail($sformatf(
              "line %0d: latency %0d cycles, above the stated %0d", cases[index].line, latency, bound
              ));
@@ -511,12 +558,12 @@ module tb_uci_enc;
       waited++;
     end
     if (!u_sink.stalled) begin
-      $display("FAIL tb_uci_enc: beat %0d of the E = 8,192 packet never came", u_sink.stall_beat);
+      $display("FAIL tb_uci_enc: beat %0d of the long packet never came", u_sink.stall_beat);
       $fatal(1);
     end
   endtask
 
-  // Four jobs, the second of E = 8,192, offered back to back until stopped
+  // Four jobs, the second a long one, offered back to back until stopped
   task automatic send_round(input int first);
     int id;
     for (int index = first; index < first + JOBS_PER_ROUND - 1; index++) begin
@@ -527,14 +574,20 @@ module tb_uci_enc;
     round_sent = 1'b1;
   endtask
 
-  // Jobs of one reset round, up to the stall of its E = 8,192 packet
-  task automatic start_round(input int first, input bit holds);
+  // A two-segment packet stalls on its boundary beat in even rounds
+  function automatic int stall_beat_of(input case_t job_case, input int round);
+    if (job_case.two && round % 2 == 0) return job_case.e_r / UPLINK_DATA_W;
+    return $urandom_range(1, beats_of(job_case.e) - 1);
+  endfunction
+
+  // Jobs of one reset round, up to the stall of its long packet
+  task automatic start_round(input int first, input int round, input bit holds);
     set_traffic(60, 60, 80, 8, 20);
     stop_sending = 1'b0;
     round_sent = 1'b0;
     u_sink.stalled = 1'b0;
     u_sink.stall_job = -1;
-    u_sink.stall_beat = $urandom_range(1, CODED_BITS / UPLINK_DATA_W - 1);
+    u_sink.stall_beat = stall_beat_of(cases[first+1], round);
     u_sink.stall_holds = holds;
     fork
       send_round(first);
@@ -548,10 +601,10 @@ module tb_uci_enc;
     int dropped;
     int clear_cycles;
     first = round * JOBS_PER_ROUND;
-    start_round(first, 1'b1);
+    start_round(first, round, 1'b1);
     repeat ($urandom_range(0, 20)) @(posedge clk);
 
-    // Soft reset while the E = 8,192 packet waits on TREADY
+    // Soft reset while the long packet waits on TREADY
     clear <= 1'b1;
     stop_sending = 1'b1;
     @(posedge clk);
@@ -585,7 +638,7 @@ module tb_uci_enc;
   task automatic hard_reset_round(input int round);
     int first;
     first = round * JOBS_PER_ROUND;
-    start_round(first, 1'b0);
+    start_round(first, round, 1'b0);
     repeat ($urandom_range(0, 3)) @(posedge clk);
 
     // Reset in mid-packet, with the next job offered throughout
@@ -640,6 +693,154 @@ module tb_uci_enc;
                                                                             "completion");
   endtask
 
+  // Soft reset at one point of a job's way from its hand-off to the uplink,
+  // with the next job offered through the reset
+  task automatic clear_at(input case_t victim, input case_t follower, input int delay);
+    int id;
+    int started;
+    int clear_cycles;
+    set_traffic(100, 100, 100, 0, 0);
+    stop_sending = 1'b0;
+    send_job(victim, id);
+    while (cycle < handoff_cycle[id] + delay) @(posedge clk);
+
+    // The books are kept at the falling edge, when every check of the
+    // rising edge that first sees the clear has run
+    clear <= 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+    started = u_sink.packets + (u_sink.open_packet ? 1 : 0);
+    u_sink.drop_waiting();
+    u_done.soft_reset(started);
+    offer(follower);
+    clear_cycles = 1;
+    repeat ($urandom_range(1, 5)) begin
+      @(posedge clk);
+      clear_cycles++;
+    end
+    while (!uplink_idle) begin
+      @(posedge clk);
+      clear_cycles++;
+    end
+    clear_end_cycle = -1;
+    clear <= 1'b0;
+    while (clear_end_cycle < 0) @(posedge clk);
+    take_after_reset(clear_end_cycle, $sformatf("soft reset %0d cycles after line %0d", delay,
+                                                victim.line));
+    wait_idle($sformatf("soft reset %0d cycles after line %0d", delay, victim.line));
+  endtask
+
+  // Soft resets from the hand-off to the first beat, one every few cycles
+  // where the segments are walked
+  task automatic clear_sweep();
+    case_t victims[$];
+    int id;
+    int latency;
+    int walk;
+    int fine_start;
+    int step;
+    int points;
+    foreach (cases[index]) begin
+      if (cases[index].two && cases[index].error_beat < 0 && cases[index].e <= 4000) begin
+        victims.push_back(cases[index]);
+      end
+    end
+    if (victims.size() < 3) begin
+      fail($sformatf("%0d two-segment jobs for the soft reset sweep, three needed", victims.size()));
+      return;
+    end
+    for (int index = 0; index < 2; index++) begin
+      set_traffic(100, 100, 100, 0, 0);
+      stop_sending = 1'b0;
+      send_job(victims[index], id);
+      wait_idle($sformatf("line %0d", victims[index].line));
+      if (!u_sink.first_beat_cycle.exists(id)) begin
+        fail($sformatf("line %0d: no first beat seen", victims[index].line));
+        continue;
+      end
+      latency = u_sink.first_beat_cycle[id] - handoff_cycle[id];
+      walk = 2 * walk_cycles(victims[index].e_r);
+      fine_start = latency - walk - 24;
+      if (fine_start < 0) fine_start = 0;
+      step = 1 + walk / 24;
+      points = 0;
+      for (int delay = 0; delay < fine_start; delay += 1 + fine_start / 6) begin
+        clear_at(victims[index], victims[index+1], delay);
+        points++;
+      end
+      for (int delay = fine_start; delay <= latency + 2; delay += step) begin
+        clear_at(victims[index], victims[index+1], delay);
+        points++;
+      end
+      $display("tb_uci_enc: soft reset at %0d points of line %0d (A=%0d E=%0d), first beat at %0d",
+               points, victims[index].line, victims[index].a, victims[index].e, latency);
+    end
+  endtask
+
+  // One job behind fill completions that are held back. With delay below 0
+  // the job must be sent while they are held, else ready returns delay
+  // cycles after the hand-off.
+  task automatic hold_trial(input case_t filler, input int fill, input case_t target,
+                            input int delay);
+    int id;
+    int waited;
+    wait_idle("before held completions");
+    set_traffic(100, 0, 100, 0, 0);
+    stop_sending = 1'b0;
+    repeat (fill) send_job(filler, id);
+    waited = 0;
+    while (!u_sink.idle() && waited < HOLD_WAIT_MAX) begin
+      @(posedge clk);
+      waited++;
+    end
+    send_job(target, id);
+    if (delay < 0) begin
+      waited = 0;
+      while ((!u_sink.idle() || cycle < handoff_cycle[id] + ERROR_SETTLE) && waited < HOLD_WAIT_MAX) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!u_sink.idle()) begin
+        fail($sformatf("line %0d: packet not sent with %0d completions held back", target.line,
+                       fill));
+      end
+    end else begin
+      while (cycle < handoff_cycle[id] + delay) @(posedge clk);
+    end
+    set_traffic(100, 100, 100, 0, 0);
+    wait_idle($sformatf("line %0d behind %0d held completions", target.line, fill));
+  endtask
+
+  task automatic run_held();
+    int id;
+    int latency;
+    int points;
+    if (held.size() < 2 || held[0].two || held[0].error_beat >= 0 || held[1].error_beat >= 0) begin
+      $display("FAIL tb_uci_enc: the held-completion file needs a short job and a good job first");
+      $fatal(1);
+    end
+    latency = 0;
+    for (int index = 1; index < held.size(); index++) begin
+      if (held[index].error_beat < 0) begin
+        set_traffic(100, 100, 100, 0, 0);
+        send_job(held[index], id);
+        wait_idle($sformatf("line %0d", held[index].line));
+        if (u_sink.first_beat_cycle.exists(id)) begin
+          latency = u_sink.first_beat_cycle[id] - handoff_cycle[id];
+        end
+      end
+      hold_trial(held[0], COMPLETION_QUEUE - 1, held[index], -1);
+      points = 0;
+      for (int delay = 0; delay <= latency + 8; delay += 1 + latency / 24) begin
+        hold_trial(held[0], COMPLETION_QUEUE, held[index], delay);
+        points++;
+      end
+      $display("tb_uci_enc: line %0d (A=%0d E=%0d error beat %0d) behind %0d and %0d held completions, ready back at %0d points",
+               held[index].line, held[index].a, held[index].e, held[index].error_beat,
+               COMPLETION_QUEUE - 1, COMPLETION_QUEUE, points);
+    end
+  endtask
+
   initial begin
     string path;
     string mode;
@@ -649,6 +850,7 @@ module tb_uci_enc;
     if (!$value$plusargs("mode=%s", mode)) mode = "sweep";
     if (!$value$plusargs("tready=%d", tready)) tready = 70;
     if (!$value$plusargs("done_ready=%d", done_ready_percent)) done_ready_percent = 70;
+    if (!$value$plusargs("boundary_stall=%d", boundary_stall)) boundary_stall = 50;
     if (!$value$plusargs("cases=%s", path)) begin
       path = (mode == "resets") ? "dv/tests/cases/uci/resets.txt" : "dv/tests/cases/uci/sweep.txt";
     end
@@ -671,6 +873,16 @@ module tb_uci_enc;
         fail($sformatf("%0d packets cut by %0d resets", u_sink.cut_packets, HARD_ROUNDS));
       stop_pulse(1'b0);
       stop_pulse(1'b1);
+      if ($test$plusargs("clear_sweep")) clear_sweep();
+    end else if (mode == "errors") begin
+      set_traffic(tready, done_ready_percent, 100, 0, 0);
+      run_alone();
+      set_traffic(tready, done_ready_percent, 70, 12, 25);
+      run_queued();
+      if (!$value$plusargs("held=%s", path)) path = "dv/tests/cases/uci/held.txt";
+      load_cases(path, held);
+      run_held();
+      show_cover();
     end else begin
       if (!$value$plusargs("runs=%s", path)) path = "dv/tests/cases/uci/runs.txt";
       load_cases(path, runs);

@@ -13,13 +13,14 @@ module tb_uci_sink
 );
   timeunit 1ns; timeprecision 1ps;
 
-  localparam int CODED_BITS = UCI_E_MAX;
+  localparam int CODED_BITS = 2 * UCI_E_MAX + UPLINK_DATA_W;
   localparam int REPORT_LIMIT = 20;
 
   typedef struct {
     int                    job;
     logic [TAG_W-1:0]      tag;
     int                    e;
+    int                    boundary_beat;
     logic [CODED_BITS-1:0] coded;
   } packet_t;
 
@@ -30,6 +31,9 @@ module tb_uci_sink
   int stall_beat = 0;
   bit stall_holds = 1'b1;
   bit stalled = 1'b0;
+  int boundary_stall_percent = 0;
+  int boundary_hold = 0;
+  int boundary_stalls = 0;
 
   int errors = 0;
   int cycle = 0;
@@ -37,6 +41,7 @@ module tb_uci_sink
   int packets_registered = 0;
   int cut_packets = 0;
   int beats_taken = 0;
+  int boundary_beats = 0;
   packet_t expected[$];
   int first_beat_cycle[int];
   int last_beat_cycle[int];
@@ -45,6 +50,7 @@ module tb_uci_sink
   bit open_packet = 1'b0;
   bit previous_rst_n = 1'b1;
   bit previous_stall = 1'b0;
+  bit previous_taken = 1'b0;
   logic [UPLINK_DATA_W-1:0] previous_data;
   logic [UPLINK_USER_W-1:0] previous_user;
   logic previous_last;
@@ -54,9 +60,11 @@ module tb_uci_sink
     if (errors <= REPORT_LIMIT) $display("FAIL tb_uci_sink: %s (cycle %0d)", message, cycle);
   endfunction
 
+  // boundary_beat is the beat holding segment 1's first bit, or -1
   function automatic void expect_packet(input int job, input logic [TAG_W-1:0] tag, input int e,
+                                        input int boundary_beat,
                                         input logic [CODED_BITS-1:0] coded);
-    expected.push_back('{job: job, tag: tag, e: e, coded: coded});
+    expected.push_back('{job: job, tag: tag, e: e, boundary_beat: boundary_beat, coded: coded});
   endfunction
 
   // Keeps the packet in flight, if any, and forgets the rest
@@ -99,8 +107,15 @@ module tb_uci_sink
            beat == beats - 1
            ));
     end
+    if (beat == packet.boundary_beat) boundary_beats++;
     beat++;
     beats_taken++;
+
+    // TREADY low for a few cycles with the boundary beat presented
+    if (beat == packet.boundary_beat && $urandom_range(0, 99) < boundary_stall_percent) begin
+      boundary_hold = $urandom_range(1, 4);
+      boundary_stalls++;
+    end
     if (tlast || beat == beats) begin
       last_beat_cycle[packet.job] = cycle;
       void'(expected.pop_front());
@@ -120,6 +135,10 @@ module tb_uci_sink
                              tuser !== previous_user || tlast !== previous_last)) begin
         fail("beat changed or withdrawn while TREADY was low");
       end
+      // A packet leaves at one beat a cycle while TREADY is high
+      if (open_packet && previous_taken && tvalid !== 1'b1) begin
+        fail($sformatf("TVALID low after beat %0d of an open packet", beat - 1));
+      end
       if (busy !== (open_packet || tvalid)) begin
         fail($sformatf(
              "busy %b with TVALID %b and a packet %0s",
@@ -136,6 +155,8 @@ module tb_uci_sink
       open_packet = 1'b0;
       beat = 0;
       previous_stall = 1'b0;
+      previous_taken = 1'b0;
+      boundary_hold = 0;
     end else begin
       if (tvalid === 1'b1 && !open_packet) begin
         open_packet = 1'b1;
@@ -145,6 +166,7 @@ module tb_uci_sink
       previous_data  = tdata;
       previous_user  = tuser;
       previous_last  = tlast;
+      previous_taken = (tvalid === 1'b1) && tready;
       if (tvalid === 1'b1 && tready) begin
         if (expected.size() != 0 && expected[0].job == stall_job && beat + 1 == stall_beat) begin
           stalled  = 1'b1;
@@ -156,7 +178,12 @@ module tb_uci_sink
     previous_rst_n = rst_n;
     packets_registered <= packets;
 
-    tready <= !hold_low && (always_ready || $urandom_range(0, 99) < ready_percent);
+    if (boundary_hold > 0) begin
+      boundary_hold--;
+      tready <= 1'b0;
+    end else begin
+      tready <= !hold_low && (always_ready || $urandom_range(0, 99) < ready_percent);
+    end
   end
 
 endmodule
