@@ -643,7 +643,7 @@ two-segment job makes two reads, segment 0's first: ceil(s/128) beats from
 the address, and then the beats from floor(s/128) to floor((A - 1)/128),
 starting at the address plus 16 x floor(s/128). The beat that holds a(s - 1)
 and a(s) is read by both when s is not a multiple of 128. In the example
-above, a payload at 0x1000 is read as 4 beats from 0x1000 and then 4 beats
+above, a payload at 0x1000 is read as 4 beats from 0x1000 and then 5 beats
 from 0x1030. ``TUSER`` holds the job's tag (bits 7:0) and the number of valid bits
 of the beat (bits 11:8, 8 except possibly on the last beat). ``TLAST`` marks
 the job's last beat. Unused bits of the last beat are 0. Beats of one job
