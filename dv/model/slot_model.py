@@ -6,7 +6,7 @@ import numpy as np
 
 from .decoder import LIST_SIZE, MAX_RNTI_SLOTS, clamp_input, decode, decode_mother, recover_fixed
 from .pbch_combine import HISTORY_ENTRIES, History, combine_pass, descriptor_error, pbch_code
-from .polar import DCI, PBCH, encode_uci
+from .polar import DCI, PBCH, encode_uci_job, uci_job_valid, uci_segments
 
 # Descriptor and record kinds
 DESC_SLOT_OPEN = 1
@@ -37,9 +37,6 @@ LEVELS = (1, 2, 4, 8, 16)
 PBCH_A = 32
 PBCH_E = 864
 PBCH_UNITS = 8
-UCI_A_MIN = 12
-UCI_A_MAX = 1012
-UCI_E_MAX = 8192
 CYCLES_MAX = (1 << 24) - 1
 
 # A deadline at or below AT_ONCE expires before any decode can finish, one at
@@ -181,12 +178,32 @@ def pbch_desc(tag, region, first_unit, keep=None, keep_tag=0, mask=0, tags=None,
     return value
 
 
+# UCI descriptor fields
+F_UCI_A = (64, 11)
+F_UCI_E = (80, 15)
+F_UCI_ADDRESS = (128, 40)
+
+
 def uci_desc(tag, A, E, address):
     value = put(0, 0, 4, DESC_UCI)
     value = put(value, 8, 8, tag)
-    value = put(value, 64, 10, A)
-    value = put(value, 80, 14, E)
-    return put(value, 128, 40, address)
+    value = put(value, *F_UCI_A, A)
+    value = put(value, *F_UCI_E, E)
+    return put(value, *F_UCI_ADDRESS, address)
+
+
+def uci_payload_reads(address, A, E):
+    """The payload reads of an admitted UCI job, in issue order, as (address, beats).
+
+    A two-segment job reads segment 0's beats and then the beats from the one
+    holding a(s) to the one holding a(A - 1), so the beat holding a(s - 1) and
+    a(s) is read twice when s is not a multiple of 128.
+    """
+    plan = uci_segments(A, E)
+    if not plan.two:
+        return [(address, -(-A // 128))]
+    first = plan.s // 128
+    return [(address, -(-plan.s // 128)), (address + 16 * first, (A - 1) // 128 - first + 1)]
 
 
 def demod_user(region, unit, slot_tag):
@@ -223,6 +240,7 @@ class UciJob:
     address: int
     bad: bool
     read_error: bool
+    reads: list = field(default_factory=list)
 
 
 @dataclass
@@ -403,8 +421,10 @@ class SlotModel:
         """Reads of the 16-byte lines in [low, high) get an error response."""
         self.payload_errors.append((low, high))
 
-    def payload_read_fails(self, address, A):
-        lines = [address + 16 * beat for beat in range(-(-A // 128))]
+    def payload_read_fails(self, address, A, E):
+        """Whether any beat of any of the job's reads gets an error response."""
+        lines = [start + 16 * beat for start, beats in uci_payload_reads(address, A, E)
+                 for beat in range(beats)]
         return any(low <= line < high for line in lines for low, high in self.payload_errors)
 
     def payload_bits(self, address, count):
@@ -618,12 +638,10 @@ class SlotModel:
             self.counters["shared"] += 1
 
     def admit_uci(self, index, value, tag):
-        A, E, address = get(value, 64, 10), get(value, 80, 14), get(value, 128, 40)
-        # CRC length, and the three parity-check bits of CRC6 codes
-        crc = 6 + 3 if A < 20 else 11
-        bad = (not UCI_A_MIN <= A <= UCI_A_MAX or E > UCI_E_MAX or E < A + crc
-               or (A >= 360 and E >= 1088) or address % 16)
-        read_error = not bad and self.payload_read_fails(address, A)
+        A, E, address = get(value, *F_UCI_A), get(value, *F_UCI_E), get(value, *F_UCI_ADDRESS)
+        bad = not uci_job_valid(A, E) or address % 16 != 0
+        reads = [] if bad else uci_payload_reads(address, A, E)
+        read_error = not bad and self.payload_read_fails(address, A, E)
         expect = Expect(ring_index=index, kind=REC_UCI_DONE)
         value = put(put(put(0, 0, 4, REC_UCI_DONE), 8, 8, tag), 32, 16, index % self.ring_size)
         # The cycles field depends on the uplink, so the testbench checks it by rule
@@ -634,9 +652,9 @@ class SlotModel:
         else:
             expect.add(put(value, 4, 4, OK), mask)
             expect.uplink_beats = -(-E // 8)
-            expect.uplink_bits = encode_uci(self.payload_bits(address, A), E)
+            expect.uplink_bits = encode_uci_job(self.payload_bits(address, A), E)
         self.uci_jobs.append(UciJob(index=index, tag=tag, A=A, E=E, address=address, bad=bad,
-                                    read_error=read_error))
+                                    read_error=read_error, reads=reads))
         self.add_expect(expect)
 
     # Decoding
