@@ -4,8 +4,9 @@ import py3gpp
 
 from dv.model.decoder import recover_float
 from dv.model.polar import (PUNCTURING, REPETITION, SHORTENING, attach_crc, coded_bit_interleave,
-                            downlink_code, encode_dci, encode_pbch, encode_uci, mother_exponent,
-                            place_bits, polar_transform, row_weight, uci_code)
+                            downlink_code, encode_dci, encode_pbch, encode_uci, encode_uci_job,
+                            encode_uci_segment, mother_exponent, place_bits, polar_transform,
+                            row_weight, uci_code, uci_job_valid, uci_segment_code, uci_segments)
 
 
 def py3gpp_chain(block, E, n_max, interleaved):
@@ -135,3 +136,75 @@ def test_uci_example_from_requirements():
     rng = np.random.default_rng(2)
     e = encode_uci(rng.integers(0, 2, 19), 180)
     assert e.shape == (180,) and set(np.unique(e)) <= {0, 1}
+
+
+# Two-segment UCI
+
+def test_segment_split_of_the_interface_example():
+    plan = uci_segments(1013, 2001)
+    assert plan.two
+    assert (plan.A_prime, plan.F, plan.s, plan.K_r, plan.E_r) == (1014, 1, 506, 518, 1000)
+    plan = uci_segments(360, 1088)
+    assert plan.two and (plan.F, plan.s, plan.K_r, plan.E_r) == (0, 180, 191, 544)
+    assert uci_segments(1706, 1728).K_r == 864
+
+
+@pytest.mark.parametrize("A, E, two", [(1012, 8192, True), (1013, 2100, True), (359, 8192, False),
+                                       (360, 1087, False), (360, 1088, True), (1012, 1087, False),
+                                       (1706, 1728, True), (12, 18, False)])
+def test_segment_thresholds(A, E, two):
+    assert uci_segments(A, E).two == two
+
+
+@pytest.mark.parametrize("A, E, valid", [
+    # one segment as before, K plus three parity-check bits below A = 20
+    (11, 100, False), (12, 20, False), (12, 21, True), (19, 27, False), (19, 28, True),
+    (20, 30, False), (20, 31, True), (1012, 1022, False), (1012, 1023, True), (359, 8192, True),
+    (359, 8193, False),
+    # two segments, E_r against K_r and the 8,192 limit
+    (360, 1088, True), (1706, 1727, False), (1706, 1728, True), (1706, 16385, True),
+    (1706, 16386, False), (1013, 1035, False), (1013, 1036, True), (1707, 4000, False)])
+def test_uci_admission_limits(A, E, valid):
+    assert uci_job_valid(A, E) == valid
+
+
+def test_one_segment_job_is_the_single_segment_encoding():
+    rng = np.random.default_rng(40)
+    for A, E in [(12, 21), (19, 180), (20, 31), (100, 500), (359, 8192), (360, 1087), (1012, 1050)]:
+        payload = rng.integers(0, 2, A)
+        packet = encode_uci_job(payload, E)
+        assert packet.dtype == np.uint8
+        assert np.array_equal(packet, encode_uci(payload, E)), (A, E)
+
+
+@pytest.mark.parametrize("A, E", [(1013, 2001), (1014, 2048), (360, 1089), (361, 1088), (1706, 1728),
+                                  (1706, 16385), (500, 1601)])
+def test_two_segment_packet_layout(A, E):
+    rng = np.random.default_rng(A + E)
+    payload = rng.integers(0, 2, A)
+    packet = encode_uci_job(payload, E)
+    assert packet.shape == (E,) and packet.dtype == np.uint8
+
+    # Segments built here from the rule, filler first
+    half = (A + 1) // 2
+    filler = 2 * half - A
+    first = np.concatenate([np.zeros(filler, dtype=np.int64), payload[: half - filler]])
+    second = payload[half - filler:]
+    assert len(first) == len(second) == half
+    E_r = E // 2
+    assert np.array_equal(packet[:E_r], encode_uci_segment(first, E_r))
+    assert np.array_equal(packet[E_r: 2 * E_r], encode_uci_segment(second, E_r))
+    assert not packet[2 * E_r:].any()
+
+
+def test_segments_share_one_code():
+    for A, E in [(1013, 2001), (1706, 1728), (360, 1088), (700, 1500), (360, 1200)]:
+        plan = uci_segments(A, E)
+        code = uci_segment_code(plan.K_r - 11, plan.E_r)
+        assert code.K == plan.K_r and code.n_pc == 0 and code.crc == "11" and code.usable
+        assert not code.interleaved
+
+
+def test_refused_job_cannot_be_encoded():
+    with pytest.raises(ValueError):
+        encode_uci_job(np.zeros(1706, dtype=np.int64), 1727)
