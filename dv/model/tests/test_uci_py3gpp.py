@@ -1,4 +1,4 @@
-"""UCI encoding of the model against py3gpp, and the constructor's UCI masks against the model."""
+"""UCI encoding of the model against py3gpp, one segment and two, and the constructor's UCI masks against the model."""
 
 from pathlib import Path
 
@@ -6,7 +6,8 @@ import numpy as np
 import py3gpp
 import pytest
 
-from dv.model.polar import REPETITION, UL_N_MAX, coded_bit_interleave, encode_uci, uci_code
+from dv.model.polar import (REPETITION, UL_N_MAX, coded_bit_interleave, encode_uci, encode_uci_job, uci_code,
+                            uci_job_valid, uci_segment_code)
 from dv.model.tables import RELIABILITY
 
 ROOT = Path(__file__).resolve().parents[3]
@@ -15,7 +16,7 @@ UNIT_CASES = sorted((ROOT / "dv/tests/cases/uci").glob("*.txt"))
 
 
 def single_segment(A, E):
-    return A < 360 or E < 1088
+    return A < 1013 and (A < 360 or E < 1088)
 
 
 def py3gpp_exponent(A, E):
@@ -97,6 +98,58 @@ def test_uci_matches_py3gpp_at_the_model_n():
     assert seen == {8, 9}
 
 
+# Two segments
+
+def segment_blocks(payload):
+    """Segment 0 is the filler (A odd) and the first half, segment 1 the rest."""
+    A = len(payload)
+    half = (A + 1) // 2
+    filler = 2 * half - A
+    return [np.concatenate([np.zeros(filler, dtype=int), payload[: half - filler]]), payload[half - filler:]]
+
+
+def segment_exponent(A, E):
+    """The n that py3gpp runs both segments with, or None where they are punctured or shortened."""
+    code = uci_segment_code((A + 1) // 2, E // 2)
+    return code.n if code.mode == REPETITION else None
+
+
+def py3gpp_two_segments(payload, E):
+    n = segment_exponent(len(payload), E)
+    halves = [coded_bit_interleave(py3gpp_uci(block, E // 2, n)) for block in segment_blocks(payload)]
+    return np.concatenate(halves + [np.zeros(E % 2, dtype=int)])
+
+
+def two_segment_sweep(rng):
+    points = [(360, 1088), (360, 1089), (361, 1152), (361, 1153), (500, 2048), (1012, 2048),
+              (1012, 8192), (1013, 2048), (1013, 2049), (1014, 2050), (1706, 2048), (1706, 2049),
+              (1706, 16384), (1706, 16385), (1100, 3001)]
+    while len(points) < 60:
+        A = int(rng.integers(360, 1707))
+        E = int(rng.integers(1088, 16386))
+        if uci_job_valid(A, E) and segment_exponent(A, E) is not None:
+            points.append((A, E))
+    return points
+
+
+def test_two_segment_region_edges():
+    assert segment_exponent(360, 1088) == 9
+    assert segment_exponent(361, 1153) == 9
+    assert segment_exponent(360, 1154) is None
+    assert segment_exponent(1013, 2046) is None
+    assert segment_exponent(1013, 2048) == 10
+
+
+def test_two_segment_jobs_match_py3gpp_per_segment():
+    rng = np.random.default_rng(22)
+    seen = set()
+    for A, E in two_segment_sweep(rng):
+        seen.add(segment_exponent(A, E))
+        payload = rng.integers(0, 2, A)
+        assert np.array_equal(encode_uci_job(payload, E), py3gpp_two_segments(payload, E)), (A, E)
+    assert seen == {9, 10}
+
+
 def read_masks():
     for line in MASKS.read_text().splitlines():
         if line.startswith("#"):
@@ -145,6 +198,18 @@ def pack(bits):
     return sum(int(bit) << j for j, bit in enumerate(bits))
 
 
+def unit_case_reference(A, E, payload):
+    """N, the model's packet and py3gpp's packet (None where it does not cover the job)."""
+    payload = np.asarray(payload)
+    if single_segment(A, E):
+        n = py3gpp_exponent(A, E)
+        covered = coded_bit_interleave(py3gpp_uci(payload, E, n)) if n is not None else None
+        return uci_code(A, E).N, encode_uci(payload, E), covered
+    n = segment_exponent(A, E)
+    covered = py3gpp_two_segments(payload, E) if n is not None else None
+    return uci_segment_code((A + 1) // 2, E // 2).N, encode_uci_job(payload, E), covered
+
+
 @pytest.mark.parametrize("path", UNIT_CASES, ids=lambda path: path.name)
 def test_encoder_unit_cases(path):
     """The unit test's expected bytes are the model's, and py3gpp's where it covers the job."""
@@ -153,10 +218,10 @@ def test_encoder_unit_cases(path):
         if error_beat >= 0:
             assert coded == 0
             continue
-        assert uci_code(A, E).N == N
-        assert coded == pack(encode_uci(payload, E)), (path.name, A, E)
-        n = py3gpp_exponent(A, E)
-        if n is not None:
-            assert coded == pack(coded_bit_interleave(py3gpp_uci(payload, E, n))), (path.name, A, E)
+        model_n, model_bits, py3gpp_bits = unit_case_reference(A, E, payload)
+        assert model_n == N
+        assert coded == pack(model_bits), (path.name, A, E)
+        if py3gpp_bits is not None:
+            assert coded == pack(py3gpp_bits), (path.name, A, E)
             covered += 1
     assert covered > 0
