@@ -1786,6 +1786,31 @@ same file checks every mask of ``dv/tests/cases/construct/uci_masks.txt``
 against the model, so the constructor's UCI form and the model place the
 minimum-row-weight parity bit alike.
 
+The model's ``encode_uci_job`` gives a job's whole packet. A one-segment job
+is encoded as before. A two-segment job is split into its two segments of
+A'/2 bits, with the filler bit of an odd A at the front of segment 0, and
+each segment is encoded as a CRC11 code of K_r = A'/2 + 11 at E_r =
+floor(E/2). The slot model admits jobs by the same rule and lists the two
+payload reads of each job, and a failed line in either read makes the job an
+``error``. The segments are checked against py3gpp in two ways:
+
+- 60 two-segment jobs whose segments are repeated (E_r of at least N, with N
+  of 512 or 1,024) are encoded segment by segment with py3gpp's chain, passed
+  through the model's interleaver and compared with the whole packet
+  (``test_uci_py3gpp.py``)
+- 27 two-segment jobs are split at E_r, and each half is de-interleaved by an
+  inverse written in the test itself, which is checked against the model's
+  interleaver for about 450 lengths. Where E_r is at least N, py3gpp
+  recovers and decodes each half to its segment, filler included, and checks
+  its CRC11 (``test_uci_segments.py``)
+
+Below E_r = N py3gpp can neither puncture nor shorten, so there the second
+check stops at the interleaver and compares the de-interleaved halves with
+the model's own bit selection. The 27 jobs cover A = 360, 361, 1,013, 1,014
+and 1,706, E = 1,088 and 1,089, odd and even E, E_r below and above N,
+E_r that is a multiple of 8 or 64 and E_r that is not, and repetition,
+puncturing and shortening within a segment.
+
 The encoder's cover points, with the number of error-free sweep jobs that
 hit them:
 
