@@ -50,6 +50,7 @@ rtl/rsl_host_res_writer.sv
 rtl/rsl_host.sv
 rtl/rsl_uci_crc.sv
 rtl/rsl_uci_place.sv
+rtl/rsl_uci_fetch.sv
 rtl/rsl_uci_transform.sv
 rtl/rsl_uci_front.sv
 rtl/rsl_uci_walk.sv

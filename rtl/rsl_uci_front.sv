@@ -4,7 +4,9 @@
 // parity-check sets. When both are done, the block c is placed on u one word a
 // cycle, and the next job is taken as soon as the walk ends. The u vector then
 // moves through the two halves of the polar transform and the sub-block
-// interleaver, each stage holding its job until the next stage is free.
+// interleaver, each stage holding its job until the next stage is free. A
+// two-segment job runs the fetch, CRC and placement once per segment on one
+// build, and its segment 0 code is held back until segment 1's read is over.
 module rsl_uci_front
   import rsl_pkg::*;
   import rsl_uci_pkg::*;
@@ -37,7 +39,10 @@ module rsl_uci_front
 );
 
   localparam int BEAT_LOG2 = $clog2(AXI_DATA_W);
-  localparam int BEAT_INDEX_W = $clog2(UCI_PAY_BEATS_MAX);
+  localparam int BEAT_BYTES_LOG2 = $clog2(AXI_DATA_W / 8);
+  localparam int WORDS = UCI_N_MAX / AXI_DATA_W;
+  localparam int WORD_INDEX_W = $clog2(WORDS);
+  localparam int SPAN_W = $clog2(UCI_N_MAX);
   localparam int PRODUCT_W = UCI_E_W + 4;
 
   typedef enum logic [1:0] {
@@ -55,22 +60,43 @@ module rsl_uci_front
 
   // Job
   rsl_seq_pkg::uci_job_t                       job_r;
+  logic                                        job_two_segments;
+  logic                  [         SPAN_W-1:0] job_split;
+  logic                  [        UCI_K_W-1:0] job_k_single;
   logic                  [        UCI_K_W-1:0] job_k;
+  logic                  [        UCI_E_W-1:0] job_e;
+  logic                  [         SPAN_W-1:0] job_end;
   logic                  [        UCI_K_W-1:0] k_r;
+  logic                  [        UCI_E_W-1:0] e_r;
+  logic                  [         SPAN_W-1:0] c_length_r;
   logic                                        crc_long_r;
-  logic                  [ UCI_PAY_BEAT_W-1:0] job_beats_r;
+  logic                                        two_segments_r;
+  logic                                        segment_r;
+  logic                                        segment_start_r;
+  logic                                        pay_error_r;
+
+  // Segment 1, from the job register
+  logic                  [         SPAN_W-1:0] split;
+  logic                  [         SPAN_W-1:0] second_end;
+  logic                  [     AXI_ADDR_W-1:0] second_addr;
 
   // Payload fetch
-  logic                                        req_valid_r;
-  logic                  [ UCI_PAY_BEAT_W-1:0] beats_left_r;
-  logic                  [   BEAT_INDEX_W-1:0] beat_index_r;
-  logic                                        pay_take;
-  logic                                        pay_error_r;
-  logic                  [     AXI_DATA_W-1:0] beat_mask;
-  logic                                        beat_valid_r;
-  logic                                        beat_last_r;
-  logic                  [   BEAT_INDEX_W-1:0] beat_slot_r;
-  logic                  [     AXI_DATA_W-1:0] beat_data_r;
+  logic                                        fetch_start;
+  logic                  [     AXI_ADDR_W-1:0] fetch_addr;
+  logic                  [ UCI_PAY_BEAT_W-1:0] fetch_beats;
+  logic                  [      BEAT_LOG2-1:0] fetch_first;
+  logic                  [         SPAN_W-1:0] fetch_end;
+  logic                                        fetch_filler;
+  logic                                        beat_valid;
+  logic                                        beat_last;
+  logic                  [     AXI_DATA_W-1:0] beat_data;
+  logic                  [      BEAT_LOG2-1:0] beat_pad;
+  logic                                        beat_error;
+  logic                                        word_valid;
+  logic                  [   WORD_INDEX_W-1:0] word_index;
+  logic                  [     AXI_DATA_W-1:0] word;
+  logic                                        fetch_busy;
+  logic                                        read_done;
 
   // CRC
   logic                                        crc_short_valid;
@@ -94,13 +120,19 @@ module rsl_uci_front
   select_mode_e                                mode_nxt;
 
   // Placement and transform stages
+  logic                                        release_code;
+  logic                                        drop_code;
+  logic                                        code_take;
   logic                  [      UCI_N_MAX-1:0] u;
   logic                                        u_full_r;
+  logic                                        u_held_r;
   uci_code_t                                   u_code_r;
   logic                                        half_valid_r;
+  logic                                        half_held_r;
   logic                                        half_load;
   uci_code_t                                   half_code_r;
   logic                                        out_valid_r;
+  logic                                        out_held_r;
   logic                                        out_load;
   uci_code_t                                   out_code_r;
 
@@ -115,17 +147,41 @@ module rsl_uci_front
 
   assign o_job_ready = active_r && (state_r == ST_IDLE) && !i_clear;
   assign job_take = i_job_valid && o_job_ready;
-  assign job_k = i_job.a + ((i_job.a >= UCI_A_W'(UCI_CRC_LONG_A_MIN)) ?
+
+  // Segments. A' / 2 is s + F, and segment 0 ends at s with the filler ahead.
+  assign job_two_segments = (i_job.a >= UCI_A_W'(UCI_SEGMENT_A_ALWAYS)) ||
+      ((i_job.a >= UCI_A_W'(UCI_SEGMENT_A)) && (i_job.e >= UCI_JOB_E_W'(UCI_SEGMENT_E)));
+  assign job_split = i_job.a[UCI_A_W-1:1];
+  assign job_k_single = UCI_K_W'(i_job.a) + ((i_job.a >= UCI_A_W'(UCI_CRC_LONG_A_MIN)) ?
       UCI_K_W'(UCI_CRC_LONG_W) : UCI_K_W'(UCI_CRC_SHORT_W));
+
+  always_comb begin
+    if (job_two_segments) begin
+      job_k   = UCI_K_W'(job_split) + UCI_K_W'(i_job.a[0]) + UCI_K_W'(UCI_CRC_LONG_W);
+      job_e   = i_job.e[UCI_JOB_E_W-1:1];
+      job_end = job_split;
+    end else begin
+      job_k   = job_k_single;
+      job_e   = UCI_E_W'(i_job.e);
+      job_end = SPAN_W'(i_job.a);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (job_take) begin
       job_r <= i_job;
       k_r <= job_k;
+      e_r <= job_e;
+      c_length_r <= job_two_segments ? job_split + SPAN_W'(i_job.a[0]) : SPAN_W'(i_job.a);
       crc_long_r <= (i_job.a >= UCI_A_W'(UCI_CRC_LONG_A_MIN));
-      job_beats_r <= UCI_PAY_BEAT_W'(((UCI_A_W + 1)'(i_job.a) + (UCI_A_W + 1)'(AXI_DATA_W - 1)) >> BEAT_LOG2);
+      two_segments_r <= job_two_segments;
     end
   end
+
+  // Segment 1 reads from beat floor(s / 128) up to the payload's last beat
+  assign split = job_r.a[UCI_A_W-1:1];
+  assign second_end = SPAN_W'(job_r.a - {split[SPAN_W-1:BEAT_LOG2], BEAT_LOG2'(0)});
+  assign second_addr = job_r.address + AXI_ADDR_W'({split[SPAN_W-1:BEAT_LOG2], BEAT_BYTES_LOG2'(0)});
 
   // Control
   always_comb begin
@@ -133,7 +189,7 @@ module rsl_uci_front
     unique case (state_r)
       ST_IDLE:  if (job_take) state_nxt = ST_FETCH;
       ST_FETCH: if (place_start) state_nxt = ST_PLACE;
-      ST_PLACE: if (place_done) state_nxt = ST_IDLE;
+      ST_PLACE: if (place_done) state_nxt = (two_segments_r && !segment_r) ? ST_FETCH : ST_IDLE;
       default:  state_nxt = ST_IDLE;
     endcase
   end
@@ -142,72 +198,84 @@ module rsl_uci_front
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      state_r     <= ST_IDLE;
-      built_r     <= 1'b0;
-      crc_ready_r <= 1'b0;
+      state_r         <= ST_IDLE;
+      segment_r       <= 1'b0;
+      segment_start_r <= 1'b0;
+      built_r         <= 1'b0;
+      crc_ready_r     <= 1'b0;
+      pay_error_r     <= 1'b0;
     end else begin
-      state_r <= state_nxt;
+      state_r         <= state_nxt;
+      segment_start_r <= fetch_start;
+      if (job_take) begin
+        segment_r <= 1'b0;
+      end else if (fetch_start) begin
+        segment_r <= 1'b1;
+      end
       if (job_take) begin
         built_r     <= 1'b0;
         crc_ready_r <= 1'b0;
+        pay_error_r <= 1'b0;
       end else begin
         if (frozen_done) built_r <= 1'b1;
-        if (crc_long_valid) crc_ready_r <= 1'b1;
+        if (fetch_start) crc_ready_r <= 1'b0;
+        else if (crc_long_valid) crc_ready_r <= 1'b1;
+        if (beat_error) pay_error_r <= 1'b1;
       end
     end
   end
 
-  // Payload request and beats
-  assign o_pay_req_valid = req_valid_r && !i_clear;
-  assign o_pay_req_addr = job_r.address;
-  assign o_pay_req_beats = job_beats_r;
-  assign o_pay_ready = (beats_left_r != '0) && !i_clear;
-  assign pay_take = i_pay_valid && o_pay_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
-      req_valid_r  <= 1'b0;
-      beats_left_r <= '0;
-      pay_error_r  <= 1'b0;
-      beat_valid_r <= 1'b0;
-    end else begin
-      if (job_take) begin
-        req_valid_r <= 1'b1;
-        pay_error_r <= 1'b0;
-      end else if (o_pay_req_valid && i_pay_req_ready) begin
-        req_valid_r  <= 1'b0;
-        beats_left_r <= job_beats_r;
-      end else if (pay_take) begin
-        beats_left_r <= beats_left_r - 1'b1;
-        if (i_pay_error) pay_error_r <= 1'b1;
-      end
-      beat_valid_r <= pay_take;
-    end
-  end
-
-  // Bits at and above A are cleared as the beat is registered
+  // Payload reads, segment 0 (or the only one) with the job and segment 1 as
+  // soon as segment 0 is placed
   always_comb begin
-    if (beat_index_r < job_r.a[UCI_A_W-1:BEAT_LOG2]) begin
-      beat_mask = '1;
-    end else if (beat_index_r == job_r.a[UCI_A_W-1:BEAT_LOG2]) begin
-      beat_mask = ~({AXI_DATA_W{1'b1}} << job_r.a[BEAT_LOG2-1:0]);
+    if (job_take) begin
+      fetch_addr   = i_job.address;
+      fetch_first  = '0;
+      fetch_end    = job_end;
+      fetch_filler = job_two_segments && i_job.a[0];
     end else begin
-      beat_mask = '0;
+      fetch_addr   = second_addr;
+      fetch_first  = split[BEAT_LOG2-1:0];
+      fetch_end    = second_end;
+      fetch_filler = 1'b0;
     end
+    fetch_beats = UCI_PAY_BEAT_W'(((SPAN_W + 1)'(fetch_end) + (SPAN_W + 1)'(AXI_DATA_W - 1)) >>
+        BEAT_LOG2);
   end
 
-  always_ff @(posedge i_clk) begin
-    if (job_take) begin
-      beat_index_r <= '0;
-    end else if (pay_take) begin
-      beat_index_r <= beat_index_r + 1'b1;
-    end
-    if (pay_take) begin
-      beat_last_r <= (beats_left_r == UCI_PAY_BEAT_W'(1));
-      beat_slot_r <= beat_index_r;
-      beat_data_r <= i_pay_data & beat_mask;
-    end
-  end
+  assign fetch_start = job_take || (place_done && two_segments_r && !segment_r);
+
+  rsl_uci_fetch u_fetch (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_clear        (i_clear),
+      .i_start        (fetch_start),
+      .i_addr         (fetch_addr),
+      .i_beats        (fetch_beats),
+      .i_first        (fetch_first),
+      .i_end          (fetch_end),
+      .i_filler       (fetch_filler),
+      .o_pay_req_valid(o_pay_req_valid),
+      .i_pay_req_ready(i_pay_req_ready),
+      .o_pay_req_addr (o_pay_req_addr),
+      .o_pay_req_beats(o_pay_req_beats),
+      .i_pay_valid    (i_pay_valid),
+      .o_pay_ready    (o_pay_ready),
+      .i_pay_data     (i_pay_data),
+      .i_pay_last     (i_pay_last),
+      .i_pay_error    (i_pay_error),
+      .o_beat_valid   (beat_valid),
+      .o_beat_last    (beat_last),
+      .o_beat_data    (beat_data),
+      .o_pad          (beat_pad),
+      .o_error        (beat_error),
+      .o_word_valid   (word_valid),
+      .o_word_index   (word_index),
+      .o_word         (word),
+      .o_busy         (fetch_busy)
+  );
+
+  assign read_done = beat_valid && beat_last;
 
   // CRC6 and CRC11 both run, and the job's length picks one
   rsl_uci_crc #(
@@ -218,11 +286,11 @@ module rsl_uci_front
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_cancel    (i_clear),
-      .i_start     (job_take),
-      .i_pad       (BEAT_LOG2'(~i_job.a[BEAT_LOG2-1:0] + 1'b1)),
-      .i_beat_valid(beat_valid_r),
-      .i_beat_data (beat_data_r),
-      .i_beat_last (beat_last_r),
+      .i_start     (segment_start_r),
+      .i_pad       (beat_pad),
+      .i_beat_valid(beat_valid),
+      .i_beat_data (beat_data),
+      .i_beat_last (beat_last),
       .o_valid     (crc_short_valid),
       .o_crc       (crc_short)
   );
@@ -235,11 +303,11 @@ module rsl_uci_front
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_cancel    (i_clear),
-      .i_start     (job_take),
-      .i_pad       (BEAT_LOG2'(~i_job.a[BEAT_LOG2-1:0] + 1'b1)),
-      .i_beat_valid(beat_valid_r),
-      .i_beat_data (beat_data_r),
-      .i_beat_last (beat_last_r),
+      .i_start     (segment_start_r),
+      .i_pad       (beat_pad),
+      .i_beat_valid(beat_valid),
+      .i_beat_data (beat_data),
+      .i_beat_last (beat_last),
       .o_valid     (crc_long_valid),
       .o_crc       (crc_long)
   );
@@ -253,10 +321,11 @@ module rsl_uci_front
     end
   end
 
-  // Frozen and parity-check sets
-  assign job_parity = (job_k >= UCI_K_W'(UCI_PC_K_MIN)) && (job_k <= UCI_K_W'(UCI_PC_K_MAX));
+  // Frozen and parity-check sets, once per job
+  assign job_parity = !job_two_segments && (job_k_single >= UCI_K_W'(UCI_PC_K_MIN)) &&
+      (job_k_single <= UCI_K_W'(UCI_PC_K_MAX));
   assign job_parity_weight = PRODUCT_W'(i_job.e) + PRODUCT_W'(UCI_PC_BITS) >
-      PRODUCT_W'(UCI_PC_WM_LIMIT) + PRODUCT_W'(job_k);
+      PRODUCT_W'(UCI_PC_WM_LIMIT) + PRODUCT_W'(job_k_single);
 
   rsl_code_frozen #(
       .N_MAX_LOG2(UCI_N_LOG_MAX),
@@ -269,7 +338,7 @@ module rsl_uci_front
       .i_cancel       (i_clear),
       .i_start        (job_take),
       .i_k            (job_k),
-      .i_e            (i_job.e),
+      .i_e            (job_e),
       .i_parity       (job_parity),
       .i_parity_weight(job_parity_weight),
       .o_busy         (frozen_busy),
@@ -281,7 +350,7 @@ module rsl_uci_front
   );
 
   // Bit selection mode, settled long before the walk ends
-  assign mode_nxt = select_mode(frozen_n_log2, k_r, job_r.e);
+  assign mode_nxt = select_mode(frozen_n_log2, k_r, e_r);
 
   always_ff @(posedge i_clk) begin
     mode_r <= mode_nxt;
@@ -296,13 +365,13 @@ module rsl_uci_front
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_cancel    (i_clear),
-      .i_c_clear   (job_take),
-      .i_beat_valid(beat_valid_r),
-      .i_beat_index(beat_slot_r),
-      .i_beat_data (beat_data_r),
+      .i_c_clear   (segment_start_r),
+      .i_beat_valid(word_valid),
+      .i_beat_index(word_index),
+      .i_beat_data (word),
       .i_crc_valid (crc_long_valid),
       .i_crc       (crc_c),
-      .i_a         (job_r.a),
+      .i_a         (c_length_r),
       .i_start     (place_start),
       .i_n_log2    (frozen_n_log2),
       .i_k         (k_r),
@@ -312,34 +381,64 @@ module rsl_uci_front
       .o_u         (u)
   );
 
+  // Segment 0 waits, wherever it is, until segment 1's read is over, and then
+  // takes that read's error. Segment 1 of an error job is dropped here.
+  assign release_code = read_done && segment_r;
+  assign drop_code = segment_r && (pay_error_r || frozen_error);
+
   // Transform stages, each holding its job until the next one is free
-  assign out_load  = half_valid_r && (!out_valid_r || i_code_ready);
+  assign code_take = out_valid_r && !out_held_r && i_code_ready;
+  assign out_load = half_valid_r && (!out_valid_r || code_take);
   assign half_load = u_full_r && (!half_valid_r || out_load);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       u_full_r     <= 1'b0;
+      u_held_r     <= 1'b0;
       half_valid_r <= 1'b0;
+      half_held_r  <= 1'b0;
       out_valid_r  <= 1'b0;
+      out_held_r   <= 1'b0;
     end else begin
-      u_full_r     <= place_done || (u_full_r && !half_load);
+      u_full_r     <= (place_done && !drop_code) || (u_full_r && !half_load);
       half_valid_r <= half_load || (half_valid_r && !out_load);
-      out_valid_r  <= out_load || (out_valid_r && !i_code_ready);
+      out_valid_r  <= out_load || (out_valid_r && !code_take);
+      if (place_done) u_held_r <= two_segments_r && !segment_r;
+      else u_held_r <= u_held_r && !release_code;
+      if (half_load) half_held_r <= u_held_r && !release_code;
+      else half_held_r <= half_held_r && !release_code;
+      if (out_load) out_held_r <= half_held_r && !release_code;
+      else out_held_r <= out_held_r && !release_code;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (place_done) begin
-      u_code_r.tag        <= job_r.tag;
-      u_code_r.ring_index <= job_r.ring_index;
-      u_code_r.admit_time <= job_r.admit_time;
-      u_code_r.e          <= job_r.e;
-      u_code_r.n_log2     <= frozen_n_log2;
-      u_code_r.mode       <= mode_r;
-      u_code_r.error      <= pay_error_r || frozen_error;
+      u_code_r.tag          <= job_r.tag;
+      u_code_r.ring_index   <= job_r.ring_index;
+      u_code_r.admit_time   <= job_r.admit_time;
+      u_code_r.e            <= e_r;
+      u_code_r.n_log2       <= frozen_n_log2;
+      u_code_r.mode         <= mode_r;
+      u_code_r.two_segments <= two_segments_r;
+      u_code_r.segment      <= segment_r;
+      u_code_r.e_odd        <= two_segments_r && job_r.e[0];
+      u_code_r.error        <= pay_error_r || frozen_error;
+    end else if (release_code && u_held_r) begin
+      u_code_r.error <= u_code_r.error || pay_error_r;
     end
-    if (half_load) half_code_r <= u_code_r;
-    if (out_load) out_code_r <= half_code_r;
+    if (half_load) begin
+      half_code_r       <= u_code_r;
+      half_code_r.error <= u_code_r.error || (release_code && u_held_r && pay_error_r);
+    end else if (release_code && half_held_r) begin
+      half_code_r.error <= half_code_r.error || pay_error_r;
+    end
+    if (out_load) begin
+      out_code_r       <= half_code_r;
+      out_code_r.error <= half_code_r.error || (release_code && half_held_r && pay_error_r);
+    end else if (release_code && out_held_r) begin
+      out_code_r.error <= out_code_r.error || pay_error_r;
+    end
   end
 
   rsl_uci_transform #(
@@ -353,20 +452,37 @@ module rsl_uci_front
       .o_y          (o_code_bits)
   );
 
-  assign o_code_valid = out_valid_r && !i_clear;
+  assign o_code_valid = out_valid_r && !out_held_r && !i_clear;
   assign o_code       = out_code_r;
 
   // Assertions
 `ifndef SYNTHESIS
+  logic      pair_open_r;
+  uci_code_t pair_code_r;
+  uci_code_t pair_expected;
+  logic      second_read_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      pair_open_r <= 1'b0;
+    end else if (o_code_valid && i_code_ready) begin
+      pair_open_r <= o_code.two_segments && !o_code.segment && !o_code.error;
+      pair_code_r <= o_code;
+    end
+  end
+
+  always_comb begin
+    pair_expected = pair_code_r;
+    pair_expected.segment = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (job_take) second_read_done_r <= 1'b0;
+    else if (release_code) second_read_done_r <= 1'b1;
+  end
+
   // A reset of one edge is seen released by the disable, so these checks
   // start only in a cycle sampled out of reset
-  a_pay_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      i_rst_n && o_pay_req_valid && !i_pay_req_ready |=> o_pay_req_valid && $stable(
-      {o_pay_req_addr, o_pay_req_beats}
-  ))
-  else $error("rsl_uci_front: payload request changed while waiting");
-
   a_code_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       i_rst_n && o_code_valid && !i_code_ready |=> o_code_valid && $stable(
@@ -374,19 +490,8 @@ module rsl_uci_front
   ))
   else $error("rsl_uci_front: code changed while waiting");
 
-  a_beat_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      i_pay_valid |-> beats_left_r != '0)
-  else $error("rsl_uci_front: payload beat with no request outstanding");
-
-  a_beat_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      pay_take |-> i_pay_last == (beats_left_r == UCI_PAY_BEAT_W'(1)))
-  else $error("rsl_uci_front: payload last flag at the wrong beat");
-
   a_beats_before_place :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      place_start |-> !req_valid_r && beats_left_r == '0 && !beat_valid_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) place_start |-> !fetch_busy)
   else $error("rsl_uci_front: placement started before every beat arrived");
 
   a_build_idle :
@@ -402,10 +507,53 @@ module rsl_uci_front
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) place_done |-> !u_full_r)
   else $error("rsl_uci_front: u written over a waiting job");
 
-  a_job_beats :
+  a_job_sizes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      o_pay_req_valid |-> o_pay_req_beats inside {[1 : UCI_PAY_BEATS_MAX]})
-  else $error("rsl_uci_front: payload request of %0d beats", o_pay_req_beats);
+      job_take |-> 32'(i_job.a) inside {[UCI_A_MIN : UCI_A_MAX]} && job_e <= UCI_E_W'(UCI_E_MAX) &&
+      (job_two_segments ? !job_parity && job_k >= UCI_K_W'(191) && job_k <= UCI_K_W'(864) :
+      32'(i_job.e) <= UCI_E_MAX))
+  else
+    $error(
+        "rsl_uci_front: job of A = %0d, E = %0d outside the encoder's range",
+        $sampled(
+            i_job.a
+        ),
+        $sampled(
+            i_job.e
+        )
+    );
+
+  a_one_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) $onehot0(
+      {u_full_r && u_held_r, half_valid_r && half_held_r, out_valid_r && out_held_r}
+  ))
+  else $error("rsl_uci_front: more than one segment 0 held back");
+
+  a_segment0_after_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      o_code_valid && o_code.two_segments && !o_code.segment && state_r != ST_IDLE &&
+      o_code.ring_index == job_r.ring_index && o_code.tag == job_r.tag |-> second_read_done_r)
+  else $error("rsl_uci_front: segment 0 offered before segment 1's read ended");
+
+  a_segment1_follows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      o_code_valid && o_code.segment |-> pair_open_r)
+  else $error("rsl_uci_front: segment 1 offered without its segment 0");
+
+  a_pair_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      o_code_valid && pair_open_r |-> o_code == pair_expected)
+  else $error("rsl_uci_front: code after segment 0 is not its segment 1");
+
+  a_error_single :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      o_code_valid && o_code.error |-> !o_code.segment)
+  else $error("rsl_uci_front: error code offered for segment 1");
+
+  a_one_segment_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      o_code_valid && !o_code.two_segments |-> !o_code.segment && !o_code.e_odd)
+  else $error("rsl_uci_front: segment fields set on a one-segment code");
 `endif
 
 endmodule
