@@ -4,28 +4,45 @@
 // a three-word queue, running ahead into the next half as soon as it is
 // written, so a packet whose half is ready follows the one before with no
 // gap. The loader cuts the head word into bytes and fills the output
-// register whenever it is empty or being taken. Under a stop we finish only
+// register whenever it is empty or being taken. A two-segment packet is
+// segment 0's half and then segment 1's half, and where the join falls
+// inside a byte, every byte of segment 1 is shifted up by the join's offset
+// with its top bits carried into the next beat. Under a stop we finish only
 // the packet whose first beat is out, and the back end flushes the rest once
 // it has ended.
 module rsl_uci_stream
   import rsl_pkg::*;
   import rsl_uci_pkg::*;
 #(
-    parameter int ADDR_W = $clog2(UCI_BUFFER_WORDS)
+    parameter int ADDR_W = $clog2(UCI_BUFFER_WORDS),
+    parameter int BEAT_W = UCI_E_W - $clog2(UPLINK_DATA_W)
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_stop,
     input logic i_flush,
 
-    // Written halves, with the index of their last coded bit (E - 1) and tag
-    input  logic [1:0]              i_ready,
-    input  logic [1:0][UCI_E_W-1:0] i_half_last,
-    input  logic [1:0][  TAG_W-1:0] i_half_tag,
-    output logic                    o_read_done,
-    output logic                    o_read_half,
-    output logic                    o_packet_done,
-    output logic                    o_packet_half,
+    // Written halves, with the index of their last coded bit (E - 1) and tag,
+    // and the halves whose job is written in full
+    input  logic [1:0]                            i_ready,
+    input  logic [1:0]                            i_complete,
+    input  logic [1:0][              UCI_E_W-1:0] i_half_last,
+    input  logic [1:0][                TAG_W-1:0] i_half_tag,
+    // Loader's last beat in each half, and the packet's bits in that beat
+    input  logic [1:0][               BEAT_W-1:0] i_half_end,
+    input  logic [1:0][                      3:0] i_half_end_bits,
+    // Segment 0 of a two-segment job, ending inside a byte, and the join's
+    // offset in a byte, held in both halves of the job
+    input  logic [1:0]                            i_half_joined,
+    input  logic [1:0]                            i_half_mix,
+    input  logic [1:0][$clog2(UPLINK_DATA_W)-1:0] i_half_shift,
+    output logic                                  o_read_done,
+    output logic                                  o_read_half,
+    output logic                                  o_packet_start,
+    output logic                                  o_start_half,
+    output logic                                  o_segment_done,
+    output logic                                  o_packet_done,
+    output logic                                  o_packet_half,
 
     // Buffer read port
     output logic                        o_rd_en,
@@ -46,47 +63,59 @@ module rsl_uci_stream
   localparam int BYTE_LOG2 = $clog2(UPLINK_DATA_W);
   localparam int BYTES = WORD_W / UPLINK_DATA_W;
   localparam int HALF_WORD_W = $clog2(UCI_BUFFER_HALF_WORDS);
-  localparam int BEAT_W = UCI_E_W - BYTE_LOG2;
   localparam int QUEUE_DEPTH = 3;
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH + 1);
 
   // Reader
-  logic                             rd_half_r;
-  logic         [  HALF_WORD_W-1:0] rd_word_r;
-  logic                             rd_pending_r;
-  logic         [  HALF_WORD_W-1:0] rd_last_word;
-  logic                             rd_allowed;
-  logic                             read;
+  logic                               rd_half_r;
+  logic         [    HALF_WORD_W-1:0] rd_word_r;
+  logic                               rd_pending_r;
+  logic         [    HALF_WORD_W-1:0] rd_last_word;
+  logic                               rd_allowed;
+  logic                               read;
 
   // Word queue, head at entry 0
-  logic         [       WORD_W-1:0] queue_r         [QUEUE_DEPTH];
-  logic         [       WORD_W-1:0] queue_nxt       [QUEUE_DEPTH];
-  logic         [      QUEUE_W-1:0] queue_count_r;
-  logic         [      QUEUE_W-1:0] queue_count_nxt;
-  logic         [      QUEUE_W-1:0] queue_kept;
-  logic         [        QUEUE_W:0] queue_used;
+  logic         [         WORD_W-1:0] queue_r         [QUEUE_DEPTH];
+  logic         [         WORD_W-1:0] queue_nxt       [QUEUE_DEPTH];
+  logic         [        QUEUE_W-1:0] queue_count_r;
+  logic         [        QUEUE_W-1:0] queue_count_nxt;
+  logic         [        QUEUE_W-1:0] queue_kept;
+  logic         [          QUEUE_W:0] queue_used;
 
   // Loader and output register
-  logic                             ld_half_r;
-  logic         [       BEAT_W-1:0] ld_beat_r;
-  logic                             ld_active_r;
-  logic         [       BEAT_W-1:0] ld_last_beat;
-  logic                             ld_beat_last;
-  logic         [              3:0] ld_last_bits;
-  logic                             load;
-  logic                             pop;
-  logic                             take;
-  logic                             take_half_r;
-  logic                             in_packet_r;
-  logic                             tvalid_r;
-  logic         [UPLINK_DATA_W-1:0] tdata_r;
-  uplink_user_t                     tuser_r;
-  logic                             tlast_r;
+  logic                               ld_half_r;
+  logic         [         BEAT_W-1:0] ld_beat_r;
+  logic                               ld_active_r;
+  logic         [         BEAT_W-1:0] ld_last_beat;
+  logic                               ld_beat_last;
+  logic                               ld_end;
+  logic                               ld_packet_end;
+  logic                               ld_tail;
+  logic                               ld_mix;
+  logic                               ld_word_ok;
+  logic                               load;
+  logic                               pop;
+  logic                               take;
+  logic                               take_half_r;
+  logic                               in_packet_r;
+  logic                               tvalid_r;
+  logic         [  UPLINK_DATA_W-1:0] tdata_r;
+  uplink_user_t                       tuser_r;
+  logic                               tlast_r;
+  logic                               tsegment_end_r;
+
+  // Join of two segments
+  logic         [  UPLINK_DATA_W-1:0] head_byte;
+  logic         [  UPLINK_DATA_W-1:0] join_source;
+  logic         [      BYTE_LOG2-1:0] join_shift;
+  logic         [2*UPLINK_DATA_W-2:0] join_shifted;
+  logic         [  UPLINK_DATA_W-2:0] carry_r;
 
   // Reader: one word a cycle while the queue has room for it
   assign queue_used = (QUEUE_W + 1)'(queue_count_r) + (QUEUE_W + 1)'(rd_pending_r);
   assign rd_last_word = HALF_WORD_W'(i_half_last[rd_half_r] >> WORD_LOG2);
-  assign rd_allowed = !i_stop || (ld_active_r && (rd_half_r == ld_half_r));
+  assign rd_allowed = !i_stop ||
+      (ld_active_r && ((rd_half_r == ld_half_r) || i_half_joined[ld_half_r]));
   assign read = i_ready[rd_half_r] && rd_allowed && (queue_used < (QUEUE_W + 1)'(QUEUE_DEPTH));
 
   always_ff @(posedge i_clk) begin
@@ -112,13 +141,38 @@ module rsl_uci_stream
   assign o_read_done = read && (rd_word_r == rd_last_word);
   assign o_read_half = rd_half_r;
 
-  // Loader
+  // Loader. The half's words end on its last byte, and its share of the
+  // packet on its end beat. Segment 1's share can reach one beat past its
+  // words, a tail beat with only carried bits. The join of the two segments
+  // inside a byte takes segment 1's first byte from the second queue entry.
   assign ld_last_beat = BEAT_W'(i_half_last[ld_half_r] >> BYTE_LOG2);
   assign ld_beat_last = (ld_beat_r == ld_last_beat);
-  assign ld_last_bits = 4'(i_half_last[ld_half_r][BYTE_LOG2-1:0]) + 1'b1;
-  assign load = (!tvalid_r || i_uplink_tready) && (queue_count_r != '0) && (!i_stop || ld_active_r);
-  assign pop = load && (ld_beat_last || (ld_beat_r[BYTE_LOG2-1:0] == BYTE_LOG2'(BYTES - 1)));
+  assign ld_end = (ld_beat_r == i_half_end[ld_half_r]);
+  assign ld_packet_end = ld_end && !i_half_joined[ld_half_r];
+  assign ld_tail = ld_active_r && (ld_beat_r > ld_last_beat);
+  assign ld_mix = ld_end && i_half_mix[ld_half_r];
+  assign ld_word_ok = ld_tail ||
+      ((queue_count_r != '0) && (!ld_mix || (queue_count_r >= QUEUE_W'(2))));
+  assign load = (!tvalid_r || i_uplink_tready) && ld_word_ok && (!i_stop || ld_active_r) &&
+      (ld_active_r || i_complete[ld_half_r]);
+  assign pop = load && !ld_tail &&
+      (ld_beat_last || (ld_beat_r[BYTE_LOG2-1:0] == BYTE_LOG2'(BYTES - 1)));
   assign take = tvalid_r && i_uplink_tready;
+
+  // Beat data. Segment 1's bytes move up by the join's offset, and segment
+  // 0's last, partial byte is ORed under segment 1's first one.
+  assign head_byte = queue_r[0][int'(ld_beat_r[BYTE_LOG2-1:0])*UPLINK_DATA_W+:UPLINK_DATA_W];
+
+  always_comb begin
+    join_source = ld_tail ? '0 : head_byte;
+    join_shift  = i_half_shift[ld_half_r];
+    if (ld_mix) begin
+      join_source = queue_r[1][UPLINK_DATA_W-1:0];
+    end else if (i_half_joined[ld_half_r]) begin
+      join_shift = '0;
+    end
+    join_shifted = (2 * UPLINK_DATA_W - 1)'(join_source) << join_shift;
+  end
 
   // Queue: shift on a pop, append the word read in the cycle before
   always_comb begin
@@ -143,7 +197,9 @@ module rsl_uci_stream
     queue_r <= queue_nxt;
   end
 
-  // Output register and packet state
+  // Output register and packet state. The end of segment 0's half moves
+  // the loader on to segment 1's half within the packet, past the byte
+  // that the join has already used.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       ld_half_r   <= 1'b0;
@@ -152,13 +208,19 @@ module rsl_uci_stream
       take_half_r <= 1'b0;
       in_packet_r <= 1'b0;
       tvalid_r    <= 1'b0;
+      carry_r     <= '0;
     end else begin
       if (load) begin
         tvalid_r <= 1'b1;
-        if (ld_beat_last) begin
+        carry_r  <= ld_packet_end ? '0 : join_shifted[2*UPLINK_DATA_W-2:UPLINK_DATA_W];
+        if (ld_packet_end) begin
           ld_beat_r   <= '0;
           ld_half_r   <= !ld_half_r;
           ld_active_r <= 1'b0;
+        end else if (ld_end) begin
+          ld_beat_r   <= BEAT_W'(ld_mix);
+          ld_half_r   <= !ld_half_r;
+          ld_active_r <= 1'b1;
         end else begin
           ld_beat_r   <= ld_beat_r + 1'b1;
           ld_active_r <= 1'b1;
@@ -166,31 +228,35 @@ module rsl_uci_stream
       end else if (i_uplink_tready) begin
         tvalid_r <= 1'b0;
       end
-      if (take && tlast_r) begin
-        take_half_r <= !take_half_r;
-        in_packet_r <= 1'b0;
-      end
-      if (load && (ld_beat_r == '0)) in_packet_r <= 1'b1;
+      if (take && (tlast_r || tsegment_end_r)) take_half_r <= !take_half_r;
+      if (take && tlast_r) in_packet_r <= 1'b0;
+      if (load && !ld_active_r) in_packet_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      tdata_r            <= queue_r[0][int'(ld_beat_r[BYTE_LOG2-1:0])*UPLINK_DATA_W+:UPLINK_DATA_W];
-      tuser_r.valid_bits <= ld_beat_last ? ld_last_bits : 4'(UPLINK_DATA_W);
-      tuser_r.tag        <= i_half_tag[ld_half_r];
+      tdata_r <= join_shifted[UPLINK_DATA_W-1:0] | UPLINK_DATA_W'(carry_r) |
+          (ld_mix ? head_byte : '0);
+      tuser_r.valid_bits <= ld_packet_end ? i_half_end_bits[ld_half_r] : 4'(UPLINK_DATA_W);
+      tuser_r.tag <= i_half_tag[ld_half_r];
     end
   end
 
   // TLAST is a control output, so it leaves reset known
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tlast_r <= 1'b0;
+      tlast_r        <= 1'b0;
+      tsegment_end_r <= 1'b0;
     end else if (load) begin
-      tlast_r <= ld_beat_last;
+      tlast_r        <= ld_packet_end;
+      tsegment_end_r <= ld_end && i_half_joined[ld_half_r];
     end
   end
 
+  assign o_packet_start  = load && !ld_active_r;
+  assign o_start_half    = ld_half_r;
+  assign o_segment_done  = take && tsegment_end_r;
   assign o_packet_done   = take && tlast_r;
   assign o_packet_half   = take_half_r;
   assign o_uplink_tvalid = tvalid_r;
@@ -201,16 +267,6 @@ module rsl_uci_stream
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [BEAT_W:0] taken_beats_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      taken_beats_r <= '0;
-    end else if (take) begin
-      taken_beats_r <= tlast_r ? '0 : taken_beats_r + 1'b1;
-    end
-  end
-
   // A reset of one edge is seen released by the disable, so these checks
   // start only in a cycle sampled out of reset
   a_tvalid_held :
@@ -225,18 +281,6 @@ module rsl_uci_stream
   ))
   else $error("rsl_uci_stream: beat changed while stalled");
 
-  a_beat_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take |-> (tlast_r == ({1'b0, taken_beats_r} ==
-      (BEAT_W + 2)'(i_half_last[take_half_r] >> BYTE_LOG2))))
-  else
-    $error(
-        "rsl_uci_stream: beat %0d of a packet with E %0d, TLAST %0d",
-        taken_beats_r,
-        i_half_last[take_half_r] + 1'b1,
-        tlast_r
-    );
-
   a_busy_with_tvalid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_uplink_tvalid |-> o_uplink_busy)
   else $error("rsl_uci_stream: beat presented outside a packet");
@@ -249,6 +293,53 @@ module rsl_uci_stream
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       queue_used <= (QUEUE_W + 1)'(QUEUE_DEPTH))
   else $error("rsl_uci_stream: word queue overrun");
+
+  // Half and word of every queue entry, to check what the loader takes
+  logic [HALF_WORD_W:0] queue_word_r   [QUEUE_DEPTH];
+  logic [HALF_WORD_W:0] pending_word_r;
+  logic [HALF_WORD_W:0] expected_word;
+
+  always_ff @(posedge i_clk) begin
+    logic [QUEUE_W-1:0] kept;
+    pending_word_r <= {rd_half_r, rd_word_r};
+    kept = queue_count_r - QUEUE_W'(pop);
+    if (pop) begin
+      for (int entry = 0; entry + 1 < QUEUE_DEPTH; entry++) begin
+        queue_word_r[entry] <= queue_word_r[entry+1];
+      end
+    end
+    if (rd_pending_r) queue_word_r[kept] <= pending_word_r;
+  end
+
+  assign expected_word = {ld_half_r, HALF_WORD_W'(ld_beat_r >> (WORD_LOG2 - BYTE_LOG2))};
+
+  a_load_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      load && !ld_tail |-> queue_word_r[0] == expected_word)
+  else
+    $error(
+        "rsl_uci_stream: beat %0d of half %0d from word %0h", ld_beat_r, ld_half_r, queue_word_r[0]
+    );
+
+  a_join_word :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      load && ld_mix |-> ld_beat_last && (queue_word_r[1] == {!ld_half_r, HALF_WORD_W'(0)}))
+  else $error("rsl_uci_stream: join of half %0d with word %0h", ld_half_r, queue_word_r[1]);
+
+  a_tail_after_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      load && ld_tail |-> ld_packet_end && (ld_beat_r == ld_last_beat + 1'b1))
+  else $error("rsl_uci_stream: beat %0d past the words of half %0d", ld_beat_r, ld_half_r);
+
+  a_joined_ends_on_words :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      load && ld_end && i_half_joined[ld_half_r] |-> ld_beat_last && ld_active_r)
+  else $error("rsl_uci_stream: segment 0 ends on beat %0d before its last byte", ld_beat_r);
+
+  a_carry_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      o_packet_start |-> carry_r == '0)
+  else $error("rsl_uci_stream: packet starts with carried bits");
 
   a_flush_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !o_uplink_tvalid)
