@@ -392,6 +392,7 @@ module tb_uci_enc;
   function automatic int gap_bound(input case_t job_case, input int delay);
     int front;
     int bound;
+    if (job_case.two) return -1;
     front = delay + payload_beats(job_case.a) + 8;
     if (front < 80) front = 80;
     bound = front + job_case.n / 32 - beats_of(job_case.e);
@@ -434,8 +435,9 @@ module tb_uci_enc;
       if (cases[index].e == UCI_E_MAX) largest++;
       if (cases[index].e == cases[index].n) equal++;
     end
-    $display("tb_uci_enc: cover: A 12, 19, 20, 1012: %0d %0d %0d %0d jobs", sizes[12], sizes[19],
-             sizes[20], sizes[1012]);
+    $display("tb_uci_enc: cover: A 12, 19, 20, 1012: %0d %0d %0d %0d jobs",
+             sizes.exists(12) ? sizes[12] : 0, sizes.exists(19) ? sizes[19] : 0,
+             sizes.exists(20) ? sizes[20] : 0, sizes.exists(1012) ? sizes[1012] : 0);
     $display("tb_uci_enc: cover: CRC6 without and with the row-weight parity bit: %0d %0d",
              short_crc[0], short_crc[1]);
     $display("tb_uci_enc: cover: repetition, puncturing, shortening: %0d %0d %0d", modes[0],
@@ -518,7 +520,10 @@ module tb_uci_enc;
       bound = gap_bound(runs[index], u_memory.first_beat_delay);
       $display("uci gap A=%0d E=%0d N=%0d cycles=%0d stated=%0d", runs[index].a, runs[index].e,
                runs[index].n, gap, bound);
-      if (gap > bound) begin
+      if (bound < 0) begin
+        fail($sformatf("line %0d: no stated gap for A = %0d, E = %0d", runs[index].line,
+                       runs[index].a, runs[index].e));
+      end else if (gap > bound) begin
         fail($sformatf(
              "line %0d: gap %0d cycles after the previous TLAST, above the stated %0d",
              runs[index].line,
@@ -695,7 +700,8 @@ module tb_uci_enc;
 
   // Soft reset at one point of a job's way from its hand-off to the uplink,
   // with the next job offered through the reset
-  task automatic clear_at(input case_t victim, input case_t follower, input int delay);
+  task automatic clear_at(input case_t victim, input case_t follower, input int delay,
+                         output bit sent);
     int id;
     int started;
     int clear_cycles;
@@ -710,6 +716,7 @@ module tb_uci_enc;
     @(posedge clk);
     @(negedge clk);
     started = u_sink.packets + (u_sink.open_packet ? 1 : 0);
+    sent = u_sink.open_packet;
     u_sink.drop_waiting();
     u_done.soft_reset(started);
     offer(follower);
@@ -731,7 +738,8 @@ module tb_uci_enc;
   endtask
 
   // Soft resets from the hand-off to the first beat, one every few cycles
-  // where the segments are walked
+  // where the segments are walked and one every cycle where segment 1's
+  // walk should begin and around the first beat
   task automatic clear_sweep();
     case_t victims[$];
     int id;
@@ -739,7 +747,11 @@ module tb_uci_enc;
     int walk;
     int fine_start;
     int step;
-    int points;
+    int boundary;
+    int delays[$];
+    int dropped;
+    int sent_whole;
+    bit sent;
     foreach (cases[index]) begin
       if (cases[index].two && cases[index].error_beat < 0 && cases[index].e <= 4000) begin
         victims.push_back(cases[index]);
@@ -763,17 +775,22 @@ module tb_uci_enc;
       fine_start = latency - walk - 24;
       if (fine_start < 0) fine_start = 0;
       step = 1 + walk / 24;
-      points = 0;
-      for (int delay = 0; delay < fine_start; delay += 1 + fine_start / 6) begin
-        clear_at(victims[index], victims[index+1], delay);
-        points++;
+      boundary = latency - 12 - walk_cycles(victims[index].e_r);
+      delays.delete();
+      for (int delay = 0; delay < fine_start; delay += 1 + fine_start / 12) delays.push_back(delay);
+      for (int delay = fine_start; delay <= latency + 2; delay += step) delays.push_back(delay);
+      for (int delay = boundary - 12; delay <= boundary + 12; delay++) delays.push_back(delay);
+      for (int delay = latency - 3; delay <= latency + 3; delay++) delays.push_back(delay);
+      dropped = 0;
+      sent_whole = 0;
+      foreach (delays[point]) begin
+        clear_at(victims[index], victims[index+1], delays[point], sent);
+        if (sent) sent_whole++;
+        else dropped++;
       end
-      for (int delay = fine_start; delay <= latency + 2; delay += step) begin
-        clear_at(victims[index], victims[index+1], delay);
-        points++;
-      end
-      $display("tb_uci_enc: soft reset at %0d points of line %0d (A=%0d E=%0d), first beat at %0d",
-               points, victims[index].line, victims[index].a, victims[index].e, latency);
+      $display("tb_uci_enc: soft reset at %0d points of line %0d (A=%0d E=%0d), first beat at %0d, %0d jobs dropped and %0d packets run to TLAST",
+               delays.size(), victims[index].line, victims[index].a, victims[index].e, latency,
+               dropped, sent_whole);
     end
   endtask
 
