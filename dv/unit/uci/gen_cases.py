@@ -170,6 +170,12 @@ def two_segment_sweep(rng):
 
     # Puncturing, shortening and repetition within a segment
     points += [(360, 2000), (401, 1601), (800, 1700), (1000, 2046), (1000, 2048), (500, 1100)]
+    for mode in (PUNCTURING, PUNCTURING, PUNCTURING, SHORTENING, SHORTENING):
+        while True:
+            a, e = random_two(rng, e_high=2100)
+            if job_code(a, e).mode == mode:
+                points.append((a, e))
+                break
 
     # Segment 1's read starting on a beat boundary or sharing segment 0's last beat
     for a in (1024, 1025, 1026, 1280, 1281, 1535, 1536, 1537, 1538, 1664):
@@ -183,6 +189,7 @@ def two_segment_sweep(rng):
     points = [point for point in points if two_segments(*point) or valid_job(*point)]
 
     codes = [job_code(a, e) for a, e in points if two_segments(a, e)]
+    assert sum(c.mode == PUNCTURING for c in codes) >= 4
     e_r = [e // 2 for a, e in points if two_segments(a, e)]
     assert {c.mode for c in codes} == set(MODES)
     assert {r % 8 == 0 for r in e_r} == {True, False} and {r % 64 == 0 for r in e_r} == {True, False}
