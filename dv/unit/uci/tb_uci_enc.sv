@@ -78,6 +78,7 @@ module tb_uci_enc;
   bit                                         check_reset = 1'b0;
   case_t                                      runs                  [$];
   case_t                                      held                  [$];
+  case_t                                      mixed                 [$];
   int                                         boundary_stall = 50;
 
   always #1 clk = ~clk;
@@ -371,7 +372,14 @@ module tb_uci_enc;
   // cycles after the hand-off and hands over a job every
   // max(80, M + B + 8) + N/32 cycles, and the back end presents the first
   // beat W + 9 cycles after it takes the code and needs W + 6 cycles a job,
-  // or two more when its half is still being streamed
+  // or two more when its half is still being streamed.
+  //
+  // A two-segment job, with P = max(77, M0 + B0 + 5), has segment 0's code
+  // offered at P + N/32 + M1 + B1 + 4 and segment 1's at
+  // P + 2N/32 + M1 + B1 + 12. The back end takes segment 1 W + 6 cycles
+  // after segment 0 at the earliest and presents the first beat W + 7
+  // cycles after it, W being the walk of E_r. The front end takes such jobs
+  // every P + 2N/32 + M1 + B1 + 10 cycles.
   function automatic int beats_of(input int e);
     return (e + UPLINK_DATA_W - 1) / UPLINK_DATA_W;
   endfunction
@@ -380,20 +388,59 @@ module tb_uci_enc;
     return (a + AXI_DATA_W - 1) / AXI_DATA_W;
   endfunction
 
-  // -1 where no figure is stated
-  function automatic int latency_bound(input case_t job_case, input int delay);
+  function automatic int max2(input int first, input int second);
+    return (first > second) ? first : second;
+  endfunction
+
+  // Cycles from a two-segment job's hand-off to the start of segment 0's
+  // placement (P), and to its segment 1 code, -1 without both reads seen
+  function automatic int placement_start(input int id);
+    if (!u_memory.read_delay.exists(2 * id) || !u_memory.read_delay.exists(2 * id + 1)) return -1;
+    return max2(77, u_memory.read_delay[2*id] + u_memory.read_beats[2*id] + 5);
+  endfunction
+
+  function automatic int second_read(input int id);
+    return u_memory.read_delay[2*id+1] + u_memory.read_beats[2*id+1];
+  endfunction
+
+  // -1 where no figure applies
+  function automatic int latency_bound(input case_t job_case, input int id);
     int front;
-    if (job_case.two) return -1;
-    front = delay + payload_beats(job_case.a) + 10;
+    int walk;
+    int first_code;
+    int second_code;
+    if (job_case.two) begin
+      if (placement_start(id) < 0) return -1;
+      walk = walk_cycles(job_case.e_r);
+      first_code = placement_start(id) + job_case.n / 32 + second_read(id) + 4;
+      second_code = placement_start(id) + 2 * job_case.n / 32 + second_read(id) + 12;
+      return max2(first_code + walk + 6, second_code) + walk + 7;
+    end
+    if (!u_memory.read_delay.exists(2 * id)) return -1;
+    front = u_memory.read_delay[2*id] + payload_beats(job_case.a) + 10;
     if (front < 82) front = 82;
     return front + job_case.n / 32 + walk_cycles(job_case.e) + 9;
   endfunction
 
-  function automatic int gap_bound(input case_t job_case, input int delay);
+  // S, the beats after the one that ends segment 0
+  function automatic int segment_1_beats(input case_t job_case);
+    return beats_of(job_case.e) - beats_of(job_case.e_r);
+  endfunction
+
+  // Gap after the TLAST of the job before, of the same A and E
+  function automatic int gap_bound(input case_t job_case, input int id);
     int front;
     int bound;
-    if (job_case.two) return -1;
-    front = delay + payload_beats(job_case.a) + 8;
+    int walk;
+    if (job_case.two) begin
+      if (placement_start(id) < 0) return -1;
+      walk = walk_cycles(job_case.e_r);
+      bound = max2(walk + 6, 2 * walk + 12 - segment_1_beats(job_case));
+      front = placement_start(id) + 2 * job_case.n / 32 + second_read(id) + 10;
+      return max2(bound, front - beats_of(job_case.e));
+    end
+    if (!u_memory.read_delay.exists(2 * id)) return -1;
+    front = u_memory.read_delay[2*id] + payload_beats(job_case.a) + 8;
     if (front < 80) front = 80;
     bound = front + job_case.n / 32 - beats_of(job_case.e);
     if (walk_cycles(job_case.e) + 8 - beats_of(job_case.e) > bound) begin
@@ -467,7 +514,7 @@ module tb_uci_enc;
         continue;
       end
       latency = u_sink.first_beat_cycle[id] - handoff_cycle[id];
-      bound   = latency_bound(cases[index], u_memory.first_beat_delay);
+      bound   = latency_bound(cases[index], id);
       $display("uci latency A=%0d E=%0d N=%0d cycles=%0d stated=%0d", cases[index].a,
                cases[index].e, cases[index].n, latency, bound);
       if (bound < 0) begin
@@ -517,7 +564,7 @@ module tb_uci_enc;
         continue;
       end
       gap   = u_sink.first_beat_cycle[ids[index]] - u_sink.last_beat_cycle[ids[index-1]] - 1;
-      bound = gap_bound(runs[index], u_memory.first_beat_delay);
+      bound = gap_bound(runs[index], ids[index]);
       $display("uci gap A=%0d E=%0d N=%0d cycles=%0d stated=%0d", runs[index].a, runs[index].e,
                runs[index].n, gap, bound);
       if (bound < 0) begin
@@ -532,6 +579,71 @@ module tb_uci_enc;
              ));
       end
     end
+  endtask
+
+  // Gap between a job and the one before it when one of them has two
+  // segments, -1 where no figure applies. After a two-segment packet, a
+  // one-segment job waits max(0, W' + 8 - S). After a one-segment packet, a
+  // two-segment job waits W + 6 when its segment 1 code was taken by that
+  // TLAST. We take the code to be taken W + 6 cycles after segment 0's code
+  // is offered or the earlier packet's first beat, whichever is later, or
+  // when it is offered itself, and skip the check when that is after the
+  // TLAST.
+  function automatic int mixed_gap_bound(input case_t earlier, input case_t later,
+                                         input int earlier_id, input int later_id);
+    int walk;
+    int first_code;
+    int second_code;
+    int taken;
+    if (earlier.two && later.two) return (earlier.e == later.e) ? gap_bound(later, later_id) : -1;
+    if (earlier.two) return max2(0, walk_cycles(later.e) + 8 - segment_1_beats(earlier));
+    if (!later.two || placement_start(later_id) < 0) return -1;
+    walk = walk_cycles(later.e_r);
+    first_code = handoff_cycle[later_id] + placement_start(later_id) + later.n / 32 +
+        second_read(later_id) + 4;
+    second_code = handoff_cycle[later_id] + placement_start(later_id) + 2 * later.n / 32 +
+        second_read(later_id) + 12;
+    taken = max2(max2(first_code, u_sink.first_beat_cycle[earlier_id]) + walk + 6, second_code);
+    return (u_sink.last_beat_cycle[earlier_id] >= taken) ? walk + 6 : -1;
+  endfunction
+
+  // One- and two-segment jobs back to back, for the gap after each TLAST
+  task automatic run_mixed(ref case_t jobs_in_order[$]);
+    int ids[$];
+    int id;
+    int gap;
+    int bound;
+    int checked;
+    foreach (jobs_in_order[index]) begin
+      send_job(jobs_in_order[index], id);
+      ids.push_back(id);
+    end
+    wait_idle("mixed jobs");
+
+    checked = 0;
+    for (int index = 1; index < jobs_in_order.size(); index++) begin
+      if (!jobs_in_order[index].two && !jobs_in_order[index-1].two) continue;
+      if (!u_sink.first_beat_cycle.exists(ids[index]) ||
+          !u_sink.last_beat_cycle.exists(ids[index-1])) begin
+        fail($sformatf("line %0d: packet missing", jobs_in_order[index].line));
+        continue;
+      end
+      gap = u_sink.first_beat_cycle[ids[index]] - u_sink.last_beat_cycle[ids[index-1]] - 1;
+      bound = mixed_gap_bound(jobs_in_order[index-1], jobs_in_order[index], ids[index-1],
+                              ids[index]);
+      $display("uci mixed gap E=%0d (%0d segments) then E=%0d (%0d segments) cycles=%0d stated=%0d",
+               jobs_in_order[index-1].e, jobs_in_order[index-1].two ? 2 : 1,
+               jobs_in_order[index].e, jobs_in_order[index].two ? 2 : 1, gap, bound);
+      if (bound < 0) begin
+        fail($sformatf("line %0d: no stated gap after line %0d", jobs_in_order[index].line,
+                       jobs_in_order[index-1].line));
+      end else if (gap > bound) begin
+        fail($sformatf("line %0d: gap %0d cycles after the previous TLAST, above the stated %0d",
+                       jobs_in_order[index].line, gap, bound));
+      end
+      checked++;
+    end
+    if (checked == 0) fail("no gap next to a two-segment job was checked");
   endtask
 
   // The job offered through a reset must be taken by the clock edge that ends
@@ -909,6 +1021,10 @@ module tb_uci_enc;
       run_queued();
       set_traffic(100, 100, 100, 0, 0);
       run_equal();
+      if ($value$plusargs("mixed=%s", path)) begin
+        load_cases(path, mixed);
+        run_mixed(mixed);
+      end
       show_cover();
     end
 

@@ -35,6 +35,7 @@ module tb_uci_pay_mem
     int                    first_beat;
     int                    job_beat;
     int                    start;
+    int                    requested;
   } read_t;
 
   logic [PAYLOAD_BITS-1:0] payloads[logic [AXI_ADDR_W-1:0]];
@@ -51,6 +52,10 @@ module tb_uci_pay_mem
   int cycle = 0;
   int request_cycle = 0;
   int first_beat_delay = 0;
+
+  // M and B of each read, by 2 job + segment
+  int read_delay[int];
+  int read_beats[int];
 
   read_t due[$];
   read_t reads[$];
@@ -79,7 +84,7 @@ module tb_uci_pay_mem
     int first;
     if (!(a >= UCI_SEGMENT_A_ALWAYS || (a >= UCI_SEGMENT_A && e >= UCI_SEGMENT_E))) begin
       due.push_back('{job: job, segment: 0, addr: addr, beats: ceil_beats(a), base: addr,
-                    first_beat: 0, job_beat: 0, start: 0});
+                    first_beat: 0, job_beat: 0, start: 0, requested: 0});
       return;
     end
 
@@ -87,10 +92,10 @@ module tb_uci_pay_mem
     s = a / 2;
     first = s / AXI_DATA_W;
     due.push_back('{job: job, segment: 0, addr: addr, beats: ceil_beats(s), base: addr,
-                  first_beat: 0, job_beat: 0, start: 0});
+                  first_beat: 0, job_beat: 0, start: 0, requested: 0});
     due.push_back('{job: job, segment: 1, addr: addr + AXI_ADDR_W'(16 * first),
                   beats: (a - 1) / AXI_DATA_W - first + 1, base: addr, first_beat: first,
-                  job_beat: ceil_beats(s), start: 0});
+                  job_beat: ceil_beats(s), start: 0, requested: 0});
   endfunction
 
   // The payload whose beats hold an address, for a read that matches no job
@@ -128,7 +133,7 @@ module tb_uci_pay_mem
     if (due.size() == 0) begin
       fail($sformatf("read of %0d beats at 0x%0h with no read due", req_beats, req_addr));
       read = '{job: -1, segment: 0, addr: req_addr, beats: int'(req_beats),
-               base: region_of(req_addr), first_beat: 0, job_beat: 0, start: 0};
+               base: region_of(req_addr), first_beat: 0, job_beat: 0, start: 0, requested: 0};
       read.first_beat = int'(req_addr - read.base) / 16;
       read.job_beat = -1000;
     end else begin
@@ -152,6 +157,8 @@ module tb_uci_pay_mem
       if (read.first_beat * AXI_DATA_W < payload_bits[read.base] / 2) shared_beats++;
     end
     read.start = cycle + $urandom_range(0, latency_max);
+    read.requested = cycle;
+    if (read.job >= 0) read_beats[2*read.job+read.segment] = read.beats;
     reads.push_back(read);
     request_cycle = cycle;
   endfunction
@@ -177,7 +184,12 @@ module tb_uci_pay_mem
       if (req_valid && req_ready) take_request();
 
       if (pay_valid && pay_ready) begin
-        if (beat == 0) first_beat_delay = cycle - request_cycle;
+        if (beat == 0) begin
+          first_beat_delay = cycle - request_cycle;
+          if (reads[0].job >= 0) begin
+            read_delay[2*reads[0].job+reads[0].segment] = cycle - reads[0].requested;
+          end
+        end
         beat++;
         if (beat == reads[0].beats) begin
           void'(reads.pop_front());
