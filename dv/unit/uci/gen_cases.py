@@ -31,6 +31,8 @@ ERROR_PERCENT = 8
 RUN_LENGTH = 4
 TWO_RUNS = [(360, 1088), (1013, 1036), (400, 1600), (800, 1700), (1200, 2600), (1706, 16384),
             (1706, 16385), (361, 16385)]
+MIXED = [(1013, 2000), (0, E_MAX), (400, 1100), (0, E_MAX), (1706, 16384), (0, E_MAX), (1300, 4097),
+         (500, 1024), (0, E_MAX), (1706, 16385)]
 ERROR_SHAPES = [(360, 1088), (1013, 2001), (1536, 3100), (1706, 16384)]
 RUNS = [(12, 21), (20, 64), (40, 100), (19, 215), (60, 200), (100, 512), (200, 1024), (300, 4096),
         (12, E_MAX), (359, E_MAX), (1012, 1087)]
@@ -354,6 +356,14 @@ def main():
         else:
             jobs.add(*random_two(rng, e_high=3000))
     jobs.write(args.out / "resets_two.txt", generated)
+
+    # One- and two-segment jobs in turn, each gap next to a two-segment packet
+    # having its own rule. The one-segment packets are long, so that the next
+    # job's two codes are taken by their TLAST.
+    jobs = Jobs(rng)
+    for a, e in MIXED:
+        jobs.add(a if a else rng.randrange(A_MIN, SEGMENT_A), e)
+    jobs.write(args.out / "mixed.txt", generated)
 
 
 if __name__ == "__main__":
