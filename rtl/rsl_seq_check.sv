@@ -67,12 +67,23 @@ module rsl_seq_check
     return ((E_W + 1)'(a) + (E_W + 1)'(A_CRC)) <= (E_W + 1)'(e);
   endfunction
 
+  // Two UCI code blocks of TS 38.212 section 6.3.1.2.1
+  function automatic logic uci_two_segments(input logic [UCI_A_W-1:0] a,
+                                            input logic [UCI_JOB_E_W-1:0] e);
+    return (a >= UCI_A_W'(UCI_SEGMENT_A_ALWAYS)) ||
+        ((a >= UCI_A_W'(UCI_SEGMENT_A)) && (e >= UCI_JOB_E_W'(UCI_SEGMENT_E)));
+  endfunction
+
   // Verdict and candidate
   always_comb begin
     logic [E_W-1:0] level_e;
     logic [E_W-1:0] effective_e;
     logic bad;
-    logic [UCI_E_W:0] uci_needed;
+    logic [UCI_JOB_E_W-1:0] uci_needed;
+    logic uci_one_bad;
+    logic uci_two_bad;
+    logic [UCI_K_W-1:0] segment_k;
+    logic [UCI_E_W-1:0] segment_e;
     action_nxt = action_r;
     record_counted_nxt = record_counted_r;
     candidate_nxt = candidate_r;
@@ -80,6 +91,10 @@ module rsl_seq_check
     effective_e = '0;
     bad = 1'b0;
     uci_needed = '0;
+    uci_one_bad = 1'b0;
+    uci_two_bad = 1'b0;
+    segment_k = '0;
+    segment_e = '0;
 
     if (i_check) begin
       record_counted_nxt = i_current_valid;
@@ -146,13 +161,20 @@ module rsl_seq_check
         end
 
         DESC_UCI: begin
-          uci_needed = (UCI_E_W + 1)'(uci_desc.a) +
-              (UCI_E_W + 1)'((uci_desc.a >= UCI_A_W'(CRC_LONG_A_MIN)) ? CRC_LONG_W : CRC_SHORT_W + UCI_PC_W);
+          // One code block
+          uci_needed = UCI_JOB_E_W'(uci_desc.a) +
+              UCI_JOB_E_W'((uci_desc.a >= UCI_A_W'(CRC_LONG_A_MIN)) ? CRC_LONG_W : CRC_SHORT_W + UCI_PC_W);
+          uci_one_bad = (uci_desc.e > UCI_JOB_E_W'(UCI_E_MAX)) || (uci_desc.e < uci_needed);
+
+          // Two code blocks of ceil(A/2) bits and CRC11 each, over floor(E/2) bits each.
+          // K_r wraps for A of 2,025 or more, which the A limit refuses anyway.
+          segment_k = UCI_K_W'(uci_desc.a[UCI_A_W-1:1]) + UCI_K_W'(uci_desc.a[0]) + UCI_K_W'(CRC_LONG_W);
+          segment_e = uci_desc.e[UCI_JOB_E_W-1:1];
+          uci_two_bad = (segment_e > UCI_E_W'(UCI_E_MAX)) || (segment_e < UCI_E_W'(segment_k));
+
           bad = (uci_desc.a < UCI_A_W'(UCI_A_MIN)) || (uci_desc.a > UCI_A_W'(UCI_A_MAX)) ||
-              ((UCI_E_W + 1)'(uci_desc.e) > (UCI_E_W + 1)'(UCI_E_MAX)) ||
-              ((UCI_E_W + 1)'(uci_desc.e) < uci_needed) ||
-              ((uci_desc.a >= UCI_A_W'(UCI_SEGMENT_A)) && (uci_desc.e >= UCI_E_W'(UCI_SEGMENT_E))) ||
               (uci_desc.address[3:0] != '0);
+          bad = bad || (uci_two_segments(uci_desc.a, uci_desc.e) ? uci_two_bad : uci_one_bad);
           action_nxt = bad ? ACTION_UCI_ERROR : ACTION_UCI;
         end
 
