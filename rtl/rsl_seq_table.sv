@@ -200,14 +200,20 @@ module rsl_seq_table
   assign o_full = !(|free_vector);
   assign o_free_entry = ENTRY_W'(free_index_r);
 
-  // Outcome tag check against the entry it names
-  always_comb begin
-    dec_tag_t tag;
+  // A tag is live while the entry it names still runs that decode. Outcomes
+  // and history reports are both checked with it.
+  function automatic logic tag_live(input dec_tag_t tag);
     logic [INDEX_W-1:0] entry;
-    tag = i_outcome.tag;
     entry = INDEX_W'(tag.entry);
-    outcome_live = busy_r[entry] && (ctx_r[entry] == tag.slot_ctx) && (gen_r[entry] == tag.gen) &&
+    return busy_r[entry] && (ctx_r[entry] == tag.slot_ctx) && (gen_r[entry] == tag.gen) &&
         own_r[entry][tag.size_index] && (state_r[entry][tag.size_index] == DEC_RUNNING);
+  endfunction
+
+  // Outcome tag check. Every call of tag_live sits in an always_comb block,
+  // because the function reads the entry state directly and a continuous
+  // assignment would not wake up when that state changes.
+  always_comb begin
+    outcome_live = tag_live(i_outcome.tag);
   end
 
   // Completion requests
@@ -279,13 +285,7 @@ module rsl_seq_table
   // PBCH history: flags, start order, requests and reports. A report is
   // taken by tag as an outcome is, so one from a dropped decode is discarded.
   always_comb begin
-    dec_tag_t tag;
-    logic [INDEX_W-1:0] entry;
-    tag = i_hist_report_tag;
-    entry = INDEX_W'(tag.entry);
-    report_live = busy_r[entry] && (ctx_r[entry] == tag.slot_ctx) && (gen_r[entry] == tag.gen) &&
-        own_r[entry][tag.size_index] && (state_r[entry][tag.size_index] == DEC_RUNNING) &&
-        history[entry];
+    report_live = tag_live(i_hist_report_tag) && history[INDEX_W'(i_hist_report_tag.entry)];
   end
 
   assign report_take = i_hist_report_valid && report_live && !i_clear;
