@@ -44,6 +44,7 @@ module tb_seq #(
   bit plain_slots;
   bit gather_stalls;
   bit history_mode;
+  bit uci_limits;
   int gather_stall_until = 0;
   int jobs_waiting_at_expiry = 0;
 
@@ -342,8 +343,15 @@ module tb_seq #(
     int       done_cycle;
   } uci_pending_t;
 
+  typedef struct {
+    int        ring;
+    uci_desc_t desc;
+  } uci_expected_t;
+
   uci_pending_t uci_q[$];
-  int uci_expected[$];
+  uci_expected_t uci_expected[$];
+  int uci_two_admitted = 0;
+  int uci_two_refused = 0;
 
   // Reverse arrival: per slot the candidates' geometries and unit delays in
   // admission order, and per ring when its units were answered valid
@@ -626,6 +634,7 @@ module tb_seq #(
       p.slot_id = -1;
       program_q.push_back(p);
     end
+    if (uci_limits) add_uci_limits();
     for (int s = 0; s < slots_to_run; s++) begin
       program_t p;
       logic [REGIONS-1:0] regions;
@@ -821,16 +830,125 @@ module tb_seq #(
     return 0;
   endfunction
 
-  function automatic bit uci_error(uci_desc_t u);
-    int crc;
-    crc = (u.a >= 20) ? 11 : 6;
-    if ((u.a < 12) || (u.a > 1012)) return 1;
-    if (u.e > 8192) return 1;
-    if (int'(u.e) < int'(u.a) + crc) return 1;
-    if ((u.a >= 360) && (u.e >= 1088)) return 1;
-    if (u.address[3:0] != 0) return 1;
-    return 0;
+  function automatic bit uci_two_segments(int a, int e);
+    return (a >= 1013) || ((a >= 360) && (e >= 1088));
   endfunction
+
+  // A two-segment job has K_r = ceil(A/2) + 11 and E_r = floor(E/2), and a
+  // one-segment job below A = 20 carries three parity-check bits
+  function automatic bit uci_error(uci_desc_t u);
+    int a;
+    int e;
+    a = int'(u.a);
+    e = int'(u.e);
+    if ((a < 12) || (a > 1706)) return 1;
+    if (u.address[3:0] != 0) return 1;
+    if (uci_two_segments(a, e)) return ((e / 2) > 8192) || ((e / 2) < ((a + 1) / 2 + 11));
+    if (e > 8192) return 1;
+    return e < a + ((a >= 20) ? 11 : 9);
+  endfunction
+
+  // UCI admission at the limits, each with the verdict worked out by hand
+  task automatic add_uci_limits();
+    typedef struct {
+      int a;
+      int e;
+      bit aligned;
+      bit error;
+    } uci_case_t;
+    uci_case_t cases[$] = '{
+        // A range
+        '{11, 500, 1, 1},
+        '{12, 500, 1, 0},
+        '{1706, 1728, 1, 0},
+        '{1707, 1728, 1, 1},
+        '{2040, 40, 1, 1},
+        '{2047, 4000, 1, 1},
+        // one segment: E limit, CRC and parity-check bits
+        '{12, 20, 1, 1},
+        '{12, 21, 1, 0},
+        '{19, 27, 1, 1},
+        '{19, 28, 1, 0},
+        '{20, 30, 1, 1},
+        '{20, 31, 1, 0},
+        '{100, 8192, 1, 0},
+        '{100, 8193, 1, 1},
+        '{1012, 1022, 1, 1},
+        '{1012, 1023, 1, 0},
+        // segmentation thresholds; only E above 8,192 or near 2 K_r tells them apart
+        '{359, 1087, 1, 0},
+        '{359, 1088, 1, 0},
+        '{360, 1087, 1, 0},
+        '{360, 1088, 1, 0},
+        '{359, 8193, 1, 1},
+        '{360, 8193, 1, 0},
+        '{1012, 1087, 1, 0},
+        '{1013, 1087, 1, 0},
+        '{1012, 1030, 1, 0},
+        '{1013, 1030, 1, 1},
+        // two segments: E_r against K_r, odd A rounds up
+        '{1706, 1727, 1, 1},
+        '{1706, 1726, 1, 1},
+        '{1013, 1035, 1, 1},
+        '{1013, 1036, 1, 0},
+        '{1013, 1037, 1, 0},
+        '{1014, 1035, 1, 1},
+        '{1014, 1036, 1, 0},
+        // two segments: E_r limit
+        '{1706, 16385, 1, 0},
+        '{1706, 16386, 1, 1},
+        '{400, 16385, 1, 0},
+        '{400, 16386, 1, 1},
+        '{1706, 32767, 1, 1},
+        // address
+        '{1706, 1728, 0, 1},
+        '{400, 2000, 0, 1}
+    };
+    foreach (cases[k]) begin
+      program_t  p;
+      uci_desc_t u;
+      u = '0;
+      u.kind = DESC_UCI;
+      u.tag = 8'($urandom);
+      u.a = UCI_A_W'(cases[k].a);
+      u.e = UCI_JOB_E_W'(cases[k].e);
+      u.address = 40'($urandom) << 4;
+      if (!cases[k].aligned) u.address[3:0] = 4'h8;
+      if (uci_error(u) != cases[k].error) begin
+        fail($sformatf("admission model gives A %0d E %0d error %0b", cases[k].a, cases[k].e,
+                       !cases[k].error));
+      end
+      p.bits = DESC_W'(u);
+      p.slot_id = -1;
+      program_q.push_back(p);
+    end
+
+    // Random jobs over the whole A range, E mostly near one of its limits
+    for (int k = 0; k < 200; k++) begin
+      program_t  p;
+      uci_desc_t u;
+      int a;
+      int e;
+      a = $urandom_range(12, 1720);
+      case ($urandom_range(0, 4))
+        0: e = 2 * ((a + 1) / 2 + 11) + $urandom_range(0, 4) - 2;
+        1: e = a + 11 + $urandom_range(0, 2) - 1;
+        2: e = 16385 + $urandom_range(0, 2) - 1;
+        3: e = 8192 + $urandom_range(0, 2);
+        default: e = $urandom_range(0, 32767);
+      endcase
+      u = '0;
+      u.kind = DESC_UCI;
+      u.tag = 8'($urandom);
+      u.a = UCI_A_W'(a);
+      u.e = UCI_JOB_E_W'(e);
+      u.address = 40'($urandom) << 4;
+      if ($urandom_range(0, 19) == 0) u.address[3:0] = 4'h4;
+      p.bits = DESC_W'(u);
+      p.slot_id = -1;
+      program_q.push_back(p);
+    end
+  endtask
 
   function automatic int open_count();
     int count;
@@ -1044,6 +1162,10 @@ module tb_seq #(
         if (!a.error && !a.late_at_once) attach_candidate(ring);
       end
       DESC_UCI: begin
+        if (uci_two_segments(int'(u.a), int'(u.e)) && (u.a <= 1706)) begin
+          if (uci_error(u)) uci_two_refused++;
+          else uci_two_admitted++;
+        end
         if (uci_error(u)) begin
           a = '{default: 0};
           a.ring = ring;
@@ -1053,7 +1175,7 @@ module tb_seq #(
           a.slot_id = -1;
           admitted[ring] = a;
         end else begin
-          uci_expected.push_back(ring);
+          uci_expected.push_back('{ring: ring, desc: u});
           a = '{default: 0};
           a.ring = ring;
           a.kind = DESC_UCI;
@@ -1653,6 +1775,9 @@ module tb_seq #(
     // History candidates over two open slots, with short deadlines and
     // regions whose units come late
     history_mode = (mode == "history");
+    // UCI jobs at the admission limits ahead of a few plain slots
+    uci_limits = (mode == "uci_limits");
+    if (uci_limits) slots_to_run = 3;
     if (history_mode) begin
       deadline_min = 1500;
       deadline_span = 4000;
@@ -2149,8 +2274,15 @@ module tb_seq #(
         if (uci_expected.size() == 0) begin
           fail("uci job that was never admitted");
         end else begin
-          if (uci.ring_index !== 16'(uci_expected[0])) begin
-            fail($sformatf("uci job ring %0d, expected %0d", uci.ring_index, uci_expected[0]));
+          uci_desc_t u;
+          u = uci_expected[0].desc;
+          if (uci.ring_index !== 16'(uci_expected[0].ring)) begin
+            fail($sformatf("uci job ring %0d, expected %0d", uci.ring_index, uci_expected[0].ring));
+          end
+          if ((uci.tag !== u.tag) || (uci.a !== u.a) || (uci.e !== u.e) ||
+              (uci.address !== u.address)) begin
+            fail($sformatf("uci job ring %0d carries tag %0h A %0d E %0d address %0h", uci.ring_index,
+                           uci.tag, uci.a, uci.e, uci.address));
           end
           void'(uci_expected.pop_front());
         end
@@ -2197,6 +2329,12 @@ module tb_seq #(
           if (mode == "uci_stall" && decoded_early == 0)
             fail("no candidate decoded while the uplink stalled");
           if (mode == "clear" && clears == 0) fail("no soft reset happened");
+          if (uci_limits) begin
+            if (uci_two_admitted == 0 || uci_two_refused == 0)
+              fail("no two-segment job admitted or none refused");
+            $display("tb_seq uci_limits: %0d two-segment jobs admitted, %0d refused, %0d uci errors",
+                     uci_two_admitted, uci_two_refused, uci_errors);
+          end
           if (mode == "no_close" && implicit_closes == 0) fail("no slot was closed by a slot_open");
           if (history_mode) begin
             if (history_errors == 0) fail("no pbch kept into an entry of its own combine mask");
