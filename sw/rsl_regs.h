@@ -79,4 +79,35 @@
 #define RSL_HIST_ENTRIES        4u
 #define RSL_HIST_VALID_MASK     0xFu
 
+/* uci descriptor, word w holding descriptor bits 32w + 31 to 32w */
+#define RSL_UCI_DESC_A_WORD         2u
+#define RSL_UCI_DESC_A_SHIFT        0u
+#define RSL_UCI_DESC_A_MASK         0x7FFu
+#define RSL_UCI_DESC_E_WORD         2u
+#define RSL_UCI_DESC_E_SHIFT        16u
+#define RSL_UCI_DESC_E_MASK         (0x7FFFu << 16)
+#define RSL_UCI_DESC_ADDR_LO_WORD   4u
+#define RSL_UCI_DESC_ADDR_HI_WORD   5u
+#define RSL_UCI_DESC_ADDR_HI_SHIFT  0u
+#define RSL_UCI_DESC_ADDR_HI_MASK   0xFFu
+#define RSL_UCI_ADDR_ALIGN          16u
+
+/* UCI limits. E_MAX bounds a one-segment job's E and each segment's
+ * floor(E/2), so a two-segment job takes E up to TWO_SEGMENT_E_MAX. */
+#define RSL_UCI_A_MIN               12u
+#define RSL_UCI_A_MAX               1706u
+#define RSL_UCI_E_MAX               8192u
+#define RSL_UCI_TWO_SEGMENT_E_MAX   16385u
+#define RSL_UCI_SEGMENT_A           360u
+#define RSL_UCI_SEGMENT_E           1088u
+#define RSL_UCI_SEGMENT_A_ALWAYS    1013u
+
+/* Code blocks of a UCI job of A payload bits and E coded bits */
+static inline unsigned rsl_uci_segments(unsigned a, unsigned e)
+{
+    if (a >= RSL_UCI_SEGMENT_A_ALWAYS) return 2u;
+    if (a >= RSL_UCI_SEGMENT_A && e >= RSL_UCI_SEGMENT_E) return 2u;
+    return 1u;
+}
+
 #endif

@@ -1,4 +1,4 @@
-"""Checks sw/rsl_regs.h against rsl_pkg's register map and the register table of the interface."""
+"""Checks sw/rsl_regs.h against rsl_pkg (register map, uci descriptor, UCI limits) and the interface's register table."""
 
 import re
 import shutil
@@ -52,6 +52,97 @@ def header(tmp_path_factory):
                     str(binary), str(source)], check=True)
     output = subprocess.run([str(binary)], check=True, capture_output=True, text=True).stdout
     return {name: int(value) for name, value in (line.split() for line in output.splitlines())}
+
+
+def struct_fields(name, package):
+    """(field, lsb, width) of a packed struct of rsl_pkg, declared from the top bit down."""
+    text = re.sub(r"//[^\n]*", "", PACKAGE.read_text())
+    body = re.search(r"typedef\s+struct\s+packed\s*\{([^}]*)\}\s*" + name + r"\s*;", text)
+    assert body, f"{name} not found in rsl_pkg"
+    enum_widths = {enum: int(high) + 1 for high, enum in re.findall(
+        r"typedef\s+enum\s+logic\s*\[(\d+):0\]\s*\{[^}]*\}\s*(\w+)\s*;", text)}
+    fields = []
+    for declaration in body.group(1).split(";"):
+        words = declaration.split()
+        if not words:
+            continue
+        packed = re.search(r"\[([^:\]]+):0\]", declaration)
+        if packed:
+            high = eval(packed.group(1), {}, dict(package))
+            width = high + 1
+        elif words[0] == "logic":
+            width = 1
+        else:
+            width = enum_widths[words[0]]
+        fields.append((words[-1], width))
+    layout = {}
+    lsb = sum(width for _, width in fields)
+    for field, width in fields:
+        lsb -= width
+        layout[field] = (lsb, width)
+    assert lsb == 0
+    return layout
+
+
+def field_of(header, prefix):
+    """(lsb, width) of a word/shift/mask field of the header."""
+    mask = header[f"{prefix}_MASK"] >> header[f"{prefix}_SHIFT"]
+    assert mask & (mask + 1) == 0, f"{prefix}_MASK is not one run of bits at its shift"
+    return 32 * header[f"{prefix}_WORD"] + header[f"{prefix}_SHIFT"], mask.bit_length()
+
+
+def uci_segments(a, e):
+    """Code blocks of a UCI job, TS 38.212 section 6.3.1.2.1."""
+    return 2 if a >= 1013 or (a >= 360 and e >= 1088) else 1
+
+
+def test_uci_descriptor_matches_package(header, package):
+    layout = struct_fields("uci_desc_t", package)
+    assert sum(width for _, width in layout.values()) == package["DESC_W"]
+    assert field_of(header, "RSL_UCI_DESC_A") == layout["a"]
+    assert field_of(header, "RSL_UCI_DESC_E") == layout["e"]
+    address_lsb, address_width = layout["address"]
+    assert 32 * header["RSL_UCI_DESC_ADDR_LO_WORD"] == address_lsb
+    assert header["RSL_UCI_DESC_ADDR_HI_WORD"] == header["RSL_UCI_DESC_ADDR_LO_WORD"] + 1
+    assert header["RSL_UCI_DESC_ADDR_HI_SHIFT"] == 0
+    assert 32 + header["RSL_UCI_DESC_ADDR_HI_MASK"].bit_length() == address_width
+    assert header["RSL_UCI_DESC_ADDR_HI_MASK"] & (header["RSL_UCI_DESC_ADDR_HI_MASK"] + 1) == 0
+    assert layout["a"] == (64, 11) and layout["e"] == (80, 15) and layout["address"] == (128, 40)
+
+
+def test_uci_limits_match_package(header, package):
+    for name in ("A_MIN", "A_MAX", "E_MAX", "SEGMENT_A", "SEGMENT_E", "SEGMENT_A_ALWAYS"):
+        assert header[f"RSL_UCI_{name}"] == package[f"UCI_{name}"], name
+    assert header["RSL_UCI_TWO_SEGMENT_E_MAX"] == 2 * package["UCI_E_MAX"] + 1
+    assert header["RSL_UCI_A_MAX"] < 1 << package["UCI_A_W"]
+    assert header["RSL_UCI_TWO_SEGMENT_E_MAX"] < 1 << package["UCI_JOB_E_W"]
+    assert header["RSL_UCI_ADDR_ALIGN"] == 16
+    assert (header["RSL_UCI_A_MIN"], header["RSL_UCI_A_MAX"]) == (12, 1706)
+    assert header["RSL_UCI_TWO_SEGMENT_E_MAX"] == 16385
+
+
+def test_uci_segments(tmp_path):
+    """rsl_uci_segments over every A of the field, at E around each limit."""
+    compiler = shutil.which("cc") or shutil.which("gcc")
+    assert compiler, "no C compiler to read the header with"
+    source = tmp_path / "segments.c"
+    source.write_text('#include <stdio.h>\n#include "rsl_regs.h"\n'
+                      "static const unsigned e_values[] = {0u, 1u, 1087u, 1088u, 1089u, 8192u,"
+                      " 8193u, 16385u, 32767u};\n"
+                      "int main(void) {\n"
+                      "  for (unsigned a = 0; a < 2048u; a++)\n"
+                      "    for (unsigned k = 0; k < sizeof e_values / sizeof e_values[0]; k++)\n"
+                      '      printf("%u %u %u\\n", a, e_values[k], rsl_uci_segments(a, e_values[k]));\n'
+                      "  return 0;\n}\n")
+    binary = tmp_path / "segments"
+    subprocess.run([compiler, "-std=c99", "-Wall", "-Werror", "-I", str(HEADER.parent), "-o",
+                    str(binary), str(source)], check=True)
+    output = subprocess.run([str(binary)], check=True, capture_output=True, text=True).stdout
+    rows = [tuple(int(value) for value in line.split()) for line in output.splitlines()]
+    assert len(rows) == 2048 * 9
+    wrong = [(a, e, count) for a, e, count in rows if count != uci_segments(a, e)]
+    assert not wrong, f"segment count differs at (A, E, count) {wrong[:5]}"
+    assert {count for _, _, count in rows} == {1, 2}
 
 
 def test_offsets_match_package(header, package):
