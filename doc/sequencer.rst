@@ -285,9 +285,10 @@ loaded, with no added latency.
 Rate recovery reports each history pass (kept and the combined mask) with
 the decode's tag before the decode's outcome. The table takes a report as
 it takes an outcome: the tag must name a busy history entry with the same
-context and generation whose decode is running. Anything else, for example
-a report of a decode that an expiry has already dropped, is discarded. An
-accepted report is kept per entry in the table (five flops per entry)
+context and generation whose decode is running. Both checks call the same
+function of the tag (``tag_live``), and the report's adds only the history
+flag. Anything else, for example a report of a decode that an expiry has
+already dropped, is discarded. An accepted report is kept per entry in the table (five flops per entry)
 beside the keep entry, and the complete command carries both to the writer
 as ``hist``. We keep the report in the table rather than in the writer's
 staging word because only the table knows the generation and the running
@@ -306,6 +307,12 @@ The encoder hands back ``uci_done`` with that time, and the writer computes
 the cycles field from it and the time it takes the completion, so the count
 runs to the encoder's handshake. A malformed ``uci`` descriptor gets its
 ``uci_done`` with ``error`` through the staging channel at once.
+
+The check works out the segment count as the encoder will. A job with A
+of 1,013 or more, or with A of 360 or more and E of 1,088 or more, has two
+segments and is refused unless floor(E/2) lies between K_r = ceil(A/2) + 11
+and 8,192. Every other job is checked as before release 1.4. The job passes
+only A and E on, and the encoder derives the segments from them itself.
 
 Counters and soft reset
 -----------------------
@@ -1028,6 +1035,19 @@ Tests
    * - ``seq_uci_stall``
      - the uplink takes nothing for 60,000 cycles. Candidates must still be
        decoded while UCI jobs fill the table.
+   * - ``seq_uci_limits``, ``seq_uci_limits_seed2``
+     - 40 ``uci`` descriptors at the admission limits, each with its verdict
+       written in the testbench, then 200 random ones over A of 12 to 1,720
+       with E mostly next to a limit, then three plain slots. The cases
+       include A of 1,706 and 1,707, E of 16,385 and 16,386 for two
+       segments, floor(E/2) of K_r - 1 and K_r for odd and even A, A of 359
+       and 360 with E of 1,087 and 1,088, and A of 1,012 and 1,013. Every
+       ``uci_done`` must agree with the test's own statement of the rules,
+       and every job handed to the encoder must carry the descriptor's tag,
+       A, E and address. Admission gives the same verdict on both sides of
+       E = 1,088 for A of 360 to 1,012, so that threshold cannot be seen at
+       the sequencer's ports. The A thresholds show through E of 8,193 (A
+       of 359 and 360) and E of 1,030 (A of 1,012 and 1,013).
    * - ``seq_halted``
      - the ring halts before the last slot's ``slot_close``. That slot's
        candidates must still be decoded and reported.
@@ -1068,7 +1088,7 @@ Tests
        saw admission errors, refused shares, a history candidate held by an
        older one of the other slot whose units were late, a hold released
        by an expiry, stale reports and records with history fields. The
-       deliberate test bugs m1021 to m1025 fail it.
+       deliberate test bugs m1021, m1022, m1024, m1025 and m1041 fail it.
    * - ``writer_unit``, ``writer_unit_seed2``
      - 20,000 random staging commands and UCI completions with bursts of
        merges into one entry, ties of metric and size, phases of record
