@@ -88,23 +88,32 @@ skipping empty cells.
 Front end
 ---------
 
-The front end takes a job only when it is idle. In that cycle it starts its
-own ``rsl_code_frozen`` with K = A + L and E, with parity-check bits when K
-is 18 to 25, and with the weight bit when E - K + 3 > 192. From the next
-cycle it asks the host for the ceil(A/128) payload beats, so the fetch and
-the build run side by side.
+The front end takes a job only when it is idle. In that cycle it decides
+whether the job has one segment or two and starts its own ``rsl_code_frozen``
+with the K and E of the job's code. For a one-segment job these are K = A + L
+and E, with parity-check bits when K is 18 to 25, and with the weight bit
+when E - K + 3 > 192. Two-segment jobs are described below. From the next
+cycle the front end asks the host for the payload beats, so the fetch and the
+build run side by side.
 
-Each beat is registered with its bits at and above A cleared, and is written
-into a 1,024-bit register that will hold c. The CRC takes a whole beat a
-cycle, with a constant matrix for the beat's 128 bits and one for the
-register. The last beat is padded with Z = 128 ceil(A/128) - A zeros, so at
-the end the register holds the CRC of a followed by Z zeros, which is the
-CRC of a times x^Z mod g. Since g(0) = 1, x has an inverse mod g, and we undo
-the padding with seven conditional steps, the constant matrix of x^-(2^k)
-for each bit k of Z, in two register stages. For example, A = 12 gives
-Z = 116, and the steps for x^-4, x^-16, x^-32 and x^-64 are applied. CRC6
-and CRC11 both run, A picks one, and its bits are ORed into the c register at
-positions A to A + L - 1.
+The payload read (``rsl_uci_fetch``) registers each beat with the bits
+outside the segment cleared, which for a one-segment job are the bits at and
+above A. The CRC takes a whole beat a cycle, with a constant matrix for the
+beat's 128 bits and one for the register. The last beat is padded with
+Z = 128 ceil(A/128) - A zeros, so at the end the register holds the CRC of a
+followed by Z zeros, which is the CRC of a times x^Z mod g. Since g(0) = 1, x
+has an inverse mod g, and we undo the padding with seven conditional steps,
+the constant matrix of x^-(2^k) for each bit k of Z, in two register stages.
+For example, A = 12 gives Z = 116, and the steps for x^-4, x^-16, x^-32 and
+x^-64 are applied. CRC6 and CRC11 both run, A picks one, and its bits are
+ORed into the c register at positions A to A + L - 1.
+
+Beside the CRC, the read writes the beats into a 1,024-bit register that
+will hold c. Each word of c is cut from the pair of the beat just registered
+(high half) and the beat before it (low half). Word w takes the 128 bits from
+bit D of the pair, with D fixed for the read. A one-segment job has D = 128,
+so word w is simply beat w, written two cycles after the beat arrives. The
+other values of D serve the two-segment jobs.
 
 Once both the build and the CRC are done, u is placed 32 positions a cycle,
 N/32 words in all, in three register stages. The first selects the word's
@@ -127,7 +136,8 @@ interleaver, a six-way select by N for every output bit, which loads the
 output register directly. Five XOR levels and the select fit easily in the
 clock period, so we do not register more often. Each of u, the half-way
 register and the output register holds its job until the next one is free,
-and ``o_code_valid`` is the output register's valid bit.
+and ``o_code_valid`` is the output register's valid bit unless the code there
+is held (see below).
 
 .. list-table::
    :header-rows: 1
@@ -136,7 +146,7 @@ and ``o_code_valid`` is the output register's valid bit.
      - Registers
      - Cycles
    * - payload fetch
-     - request, beat register
+     - request, beat register, word register
      - M + B after the request is taken
    * - CRC
      - CRC register, two registers for the padding steps
@@ -154,10 +164,11 @@ and ``o_code_valid`` is the output register's valid bit.
      - output register
      - 1
 
-B is ceil(A/128), and M is the number of cycles from the handshake of the
-payload request to that of the first beat. The stages overlap, and the
-formula under Timing also counts the cycles in which one stage hands its
-job to the next, so it is not the plain sum of this column.
+B is the number of beats of the read, and M is the number of cycles from the
+handshake of the payload request to that of the first beat. The stages
+overlap, and the formulas under Timing also count the cycles in which one
+stage hands its job to the next, so they are not the plain sum of this
+column.
 
 A beat with ``i_pay_error`` marks the job. The front end still takes every
 beat of the read and places the job as usual, and hands it over with
@@ -169,8 +180,103 @@ positions.
 
 While ``i_clear`` is high the front end takes no job and makes no payload
 request. It cancels the build and the CRC, drops every job it holds,
-including one waiting on ``o_code_valid``, and keeps ``o_code_valid`` low.
-The host drops the payload beats of a read in flight by itself.
+including one waiting on ``o_code_valid`` and one between its two segments,
+and keeps ``o_code_valid`` low. The host drops the payload beats of a read in
+flight by itself.
+
+Two-segment jobs
+~~~~~~~~~~~~~~~~
+
+A job has two segments when A is 1,013 or more, or when A is 360 or more and
+E is 1,088 or more. Let A' be A rounded up to even, F = A' - A the filler and
+s = floor(A/2) = A'/2 - F the first payload bit of segment 1. Both segments
+use the same code, so the build runs once, with K_r = A'/2 + 11,
+E_r = floor(E/2) and no parity-check bits, and both placements use its
+result. These values are shifts and small adds of the job's fields,
+registered as the job is taken.
+
+The segments then run one after the other through the fetch, the CRC, the
+placement and the transform, each with its own payload read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read
+     - Beats
+     - Address
+     - Bits kept
+     - D
+     - Z
+   * - one segment
+     - ceil(A/128)
+     - address
+     - a(0) to a(A - 1)
+     - 128
+     - 128 ceil(A/128) - A
+   * - segment 0
+     - ceil(s/128)
+     - address
+     - a(0) to a(s - 1)
+     - 127 when F = 1, else 128
+     - 128 ceil(s/128) - s
+   * - segment 1
+     - floor((A - 1)/128) - floor(s/128) + 1
+     - address + 16 floor(s/128)
+     - a(s) to a(A - 1)
+     - s mod 128, or 128 when that is 0
+     - 128 ceil(A/128) - A
+
+With D = 127 every bit moves up by one, and c(0) is the zero filler. With
+D = s mod 128, bit a(s) lands at c(0), and beat 0 of the read yields no word
+of its own. When D is below 128, one more word is cut after the last beat,
+with zeros in the high half. The cut is a 128-bit funnel of seven mux levels
+between the beat and word registers, so no 1,024-bit shifter is needed, and
+the last word is in c the cycle before the CRC is added. The CRC register
+starts at zero, so the bits cleared ahead of a segment leave it unchanged,
+and only the padding Z behind it is undone. The CRC goes to c(A'/2) to
+c(A'/2 + 10).
+
+For example, A = 1,013 at 0x1000 gives F = 1, s = 506 and K_r = 518. Segment
+0 reads four beats at 0x1000 and places c = 0, a(0), ..., a(505), followed by
+its CRC. Segment 1 reads beats 3 to 7 from 0x1030, keeps bits 122 and up of
+its first beat and cuts with D = 122, so c = a(506), ..., a(1012), followed by
+its CRC. Beat 3 is read by both.
+
+Segment 1's read is requested in the cycle after segment 0's last word is
+placed, when c is free again. Segment 0's code moves on through u and the
+transform with a hold bit beside it, and ``o_code_valid`` stays low while the
+output register holds a held code. In the cycle after segment 1's last beat
+is taken, every hold bit clears and the job's read errors are merged into the
+held code. Segment 1 follows through the same stages. No other job starts
+before segment 1 is placed, so no other code comes between the two. A read
+error on any beat of either read, or a failed build, leaves segment 0's code
+as the job's only code, with ``error`` set, and segment 1 is placed but not
+loaded into u. The back end therefore knows whether a job failed when it
+sees the job's first code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Codes handed over
+     - ``e``
+     - ``two_segments``, ``segment``
+     - ``e_odd``
+   * - one segment
+     - one
+     - E
+     - 0, 0
+     - 0
+   * - two segments
+     - segment 0, then segment 1
+     - E_r
+     - 1, 0, then 1, 1
+     - E mod 2
+   * - two segments, with an error
+     - one, with ``error`` set
+     - E_r
+     - 1, 0
+     - E mod 2
 
 Timing
 ~~~~~~
@@ -179,9 +285,9 @@ With the back end ready to take the code, ``o_code_valid`` rises
 
    max(82, M + B + 10) + N/32
 
-cycles after the job's handshake, when the host takes the request in the
-cycle after the job and returns the beats back to back. The build's 75
-cycles set the first term unless M is above about 70. For example, A = 12
+cycles after a one-segment job's handshake, when the host takes the request
+in the cycle after the job and returns the beats back to back. The build's
+75 cycles set the first term unless M is above about 70. For example, A = 12
 with N = 32 and M = 10 gives 83 cycles, and A = 1,012 with N = 1,024 gives
 114 cycles for M = 10 and 150 cycles for M = 100.
 
@@ -190,6 +296,30 @@ end hands over a job every max(80, M + B + 8) + N/32 cycles when it has work
 waiting. That is 81 to 112 cycles for a short fetch, and it is the pace of
 the encoder for jobs whose packet takes fewer cycles, that is E below about
 650 to 900.
+
+For a two-segment job, let M0 and B0 be M and B of segment 0's read, M1 and
+B1 those of segment 1's read, and P = max(77, M0 + B0 + 5) the cycle in
+which segment 0's placement starts. Segment 1's request is offered
+P + N/32 + 3 cycles after the job's handshake. When the host takes each
+request in the cycle it is offered and returns the beats back to back, and
+the back end takes segment 0's code as soon as it is offered, the two codes
+are offered
+
+   P + N/32 + M1 + B1 + 4 (segment 0)
+
+   P + 2N/32 + M1 + B1 + 12 (segment 1)
+
+cycles after the handshake. For example, A = 1,706 and E = 16,385 with
+M = 10 for both reads give N = 1,024, B0 = 7 and B1 = 8, so the codes come
+after 131 and 171 cycles. A = 360 and E = 1,088 give N = 512 and
+B0 = B1 = 2, so they come after 109 and 133 cycles.
+
+The next job is again taken two cycles before the last code is offered, so
+back-to-back two-segment jobs are taken every P + 2N/32 + M1 + B1 + 10
+cycles, 131 to 169 cycles for M = 10. A two-segment packet takes at least
+136 cycles on the stream. We do not request segment 1 during segment 0's
+placement, because its beats would have nowhere to go while c is walked, and
+the overlap would save only M1 + B1 + 4 cycles a job.
 
 Back end
 --------
