@@ -81,9 +81,10 @@ module rsl_uci_fetch
   logic [  WORD_INDEX_W-1:0] word_index_r;
   logic [        BEAT_W-1:0] word_r;
 
-  // Segment set-up. Word w of c is taken from beats w and w - 1, moved down
-  // by 128 bits, or by the first bit for segment 1, whose beat 0 then yields
-  // no word of its own, or by 127 behind a filler bit.
+  // Segment set-up. Each word of c is cut D bits up in the pair of a beat and
+  // the one before it. D is 128 when c starts at the read's first bit, 127
+  // behind a filler bit, and the first bit for segment 1, whose beat 0 then
+  // yields no word of its own.
   always_ff @(posedge i_clk) begin
     if (i_start) begin
       req_addr_r  <= i_addr;
