@@ -87,10 +87,12 @@ module rsl_uci_stream
   logic         [         BEAT_W-1:0] ld_beat_r;
   logic                               ld_active_r;
   logic         [         BEAT_W-1:0] ld_last_beat;
+  logic         [                1:0] ld_last_match;
+  logic         [                1:0] ld_end_match;
   logic                               ld_beat_last;
   logic                               ld_end;
   logic                               ld_packet_end;
-  logic                               ld_tail;
+  logic                               ld_tail_r;
   logic                               ld_mix;
   logic                               ld_word_ok;
   logic                               load;
@@ -145,17 +147,25 @@ module rsl_uci_stream
   // packet on its end beat. Segment 1's share can reach one beat past its
   // words, a tail beat with only carried bits. The join of the two segments
   // inside a byte takes segment 1's first byte from the second queue entry.
+  // Both halves are compared and the loader's half picks one, which keeps
+  // the select off the compare's path.
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      ld_last_match[half] = (ld_beat_r == BEAT_W'(i_half_last[half] >> BYTE_LOG2));
+      ld_end_match[half]  = (ld_beat_r == i_half_end[half]);
+    end
+  end
+
   assign ld_last_beat = BEAT_W'(i_half_last[ld_half_r] >> BYTE_LOG2);
-  assign ld_beat_last = (ld_beat_r == ld_last_beat);
-  assign ld_end = (ld_beat_r == i_half_end[ld_half_r]);
+  assign ld_beat_last = ld_last_match[ld_half_r];
+  assign ld_end = ld_end_match[ld_half_r];
   assign ld_packet_end = ld_end && !i_half_joined[ld_half_r];
-  assign ld_tail = ld_active_r && (ld_beat_r > ld_last_beat);
   assign ld_mix = ld_end && i_half_mix[ld_half_r];
-  assign ld_word_ok = ld_tail ||
+  assign ld_word_ok = ld_tail_r ||
       ((queue_count_r != '0) && (!ld_mix || (queue_count_r >= QUEUE_W'(2))));
   assign load = (!tvalid_r || i_uplink_tready) && ld_word_ok && (!i_stop || ld_active_r) &&
       (ld_active_r || i_complete[ld_half_r]);
-  assign pop = load && !ld_tail &&
+  assign pop = load && !ld_tail_r &&
       (ld_beat_last || (ld_beat_r[BYTE_LOG2-1:0] == BYTE_LOG2'(BYTES - 1)));
   assign take = tvalid_r && i_uplink_tready;
 
@@ -164,7 +174,7 @@ module rsl_uci_stream
   assign head_byte = queue_r[0][int'(ld_beat_r[BYTE_LOG2-1:0])*UPLINK_DATA_W+:UPLINK_DATA_W];
 
   always_comb begin
-    join_source = ld_tail ? '0 : head_byte;
+    join_source = ld_tail_r ? '0 : head_byte;
     join_shift  = i_half_shift[ld_half_r];
     if (ld_mix) begin
       join_source = queue_r[1][UPLINK_DATA_W-1:0];
@@ -174,13 +184,19 @@ module rsl_uci_stream
     join_shifted = (2 * UPLINK_DATA_W - 1)'(join_source) << join_shift;
   end
 
-  // Queue: shift on a pop, append the word read in the cycle before
+  // Queue: shift on a pop, append the word read in the cycle before. Both
+  // outcomes are formed ahead of the pop, which comes late in the cycle.
   always_comb begin
+    logic [WORD_W-1:0] kept_word;
+    logic [WORD_W-1:0] shifted_word;
     queue_kept = queue_count_r - QUEUE_W'(pop);
     for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
-      queue_nxt[entry] = queue_r[entry];
-      if (pop && entry + 1 < QUEUE_DEPTH) queue_nxt[entry] = queue_r[entry+1];
-      if (rd_pending_r && QUEUE_W'(entry) == queue_kept) queue_nxt[entry] = i_rd_data;
+      kept_word = queue_r[entry];
+      if (rd_pending_r && QUEUE_W'(entry) == queue_count_r) kept_word = i_rd_data;
+      shifted_word = queue_r[entry];
+      if (entry + 1 < QUEUE_DEPTH) shifted_word = queue_r[entry+1];
+      if (rd_pending_r && QUEUE_W'(entry + 1) == queue_count_r) shifted_word = i_rd_data;
+      queue_nxt[entry] = pop ? shifted_word : kept_word;
     end
     queue_count_nxt = queue_kept + QUEUE_W'(rd_pending_r);
   end
@@ -209,10 +225,12 @@ module rsl_uci_stream
       in_packet_r <= 1'b0;
       tvalid_r    <= 1'b0;
       carry_r     <= '0;
+      ld_tail_r   <= 1'b0;
     end else begin
       if (load) begin
-        tvalid_r <= 1'b1;
-        carry_r  <= ld_packet_end ? '0 : join_shifted[2*UPLINK_DATA_W-2:UPLINK_DATA_W];
+        tvalid_r  <= 1'b1;
+        ld_tail_r <= ld_beat_last && !ld_end;
+        carry_r   <= ld_packet_end ? '0 : join_shifted[2*UPLINK_DATA_W-2:UPLINK_DATA_W];
         if (ld_packet_end) begin
           ld_beat_r   <= '0;
           ld_half_r   <= !ld_half_r;
@@ -315,7 +333,7 @@ module rsl_uci_stream
 
   a_load_word :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      load && !ld_tail |-> queue_word_r[0] == expected_word)
+      load && !ld_tail_r |-> queue_word_r[0] == expected_word)
   else
     $error(
         "rsl_uci_stream: beat %0d of half %0d from word %0h", ld_beat_r, ld_half_r, queue_word_r[0]
@@ -328,7 +346,7 @@ module rsl_uci_stream
 
   a_tail_after_words :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
-      load && ld_tail |-> ld_packet_end && (ld_beat_r == ld_last_beat + 1'b1))
+      load && ld_tail_r |-> ld_packet_end && (ld_beat_r == ld_last_beat + 1'b1))
   else $error("rsl_uci_stream: beat %0d past the words of half %0d", ld_beat_r, ld_half_r);
 
   a_joined_ends_on_words :
