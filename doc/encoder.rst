@@ -195,7 +195,7 @@ Back end
 --------
 
 The back end copies y into a 1,024-bit register of its own when it takes a
-code, so the front end can start on the next job at once. It never builds e.
+code, so the front end can start on the next code at once. It never builds e.
 The walker reads the interleaver's triangle straight out of y. For cell
 (i, j) it works out the index k = rowstart(i) + j into e, and bit selection
 turns k into a position of y: k mod N when repeating, k + N - E when
@@ -221,14 +221,15 @@ one, into the job's buffer half. Bits above E in the last word are 0.
 
 The buffer is ``rsl_ram_1r1w`` with 256 words of 64 bits, which maps to two
 128 x 64 register-file macros. Half h is words 128h to 128h + 127, and f(j)
-is bit j mod 64 of word j / 64 of the half. The halves take turns. A job
-owns its half from the moment the walker claims it until the ``TLAST`` of
-its packet is taken, so the walker can fill the other half for the next job
-while this one is streamed. An error job takes no half and no walker time.
+is bit j mod 64 of word j / 64 of the half. The halves take turns, one per
+walk. A one-segment job owns its half from the moment the walker claims it
+until the ``TLAST`` of its packet is taken, so the walker can fill the other
+half for the next job while this one is streamed. An error job takes no half
+and no walker time.
 
-The stream reads the words of each written half, in job order, into a queue
-of three words, one read a cycle. The loader sends byte b mod 8 of the head
-word as beat b and refills the output register whenever it is empty or
+The stream reads the words of each written half, in walk order, into a
+queue of three words, one read a cycle. The loader sends byte b mod 8 of the
+head word as beat b and refills the output register whenever it is empty or
 being taken, so a packet goes out at one beat a cycle while ``TREADY`` is
 high. After the last word of a half has been read, the reader moves on to
 the other half as soon as it is written. The next packet's first word is
@@ -245,6 +246,58 @@ packet whose first beat is out reads its remaining words and runs to its
 ``TLAST``. In the cycle after that, or at once if no packet is out, the back
 end empties its buffer halves, word queue and completion queue. This also
 holds if ``i_clear`` falls before the packet has ended.
+
+Two-segment jobs
+~~~~~~~~~~~~~~~~
+
+A two-segment job arrives as segment 0's code and then segment 1's, both
+with e = E_r, and the walker treats each as a code of its own. Segment 0 is
+walked into one half and segment 1 into the other, so each half holds E_r
+bits laid out as for a one-segment job. The job's completion entry is taken
+with segment 0. Segment 1 only needs the walker to be idle, because it takes
+no entry, so a job that we have begun always finishes even while the
+completion queue is full.
+
+We join the two segments in the stream rather than in the walker. The
+packet is segment 0's half and then segment 1's half read as one stream of
+bits, followed by one zero bit when E is odd. Let E_r = 8q + d with d below
+8. Beats 0 to q - 1 are the first bytes of segment 0's half, as in a
+one-segment packet. When d is 0 the boundary falls on a byte edge, and beat
+q is simply the first byte of segment 1's half. Otherwise beat q holds
+segment 0's last d bits in its low bits and the first 8 - d bits of segment
+1 above them. The loader reads that byte from the second queue entry, which
+is always segment 1's first word by then. From there on every byte of
+segment 1 goes out shifted up by d, and its top d bits are carried into the
+next beat. Let o be 1 for an odd E and 0 otherwise. When 2d + o exceeds 8,
+or when d is 0 and E is odd, the last bits do not fit in the beats of
+segment 1's own bytes, and the packet ends with a tail beat that reads no
+word and holds only carried bits or the zero bit. The packet therefore has
+2q + ceil((2d + o)/8) beats, which is ceil(E/8) as for any job. ``TUSER``
+carries the job's tag on every beat and the valid bits of E on the last
+one, and only the last beat has ``TLAST``.
+
+For example, E = 383 gives E_r = 191, q = 23 and d = 7. Beat 23 holds bits
+184 to 190 of segment 0 and bit 0 of segment 1. Beats 24 to 46 each hold
+the top seven bits of one byte of segment 1 with the lowest bit of the next
+byte above them, and the tail beat 47 holds the last six bits of segment 1
+and the zero bit, so it has 7 valid bits.
+
+A packet's first beat waits until every segment of its job is written,
+which we track with one flag per half that is set when the job's last walk
+ends and cleared when its first beat is loaded. With both halves written and
+the reader ahead of the loader, a two-segment packet runs at one beat a
+cycle while ``TREADY`` is high, and the boundary beat costs no cycle. The
+beat that holds segment 0's last bit frees segment 0's half once it is
+taken, so the next job can walk into that half while segment 1 is sent.
+Segment 1's half is freed at the ``TLAST``. A ``TREADY`` stall holds the
+output register, so the beats do not change anywhere, the boundary beat
+included.
+
+A two-segment job whose read failed arrives as one error code and is
+handled like any other error job. Under ``i_clear`` the packet whose first
+beat is out also reads segment 1's half and runs to its ``TLAST``. A job
+that has sent nothing is dropped with both segments, whether it is between
+its two walks, waiting for a half or waiting for its first beat.
 
 Timing
 ~~~~~~
@@ -326,24 +379,141 @@ offered as soon as the back end can take it, for the gap.
      - 585
      - 0
 
+For a two-segment job, T and W are those of E_r, and both segments walk in
+W cycles. Segment 1 is claimed in the cycle after its code is taken, or in
+the cycle after the ``TLAST`` that frees its half, whichever is later, and
+the first beat is presented W + 7 cycles after the later of those two takes.
+That is two cycles less than for a one-segment walk, because segment 0's
+words are already in the queue and only the flag of the last walk is
+waited for. With the back end idle, segment 1's code can be taken W + 6
+cycles after segment 0's, and the first beat follows 2W + 13 cycles after
+segment 0's code is taken.
+
+In general, let t0 be the cycle in which segment 0's code is taken, R0 the
+cycle in which the beat that frees segment 0's half is taken, and R1 the
+cycle in which the ``TLAST`` of the packet before is taken. R0 is the end
+beat of segment 0 of the job before when that job has two segments, and
+the ``TLAST`` of the packet before that one otherwise. With segment 1's code
+offered as soon as it can be taken, the first beat is presented in cycle
+
+   max(max(t0, R0) + W + 6, R1) + W + 7.
+
+A one-segment job that follows a two-segment job is claimed once the end
+beat of segment 0 is taken, so its first beat comes W' + 9 cycles after the
+later of its own take and that beat, where W' is its own walk.
+
+With ``TREADY`` held high, S = ceil(E/8) - ceil(E_r/8) beats follow the
+beat that ends segment 0. The gaps between packets, when every code is
+offered as soon as the back end can take it, are then as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Packet before
+     - Packet after
+     - Gap (cycles)
+   * - two segments, E
+     - two segments, same E
+     - max(W + 6, 2W + 12 - S)
+   * - two segments, E
+     - one segment, E'
+     - max(0, W' + 8 - S)
+   * - one segment
+     - two segments, E
+     - W + 6 when segment 1's code has been taken by the ``TLAST`` before,
+       else from the rule above
+
+Back-to-back jobs of E = 16,384 leave a gap of 582 cycles, about one walk,
+per 2,048-beat packet, because segment 1 of the next job cannot be walked
+until the ``TLAST`` frees its half. A mix of sizes can leave larger gaps.
+After a short one-segment packet, the next two-segment job must wait for
+the ``TLAST`` before that packet to walk its segment 0, so E = 100 followed
+by E = 16,384 (after an E = 16,384 job) leaves 1,151 cycles. As for
+one-segment jobs, no requirement sets the uplink's throughput for such a
+mix.
+
+.. list-table::
+   :header-rows: 1
+
+   * - E
+     - E_r
+     - T
+     - W
+     - Segment 0 to first beat (cycles)
+     - Segment 1 to first beat (cycles)
+     - Gap between back-to-back jobs (cycles)
+   * - 383
+     - 191
+     - 20
+     - 20
+     - 53
+     - 27
+     - 28
+   * - 1,000
+     - 500
+     - 32
+     - 48
+     - 109
+     - 55
+     - 54
+   * - 2,048
+     - 1,024
+     - 45
+     - 87
+     - 187
+     - 94
+     - 93
+   * - 4,097
+     - 2,048
+     - 64
+     - 160
+     - 333
+     - 167
+     - 166
+   * - 8,192
+     - 4,096
+     - 91
+     - 295
+     - 603
+     - 302
+     - 301
+   * - 16,384
+     - 8,192
+     - 128
+     - 576
+     - 1,165
+     - 583
+     - 582
+
+A two-segment job followed by a one-segment job of E' = 8,192 (W' = 576)
+leaves no gap after E = 16,384, where S = 1,024, and 459 cycles after
+E = 2,000, where S = 125.
+
 Completions and resets
 ----------------------
 
 A job's ``uci_done`` is ``ok`` and is offered in the cycle after its
 ``TLAST`` is taken. A job whose payload read returns an error on any beat
 sends no beat and gets ``uci_done`` with ``error``, after the ``uci_done``
-of the job before it. Completions keep job order.
+of the job before it. Completions keep job order. The job, not the
+segment, is the unit here. A two-segment job gets exactly one ``uci_done``,
+whose entry is taken with segment 0's code, or with the single error code
+when a read of either segment failed.
 
 ``i_clear`` is the host's soft reset. While it is high the encoder takes no
 job, drops every job that has not presented its first beat, and offers no
 completion. A request or completion that was waiting for its ready is
 withdrawn, and the unit at the other end (the host, the sequencer or the
 result writer) clears in the same cycle, so the stability rule of the
-handshakes applies only outside ``i_clear``.
+handshakes applies only outside ``i_clear``. A two-segment job that has
+sent nothing is dropped with both segments.
 
 While four completions wait, for example behind a full result ring, the
-back end takes no new code. The jobs it already holds are still streamed. A packet whose first beat has been presented runs to its
-``TLAST``, with ``o_uplink_busy`` high, so the host waits for it before it
-ends the soft reset. From the first clock edge with ``i_rst_n`` low,
+back end takes no new job. It still takes segment 1 of a job whose segment 0
+it holds, and the jobs it already holds are still streamed. A packet whose
+first beat has been presented runs to its ``TLAST``, with ``o_uplink_busy``
+high, so the host waits for it before it ends the soft reset. This holds
+for a two-segment packet as well, which reads segment 1's half under the
+soft reset. From the first clock edge with ``i_rst_n`` low,
 ``o_uplink_tvalid`` is low and a packet in flight ends without ``TLAST``.
 The uplink chain shares the reset and drops the partial packet.
