@@ -91,6 +91,16 @@ module tb_axi_mem (
 
   logic [127:0] memory[logic [35:0]];
   burst_t reads[$];
+
+  // Payload bursts still to come, in job order, and the count per job
+  int payload_job[$];
+  logic [39:0] payload_address[$];
+  int payload_beats[$];
+  bit payload_after[$];
+  int payload_left[int];
+  int payload_taken[int];
+  int payload_open = 0;
+  longint payload_closed_at = -1;
   burst_t writes[$];
   logic [128:0] write_beats[$];
   response_t responses[$];
@@ -151,6 +161,85 @@ module tb_axi_mem (
     return 1'b0;
   endfunction
 
+  // A read of the given beats from a 16-byte aligned address, as bursts that
+  // split only where a 4 KB page ends. With after set, the read is requested
+  // only once every earlier payload burst has returned its last beat.
+  function automatic void expect_payload(input int index, input logic [39:0] address,
+                                         input int beats, input bit after = 1'b0);
+    int room, length;
+    if (!payload_left.exists(index)) payload_left[index] = 0;
+    while (beats > 0) begin
+      room = (4096 - int'(address[11:0])) / 16;
+      length = (beats < room) ? beats : room;
+      payload_job.push_back(index);
+      payload_address.push_back(address);
+      payload_beats.push_back(length);
+      payload_after.push_back(after);
+      payload_left[index]++;
+      address += 40'(16 * length);
+      beats -= length;
+      after = 1'b0;
+    end
+  endfunction
+
+  function automatic int payload_bursts_left(input int index);
+    return payload_left.exists(index) ? payload_left[index] : 0;
+  endfunction
+
+  function automatic int payload_bursts_taken(input int index);
+    return payload_taken.exists(index) ? payload_taken[index] : 0;
+  endfunction
+
+  function automatic void clear_payload();
+    payload_job.delete();
+    payload_address.delete();
+    payload_beats.delete();
+    payload_after.delete();
+    payload_left.delete();
+    payload_taken.delete();
+  endfunction
+
+  // A read that matches a later burst than the next one skips the bursts
+  // before it, which then stay unread, and one that matches none is left out.
+  function automatic void check_payload_read(input burst_t read);
+    int index, found;
+    found = -1;
+    foreach (payload_job[i])
+      if (read.address === payload_address[i] && int'(read.length) + 1 == payload_beats[i]) begin
+        found = i;
+        break;
+      end
+    if (found < 0) begin
+      if (payload_job.size() == 0)
+        fail($sformatf("payload read at %h of %0d beats, but no job has a read left",
+                       read.address, read.length + 1));
+      else
+        fail($sformatf("payload read at %h of %0d beats, job %0d reads %0d beats at %h next",
+                       read.address, read.length + 1, payload_job[0], payload_beats[0],
+                       payload_address[0]));
+      return;
+    end
+    if (found > 0)
+      fail($sformatf("payload read at %h of %0d beats of job %0d, ahead of %0d bursts, the next of job %0d at %h",
+                     read.address, read.length + 1, payload_job[found], found, payload_job[0],
+                     payload_address[0]));
+    if (payload_after[found] && (payload_open > 0 || payload_closed_at == cycle))
+      fail($sformatf("payload read at %h of job %0d requested before the earlier payload burst returned its last beat",
+                     read.address, payload_job[found]));
+    repeat (found) begin
+      void'(payload_job.pop_front());
+      void'(payload_address.pop_front());
+      void'(payload_beats.pop_front());
+      void'(payload_after.pop_front());
+    end
+    index = payload_job.pop_front();
+    void'(payload_address.pop_front());
+    void'(payload_beats.pop_front());
+    void'(payload_after.pop_front());
+    payload_left[index]--;
+    payload_taken[index] = payload_bursts_taken(index) + 1;
+  endfunction
+
   function automatic longint due_time();
     return cycle + ((latency_max > 0) ? longint'($urandom_range(latency_max)) : 0);
   endfunction
@@ -188,6 +277,7 @@ module tb_axi_mem (
       if (job_reads_open >= JOB_READS_MAX) fail("third job read outstanding");
     end else if (read.id == 2'd1) begin
       if (read.length > 8'd7) fail($sformatf("payload read of %0d beats", read.length + 1));
+      check_payload_read(read);
     end else begin
       fail($sformatf("read ID %0d", read.id));
     end
@@ -244,6 +334,7 @@ module tb_axi_mem (
       o_arready <= 1'b0;
       reads.delete();
       job_reads_open = 0;
+      payload_open = 0;
     end else begin
       if (i_arvalid && o_arready) begin
         burst_t read;
@@ -253,6 +344,7 @@ module tb_axi_mem (
         read.due = due_time();
         check_read(read);
         if (read.id == 2'd0) job_reads_open++;
+        if (read.id == 2'd1) payload_open++;
         reads.push_back(read);
       end
       o_arready <= chance(ready_percent);
@@ -272,6 +364,10 @@ module tb_axi_mem (
       if (o_rvalid && i_rready) begin
         if (o_rlast) begin
           if (reads[0].id == 2'd0) job_reads_open--;
+          if (reads[0].id == 2'd1) begin
+            payload_open--;
+            payload_closed_at = cycle;
+          end
           void'(reads.pop_front());
           read_beat = 0;
         end else begin

@@ -24,7 +24,11 @@ module tb_top;
   localparam int STATUS_OK = 0;
   localparam int UCI_REFUSED = 0;
   localparam int UCI_SENT = 2;
+  localparam int UCI_SEGMENT_A = 360;
+  localparam int UCI_SEGMENT_E = 1088;
+  localparam int UCI_SEGMENT_A_ALWAYS = 1013;
   localparam int GROUPS = 8;
+  localparam int UPLINK_BITS_MAX = 16392;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -317,6 +321,10 @@ module tb_top;
         fail($sformatf("uci_done of job %0d after that of job %0d", index, last_uci_done));
       last_uci_done = index;
     end
+    if (uci_outcome.exists(index) && uci_outcome[index] != UCI_REFUSED &&
+        u_mem.payload_bursts_left(index) != 0)
+      fail($sformatf("uci job %0d completed with %0d of its payload bursts not read", index,
+                     u_mem.payload_bursts_left(index)));
     if (published_at.exists(index) && longint'(cycles) > cycle - published_at[index])
       fail($sformatf("uci job %0d reports %0d cycles, but was published %0d cycles ago", index,
                      cycles, cycle - published_at[index]));
@@ -538,6 +546,7 @@ module tb_top;
     seen_record.delete();
     seen_cycle.delete();
     u_uplink.clear();
+    u_mem.clear_payload();
     records_completed = 0;
     res_cons = '0;
     // One cycle wide without blocking, so an access can follow the reset at once
@@ -583,6 +592,7 @@ module tb_top;
         end
       end
       u_uplink.ready_percent = 100;
+      u_uplink.release_hold();
     end
     do begin
       wait_cycles(2);
@@ -646,6 +656,30 @@ module tb_top;
     logic [647:0] value;
     if ($fscanf(file, "%h", value) != 1) $fatal(1, "FAIL case %s: hex field expected", case_path);
     return value;
+  endfunction
+
+  // The payload reads of a published uci job that passes admission. A
+  // one-segment job reads ceil(A/128) beats from its address. A two-segment
+  // job reads segment 0's beats, then from the beat holding the first bit of
+  // segment 1 to the one holding a(A-1), so one beat can be read twice.
+  function automatic void expect_payload_reads(input int index);
+    logic [255:0] value;
+    logic [39:0] entry_address, address;
+    int A, E, first;
+    if (!uci_outcome.exists(index) || uci_outcome[index] == UCI_REFUSED || job_size == 0) return;
+    entry_address = job_base + 40'(index % int'(job_size)) * 32;
+    value = {u_mem.peek(entry_address + 16), u_mem.peek(entry_address)};
+    A = int'(value[74:64]);
+    E = int'(value[94:80]);
+    address = value[167:128];
+    if (A >= UCI_SEGMENT_A_ALWAYS || (A >= UCI_SEGMENT_A && E >= UCI_SEGMENT_E)) begin
+      first = A / 2;
+      u_mem.expect_payload(index, address, (first + 127) / 128);
+      u_mem.expect_payload(index, address + 40'(16 * (first / 128)),
+                           (A - 1) / 128 - first / 128 + 1, 1'b1);
+    end else begin
+      u_mem.expect_payload(index, address, (A + 127) / 128);
+    end
   endfunction
 
   task automatic write_descriptor(input int index, input logic [255:0] value);
@@ -772,7 +806,10 @@ module tb_top;
           if (job_size != 0) begin
             int count;
             count = published + (value - published % int'(job_size) + int'(job_size)) % int'(job_size);
-            for (int index = published; index < count; index++) published_at[index] = prod_cycle;
+            for (int index = published; index < count; index++) begin
+              published_at[index] = prod_cycle;
+              expect_payload_reads(index);
+            end
             published = count;
           end
         end
@@ -886,7 +923,7 @@ module tb_top;
         end
         "uci": begin
           int index;
-          logic [8191:0] bits;
+          logic [UPLINK_BITS_MAX-1:0] bits;
           index = read_int();
           uci_order.push_back(index);
           uci_payload_bits[index] = read_int();
@@ -916,6 +953,34 @@ module tb_top;
           if (u_uplink.beats_taken(index) < count)
             fail($sformatf("uci job %0d sent %0d beats, waited for %0d", index,
                            u_uplink.beats_taken(index), count));
+        end
+        "waitread": begin
+          int index, count;
+          longint stop_at;
+          index = read_int();
+          count = read_int();
+          stop_at = cycle + step_limit;
+          while (u_mem.payload_bursts_taken(index) < count && cycle < stop_at) begin
+            @(posedge clk);
+            service();
+          end
+          if (u_mem.payload_bursts_taken(index) < count)
+            fail($sformatf("uci job %0d issued %0d payload bursts, waited for %0d", index,
+                           u_mem.payload_bursts_taken(index), count));
+        end
+        "uplinkhold": begin
+          int index, beat_number, cycles;
+          index = read_int();
+          beat_number = read_int();
+          cycles = read_int();
+          u_uplink.hold(index, beat_number, cycles);
+        end
+        "holdcount": begin
+          int count;
+          count = read_int();
+          if (u_uplink.holds_done != count)
+            fail($sformatf("%0d TREADY holds met their beat, expected %0d", u_uplink.holds_done,
+                           count));
         end
         "waituplink": begin
           int index, limit;

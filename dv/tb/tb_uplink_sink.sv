@@ -10,7 +10,8 @@ module tb_uplink_sink (
     input  logic        i_tlast
 );
 
-  localparam int BITS_MAX = 8192;
+  // E = 16,385 of a two-segment job in whole beats
+  localparam int BITS_MAX = 16392;
 
   int ready_percent = 100;
   int errors = 0;
@@ -44,9 +45,56 @@ module tb_uplink_sink (
   longint last_tlast = -1;
   int cut_packets = 0;
 
+  // TREADY held low for a number of cycles from the presentation of one beat
+  int hold_index[$];
+  int hold_beat[$];
+  int hold_cycles[$];
+  int hold_left = 0;
+  int holds_done = 0;
+
+  // A packet runs at one beat a cycle, so a beat follows every beat without TLAST
+  logic beat_due = 1'b0;
+  int bubbles = 0;
+
   function automatic void fail(input string text);
     $display("FAIL uplink at cycle %0d: %s", cycle, text);
     errors++;
+  endfunction
+
+  function automatic void hold(input int index, input int beat_number, input int cycles);
+    hold_index.push_back(index);
+    hold_beat.push_back(beat_number);
+    hold_cycles.push_back(cycles);
+  endfunction
+
+  function automatic void release_hold();
+    hold_index.delete();
+    hold_beat.delete();
+    hold_cycles.delete();
+    hold_left = 0;
+  endfunction
+
+  // Starts a hold when the next beat to be presented is one that is to be held
+  function automatic void start_hold();
+    int index, next_beat;
+    if (in_packet) begin
+      index = current;
+      next_beat = beat;
+    end else if (expect_index.size() > 0) begin
+      index = expect_index[0];
+      next_beat = 0;
+    end else begin
+      return;
+    end
+    foreach (hold_index[i])
+      if (hold_index[i] == index && hold_beat[i] == next_beat) begin
+        hold_left = hold_cycles[i];
+        hold_index.delete(i);
+        hold_beat.delete(i);
+        hold_cycles.delete(i);
+        holds_done++;
+        return;
+      end
   endfunction
 
   function automatic void expect_packet(input int index, input logic [7:0] tag, input int count,
@@ -92,6 +140,7 @@ module tb_uplink_sink (
       in_packet = 1'b1;
       beat = 0;
       wrong_beats = 0;
+      bubbles = 0;
       if (expect_index.size() == 0) begin
         fail($sformatf("packet with tag %0d matches no job still to send", i_tuser[7:0]));
         current = -1;
@@ -140,6 +189,7 @@ module tb_uplink_sink (
     end
     beat++;
 
+    beat_due = !i_tlast;
     if (i_tlast) begin
       if (wrong_beats > 1) fail($sformatf("job %0d has %0d wrong beats", current, wrong_beats));
       last_at[current] = cycle;
@@ -168,8 +218,18 @@ module tb_uplink_sink (
       held = 1'b0;
       beat = 0;
       previous_last = -1;
+      beat_due = 1'b0;
+      hold_left = 0;
     end else begin
       if ($isunknown(i_tvalid)) fail("TVALID unknown");
+      if (beat_due && i_tvalid !== 1'b1) begin
+        // Only the first gap of a packet is shown
+        if (bubbles == 0)
+          fail($sformatf("job %0d has no beat in the cycle after beat %0d was taken", current,
+                         beat - 1));
+        bubbles++;
+      end
+      beat_due = 1'b0;
       if (held && (i_tvalid !== 1'b1 || {i_tlast, i_tuser, i_tdata} !== held_beat))
         fail("beat changed or withdrawn before it was accepted");
       if (i_tvalid === 1'b1 && !in_packet && !presenting) begin
@@ -184,7 +244,13 @@ module tb_uplink_sink (
       end
       held = i_tvalid === 1'b1 && !o_tready;
       held_beat = {i_tlast, i_tuser, i_tdata};
-      o_tready <= ($urandom_range(99) < ready_percent);
+      if (hold_left == 0) start_hold();
+      if (hold_left > 0) begin
+        hold_left--;
+        o_tready <= 1'b0;
+      end else begin
+        o_tready <= ($urandom_range(99) < ready_percent);
+      end
     end
   end
 
