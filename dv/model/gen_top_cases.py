@@ -1060,7 +1060,7 @@ def uci_mix():
     def job(A, E, address=None):
         return (A, E, next(addresses) if address is None else address)
 
-    # Refused by admission
+    # Refused by admission, apart from the second and fifth, which are two-segment jobs
     refused = [job(11, 180), job(1013, 1087), job(100, 8193), job(19, 24), job(360, 1088),
                job(100, 300, PAYLOAD_BASE + 0xA08), job(12, 20), job(19, 27), job(20, 30)]
 
@@ -1200,6 +1200,309 @@ def uci_hard_reset():
     return case
 
 
+# Two-segment UCI jobs
+
+def segment_addresses(count, first=PAYLOAD_BASE + 0x4000):
+    """Room for 1,706 bits each, above the addresses of the one-segment cases."""
+    return [first + 256 * position for position in range(count)]
+
+
+def boundary_beat(A, E):
+    """The beat that holds f(E_r), the first bit of segment 1."""
+    from .polar import uci_segments
+    plan = uci_segments(A, E)
+    assert plan.two, (A, E)
+    return plan.E_r // 8
+
+
+def segment_shapes(jobs):
+    """The bit selection modes and E_r residues that the two-segment jobs of a case reach."""
+    from .polar import uci_job_valid, uci_segment_code, uci_segments
+    shapes = set()
+    for A, E in jobs:
+        plan = uci_segments(A, E)
+        if not plan.two or not uci_job_valid(A, E):
+            continue
+        shapes.add(uci_segment_code(plan.A_prime // 2, plan.E_r).mode)
+        shapes.add("E_r mod 8 " + ("zero" if plan.E_r % 8 == 0 else "not zero"))
+        shapes.add("E_r mod 64 " + ("zero" if plan.E_r % 64 == 0 else "not zero"))
+        shapes.add("A " + ("odd" if A % 2 else "even"))
+        shapes.add("E " + ("odd" if E % 2 else "even"))
+    return shapes
+
+
+SEGMENT_SHAPES = {"repetition", "puncturing", "shortening", "E_r mod 8 zero", "E_r mod 8 not zero",
+                  "E_r mod 64 zero", "E_r mod 64 not zero", "A odd", "A even", "E odd", "E even"}
+
+# The thresholds from both sides, the largest job, and every bit selection
+# mode, in an order that puts one- and two-segment jobs behind each other
+SEGMENT_JOBS = [(359, 1087), (360, 1088), (359, 1088), (360, 1087), (1012, 1088), (1012, 1087),
+                (1013, 1036), (1013, 2001), (100, 500), (1706, 16384), (1706, 16385), (19, 180),
+                (1706, 1728), (360, 1200), (361, 1999), (700, 1152), (400, 1280), (500, 2100),
+                (1500, 4099), (1012, 8192), (800, 3333), (1013, 1087)]
+
+
+def uci_segments_case():
+    case = Case("uci_segments", 121)
+    case.setup([(0, 64)])
+    assert segment_shapes(SEGMENT_JOBS) == SEGMENT_SHAPES
+    for name, value in (("axi_ready", 70), ("axi_latency", 30), ("axi_gap", 20),
+                        ("uplink_ready", 60), ("step_limit", 400000)):
+        case.knob(name, value)
+
+    # Random TREADY, with the boundary beat of every two-segment job held
+    # for a while as well
+    indices = case.ring(*uci_jobs(case, SEGMENT_JOBS, 0x10, segment_addresses(len(SEGMENT_JOBS))))
+    holds = 0
+    for position, (index, (A, E)) in enumerate(zip(indices, SEGMENT_JOBS)):
+        if A >= 1013 or (A >= 360 and E >= 1088):
+            case.step("uplinkhold", index, boundary_beat(A, E), (1, 2, 5, 40)[position % 4])
+            holds += 1
+    case.publish(wait_admission=False)
+    case.wait_record(indices[-1])
+    case.step("holdcount", holds)
+
+    # An always ready sink, where every packet runs at one beat a cycle
+    for name, value in (("axi_ready", 100), ("axi_latency", 0), ("axi_gap", 0), ("uplink_ready", 100)):
+        case.knob(name, value)
+    jobs = [(1013, 2001), (100, 300), (1706, 4000), (1500, 4099), (12, 21), (360, 1088), (1012, 1087),
+            (800, 3333)]
+    indices = case.ring(*uci_jobs(case, jobs, 0x40, segment_addresses(len(jobs), PAYLOAD_BASE + 0x6000)))
+    case.publish(wait_admission=False)
+    case.wait_record(indices[-1])
+    case.step("uplinkgap", len(indices), *indices)
+    case.read(REG_ERR_CAUSE, 0)
+    case.finish()
+    return case
+
+
+def uci_segments_slot():
+    """Two-segment jobs among the candidates of two slots, with random memory and uplink timing."""
+    case = Case("uci_segments_slot", 122)
+    case.setup([(0, 64), (64, 64), (128, 16)])
+    for name, value in (("axi_ready", 70), ("axi_latency", 30), ("axi_gap", 20),
+                        ("uplink_ready", 60), ("step_limit", 400000)):
+        case.knob(name, value)
+    addresses = iter(segment_addresses(24))
+    slots = []
+    for number, region, layout in (
+            (0x520, 0, [("dci", 4, 39), (1013, 2001), ("dci", 2, 57), (19, 400), (360, 1088), ("pbch",),
+                        (1706, 3500), (100, 500), ("dci", 8, 57), (500, 2100), (1012, 1087),
+                        (1706, 1720)]),
+            (0x521, 1, [("dci", 1, 39), (1013, 1087), (20, 100), ("dci", 2, 39), (700, 1152),
+                        (1500, 4099), ("dci", 4, 57), (12, 8192), (400, 1280), (1706, 16385)])):
+        mask = 0b101 if region == 0 else 0b010
+        allocator = Allocator({region: 64})
+        descriptors = [sm.slot_open_desc(number, NEVER, mask)]
+        packets = []
+        uci_tag = 0x80 if region == 0 else 0xA0
+        for item in layout:
+            if item[0] == "dci":
+                _, al, A = item
+                rnti = case.rnti()
+                _, units = case.dci_units(A, rnti, al)
+                place = allocator.take(al)
+                descriptors.append(sm.dci_desc(len(descriptors), *place, al, [A], [rnti]))
+                packets.append((*place, units))
+            elif item[0] == "pbch":
+                _, units = case.pbch_units()
+                descriptors.append(sm.pbch_desc(len(descriptors), 2, 0))
+                packets.append((2, 0, units))
+            else:
+                descriptors += uci_jobs(case, [item], uci_tag, [next(addresses)])
+                uci_tag += 1
+        descriptors.append(sm.slot_close_desc(number))
+        slots.append((number & 0xFF, packets, descriptors))
+
+    # The first slot's data, both slots, then the second slot's data while the first drains
+    tag, packets, descriptors = slots[0]
+    for region, unit, units in packets:
+        case.units(region, unit, tag, units)
+    first = case.ring(*descriptors)
+    second = case.ring(*slots[1][2])
+    case.publish(wait_admission=False)
+    tag, packets, _ = slots[1]
+    for region, unit, units in packets:
+        case.units(region, unit, tag, units)
+    case.step("waitpkt")
+    for index in first + second:
+        if index in case.model.expects:
+            case.wait_record(index)
+    case.read(REG_ERR_CAUSE, ERR_BAD_DESC, ERR_BAD_DESC | ERR_PAYLOAD_READ)
+    case.check_counters()
+    case.finish()
+    return case
+
+
+def uci_admission():
+    """A and E at the admission limits of both job kinds, behind and between jobs that are sent."""
+    case = Case("uci_admission", 123)
+    case.setup([(0, 64)])
+    case.knob("uplink_ready", 70)
+    jobs = [(1707, 3000), (1706, 1728), (2047, 8000), (1706, 16386), (1706, 16385), (1706, 32767),
+            (1706, 1720), (1706, 1727), (1013, 1035), (1013, 1036), (1013, 1037), (360, 1088),
+            (1013, 1087), (100, 8193), (100, 16385), (359, 8193), (1012, 8193), (1012, 8192),
+            (19, 27), (19, 28), (11, 500), (12, 20), (12, 21)]
+    addresses = segment_addresses(len(jobs) + 1)
+    descriptors = uci_jobs(case, jobs, 0x20, addresses[:-1])
+    # A two-segment job whose address is not 16-byte aligned
+    case.uci_payload(addresses[-1], 1013)
+    descriptors.append(sm.uci_desc(0x20 + len(jobs), 1013, 2001, addresses[-1] + 8))
+    descriptors += uci_jobs(case, [(1013, 2001)], 0x40, [addresses[-1]])
+    indices = case.ring(*descriptors)
+    case.publish()
+    case.wait_record(indices[-1])
+    case.read(REG_ERR_CAUSE, ERR_BAD_DESC)
+    case.finish()
+    return case
+
+
+def read_error_job(case, A, E, beat, address, decode_error=False):
+    """A job whose payload read answers an error for one beat, counted from the address."""
+    case.payload_error(address + 16 * beat, address + 16 * (beat + 1), decode_error)
+    return (A, E, address)
+
+
+def uci_read_errors():
+    """Payload read errors on the first and last beat of each segment's read, and a full result
+    ring while two-segment jobs are encoded."""
+    case = Case("uci_read_errors", 124)
+    case.setup([(0, 64)], res_size=4)
+    for name, value in (("axi_ready", 80), ("axi_latency", 20), ("axi_gap", 10), ("uplink_ready", 70)):
+        case.knob(name, value)
+    addresses = iter(segment_addresses(40, PAYLOAD_BASE + 0x8000))
+
+    def ok(A, E):
+        return (A, E, next(addresses))
+
+    def bad(A, E, beat, decode_error=False):
+        return read_error_job(case, A, E, beat, next(addresses), decode_error)
+
+    # A = 512 reads beats 0 and 1, then 2 and 3. A = 1,000 reads beats 0 to 3, then 3 to 7,
+    # and A = 1,706 beats 0 to 6, then 6 to 13.
+    jobs = [bad(512, 1200, 0), ok(1013, 2001), bad(512, 1200, 1), ok(100, 300), bad(512, 1200, 2),
+            bad(512, 1200, 3, True), ok(1706, 4000), ok(19, 180), bad(1000, 2000, 0), bad(1000, 2000, 3),
+            ok(360, 1088), bad(1000, 2000, 7, True), bad(100, 500, 0), ok(1500, 4099),
+            bad(1706, 4000, 6), bad(1706, 4000, 13), bad(1013, 2001, 4, True), ok(1012, 1087),
+            ok(700, 1152), bad(1706, 16385, 12)]
+    descriptors = []
+    for position, (A, E, address) in enumerate(jobs):
+        case.uci_payload(address, A)
+        descriptors.append(sm.uci_desc(0x60 + position, A, E, address))
+    indices = case.ring(*descriptors)
+    case.publish(wait_admission=False)
+    for index in indices:
+        case.wait_record(index)
+    case.read(REG_ERR_CAUSE, ERR_PAYLOAD_READ)
+    case.read(REG_STATUS, 0, STATUS_JOB_HALTED | STATUS_RES_HALTED)
+
+    # Across a 4 KB boundary: segment 0's read in two bursts, segment 1's in
+    # two with an error in the second, and segment 1's in two
+    page = PAYLOAD_BASE + 0xF000
+    crossing = [(1706, 4000, page - 48), (1706, 2000, page + 0x1000 - 112), (1013, 2001, page + 0x2000 - 64)]
+    case.payload_error(page + 0x1000 + 16, page + 0x1000 + 32)
+    descriptors = []
+    for position, (A, E, address) in enumerate(crossing):
+        case.uci_payload(address, A)
+        descriptors.append(sm.uci_desc(0x78 + position, A, E, address))
+    indices = case.ring(*descriptors)
+    case.publish(wait_admission=False)
+    case.wait_record(indices[-1])
+
+    # The ring's three free entries take three records, and the rest wait with
+    # the firmware not consuming, two-segment jobs among them
+    case.wait(200)
+    case.step("consumer", 0)
+    case.wait(200)
+    before = len(case.model.expects)
+    jobs = [ok(1706, 3000), ok(1013, 2001), ok(100, 200), ok(1706, 2000), bad(1000, 2000, 5),
+            ok(500, 2100), ok(1500, 4099), ok(12, 21), ok(1013, 1087), ok(360, 1088)]
+    descriptors = []
+    for position, (A, E, address) in enumerate(jobs):
+        case.uci_payload(address, A)
+        descriptors.append(sm.uci_desc(0x80 + position, A, E, address))
+    indices = case.ring(*descriptors)
+    case.publish(wait_admission=False)
+    case.wait(30000)
+    case.step("reccount", before + 3)
+    case.step("consumer", 1)
+    case.wait_record(indices[-1])
+    case.finish()
+    return case
+
+
+def uci_segment_resets():
+    """Soft resets between the segments and on the boundary beat, hard resets in and between
+    them, and a job in the first cycle after every reset."""
+    case = Case("uci_segment_resets", 125)
+    case.setup([(0, 64)])
+    case.knob("uplink_ready", 100)
+    addresses = iter(segment_addresses(64, PAYLOAD_BASE + 0xA000))
+    tag = 0x10
+
+    def jobs(*items):
+        nonlocal tag
+        descriptors = uci_jobs(case, list(items), tag, [next(addresses) for _ in items])
+        tag += len(items)
+        return case.ring(*descriptors)
+
+    # Soft resets from between the two payload reads to the first beats, each
+    # followed at once by a job
+    for reads, delay in ((1, 0), (2, 0), (2, 40), (2, 80), (2, 120), (2, 160), (2, 240), (2, 400)):
+        first = jobs((1706, 4000), (100, 300))
+        case.publish(wait_admission=False)
+        case.step("waitread", first[0], reads)
+        if delay:
+            case.wait(delay)
+        case.soft_reset()
+        after = jobs((1013, 2001))
+        case.publish(wait_admission=False)
+        case.wait_record(after[0])
+
+    # Soft resets with the packet stalled on the last beat of segment 0, the
+    # boundary beat and the beat after it
+    for A, E, offset in ((1500, 4099, -1), (1500, 4099, 0), (1013, 2001, 0), (1706, 4000, 1)):
+        beat = boundary_beat(A, E) + offset
+        first = jobs((A, E), (19, 180))
+        case.step("uplinkhold", first[0], beat, 100000)
+        case.publish(wait_admission=False)
+        case.step("waitbeats", first[0], beat)
+        case.wait(20)
+        case.soft_reset(held=400)
+        after = jobs((1706, 1728))
+        case.publish(wait_admission=False)
+        case.wait_record(after[0])
+
+    # Hard resets between the reads, with the boundary beat stalled, and
+    # after it, each followed at once by a register read
+    cuts = 0
+    beat = boundary_beat(1500, 4099)
+    for where in ("reads", "boundary", "after"):
+        first = jobs((1500, 4099), (100, 300))
+        if where == "boundary":
+            case.step("uplinkhold", first[0], beat, 100000)
+        case.publish(wait_admission=False)
+        if where == "reads":
+            case.step("waitread", first[0], 2)
+        else:
+            case.step("waitbeats", first[0], beat if where == "boundary" else beat + 5)
+            cuts += 1
+        case.wait(10)
+        case.hard_reset(1 if where == "boundary" else 4)
+        case.read(0x000, ID_VALUE)
+        case.setup([(0, 64)])
+        after = jobs((1013, 2001), (12, 21))
+        case.publish(wait_admission=False)
+        case.wait_record(after[-1])
+        case.step("cutcheck", cuts)
+    after = jobs((360, 1088), (1706, 16385))
+    case.publish(wait_admission=False)
+    case.wait_record(after[-1])
+    case.read(REG_ERR_CAUSE, 0)
+    case.finish()
+    return case
+
+
 # Soak: random slots back to back over several epochs
 
 SOAK_REGIONS = [(0, 40), (40, 40), (80, 24), (104, 24), (128, 56), (184, 56), (240, 48), (288, 48)]
@@ -1228,8 +1531,10 @@ class Soak:
     depends on timing is kept out of the checks or given every allowed outcome.
     """
 
-    def __init__(self, seed, fast_nodes=True, adaptive_list=False, history=False):
-        suffix = mode_suffix(fast_nodes, adaptive_list) + ("_pbch" if history else "")
+    def __init__(self, seed, fast_nodes=True, adaptive_list=False, history=False, segments=False):
+        suffix = (mode_suffix(fast_nodes, adaptive_list) + ("_pbch" if history else "")
+                  + ("_segments" if segments else ""))
+        self.segments = segments
         self.case = Case(f"soak_{seed}{suffix}", 7000 + seed, fast_nodes=fast_nodes, adaptive_list=adaptive_list)
         self.history = history
         self.rng = self.case.rng
@@ -1508,7 +1813,7 @@ class Soak:
         return address
 
     def uci_job(self):
-        from .polar import uci_code
+        from .polar import uci_job_valid
         case = self.case
         tag = self.pick(0, 255)
         if self.chance(0.12):
@@ -1518,25 +1823,34 @@ class Soak:
             if reason == 0:
                 return sm.uci_desc(tag, self.pick(1, 11), 500, address)
             if reason == 1:
-                return sm.uci_desc(tag, self.pick(1013, 1023), 2000, address)
+                return sm.uci_desc(tag, self.pick(1013, 1023) + 694, 2000, address)
             if reason == 2:
                 return sm.uci_desc(tag, 100, self.pick(8193, 16383), address)
             if reason == 3:
                 A = self.pick(12, 300)
                 return sm.uci_desc(tag, A, self.pick(1, A + (8 if A < 20 else 10)), address)
+            # A two-segment job with E_r above 8,192
             if reason == 4:
-                return sm.uci_desc(tag, self.pick(360, 1012), self.pick(1088, 8192), address)
-        roll = self.rng.random()
-        A = (self.pick(12, 19) if roll < 0.3 else self.pick(20, 40) if roll < 0.5
-             else self.pick(41, 359) if roll < 0.8 else self.pick(360, 1012))
-        least = A + (9 if A < 20 else 11)
-        if A >= 360:
-            E = self.pick(least, 1087)
-        elif self.chance(0.12):
-            E = self.pick(least, 8192)
+                return sm.uci_desc(tag, self.pick(360, 1012), self.pick(1088, 8192) + 15298, address)
+        if self.segments and self.chance(0.5):
+            A = self.pick(360, 1706)
+            least = 2 * ((A + A % 2) // 2 + 11)
+            if A < 1013:
+                least = max(least, 1088)
+            E = self.pick(least, 16385) if self.chance(0.05) else self.pick(least, least + 3000)
+            self.count("uci two segments")
         else:
-            E = self.pick(least, least + 1200)
-        assert uci_code(A, E).usable
+            roll = self.rng.random()
+            A = (self.pick(12, 19) if roll < 0.3 else self.pick(20, 40) if roll < 0.5
+                 else self.pick(41, 359) if roll < 0.8 else self.pick(360, 1012))
+            least = A + (9 if A < 20 else 11)
+            if A >= 360:
+                E = self.pick(least, 1087)
+            elif self.chance(0.12):
+                E = self.pick(least, 8192)
+            else:
+                E = self.pick(least, least + 1200)
+        assert uci_job_valid(A, E)
         address = self.payload_address(A)
         if self.chance(0.06):
             self.count("uci refused")
@@ -1639,7 +1953,7 @@ class Soak:
                 break
             body.append(site[0])
             packets += site[1]
-        for _ in range(self.pick(0, 3)):
+        for _ in range(self.pick(0, 3) + (self.pick(1, 3) if self.segments else 0)):
             body.append([("uci", self.uci_job())])
         for _ in range(self.pick(0, 1) + int(self.chance(0.3))):
             body.append([self.bad_candidate(regions)])
@@ -1843,8 +2157,8 @@ class Soak:
         self.close_epoch("end")
 
 
-def soak(seed, fast_nodes=True, adaptive_list=False, history=False):
-    run = Soak(seed, fast_nodes, adaptive_list, history)
+def soak(seed, fast_nodes=True, adaptive_list=False, history=False, segments=False):
+    run = Soak(seed, fast_nodes, adaptive_list, history, segments)
     endings = list(SOAK_ENDINGS)
     run.rng.shuffle(endings)
     flood_epoch = run.pick(0, len(endings))
@@ -3901,7 +4215,7 @@ def pbch_resets():
 CASES = {
     "dci_levels": dci_levels,
     "dci_levels_uci": lambda: dci_levels("dci_levels_uci", 24, uci=(
-        [(12, 21), (19, 400), (100, 500), (1012, 1087)], [(300, 600), (19, 180), (30, 2048)])),
+        [(12, 21), (19, 400), (100, 500), (1012, 1087)], [(300, 600), (19, 180), (30, 2048), (400, 1200)])),
     "dedup_rnti": dedup_rnti,
     "region_reuse": region_reuse,
     "bad_descriptors": bad_descriptors,
@@ -3919,6 +4233,11 @@ CASES = {
     "uci_mix": uci_mix,
     "uci_soft_reset": uci_soft_reset,
     "uci_hard_reset": uci_hard_reset,
+    "uci_segments": uci_segments_case,
+    "uci_segments_slot": uci_segments_slot,
+    "uci_admission": uci_admission,
+    "uci_read_errors": uci_read_errors,
+    "uci_segment_resets": uci_segment_resets,
     "soak_1": lambda: soak(1),
     "soak_2": lambda: soak(2),
     "soak_3": lambda: soak(3),
@@ -3976,6 +4295,7 @@ CASES = {
     "pbch_saturate": pbch_saturate,
     "pbch_resets": pbch_resets,
     "soak_2_pbch": lambda: soak(2, history=True),
+    "soak_4_segments": lambda: soak(4, segments=True),
 }
 
 
