@@ -546,6 +546,7 @@ module tb_top;
     seen_record.delete();
     seen_cycle.delete();
     u_uplink.clear();
+    u_uplink.release_hold();
     u_mem.clear_payload();
     records_completed = 0;
     res_cons = '0;
