@@ -1499,6 +1499,18 @@ def uci_segment_resets():
     case.publish(wait_admission=False)
     case.wait_record(after[-1])
     case.read(REG_ERR_CAUSE, 0)
+
+    # Each reset once more while idle
+    case.soft_reset(mid_traffic=False)
+    after = jobs((1013, 2001))
+    case.publish(wait_admission=False)
+    case.wait_record(after[0])
+    case.hard_reset(4)
+    case.read(0x000, ID_VALUE)
+    case.setup([(0, 64)])
+    after = jobs((1706, 4000))
+    case.publish(wait_admission=False)
+    case.wait_record(after[0])
     case.finish()
     return case
 
