@@ -350,7 +350,7 @@ module rsl_uci_front
   );
 
   // Bit selection mode, settled long before the walk ends
-  assign mode_nxt = select_mode(frozen_n_log2, k_r, e_r);
+  assign mode_nxt = select_mode(frozen_n_log2, UCI_A_W'(k_r), e_r);
 
   always_ff @(posedge i_clk) begin
     mode_r <= mode_nxt;
