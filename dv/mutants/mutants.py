@@ -64,7 +64,7 @@ UNIT_FILES = {
     "rsl_rate_recover": ["rsl_rate_recover.sv", "rsl_code_scatter.sv"],
     "rsl_code_construct": ["rsl_code_construct.sv", "rsl_code_frozen.sv"],
     "rsl_sc_engine": ["rsl_sc_*.sv"],
-    "rsl_uci_enc": ["rsl_uci_enc.sv", "rsl_uci_front.sv", "rsl_uci_crc.sv", "rsl_uci_place.sv",
+    "rsl_uci_enc": ["rsl_uci_enc.sv", "rsl_uci_front.sv", "rsl_uci_fetch.sv", "rsl_uci_crc.sv", "rsl_uci_place.sv",
                     "rsl_uci_transform.sv", "rsl_uci_back.sv", "rsl_uci_walk.sv", "rsl_uci_stream.sv"],
 }
 
