@@ -1054,3 +1054,73 @@ review.
      - ``top_pbch_keep_expiry`` (the kept bits and a later combine of entry 3
        on every step of a deadline sweep),
        ``test_p5_keeps_of_one_burst_survive_an_abort``
+
+Review of the two-segment UCI plan
+----------------------------------
+
+The two-segment UCI plan of the architecture was reviewed before its RTL by
+a reviewer who had the requirements, the whole plan, and the encoder and
+interface pages as built. The reviewer worked the segmentation thresholds,
+the filler and split point, E_r = floor(E/2) with a zero bit for odd E, the
+CRC of leading zeros, the fetch sizes, the buffer halves and walk figures,
+the claiming order, ``TREADY`` stalls at the boundary and resets between the
+segments, and found them sound. The three faults below were found, and the
+plan was fixed before design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run that covers it
+   * - U1
+     - Jobs P (one segment), X (A = 1,706, E = 16,384), Y and Z. X's
+       segment 0 is walked into a half and the stream queues its first
+       words. Segment 1's read then returns an error and its code is taken
+       as an error job with no half, so X's packet waits forever for
+       segment 1, Y and Z wait behind it and admission stops when the table
+       fills. An error in segment 0 instead gives one error ``uci_done`` at
+       once and a second when segment 1's error code arrives, and a full
+       completion queue at segment 1 leaves X holding a half until firmware
+       drains the ring.
+     - high
+     - The job is the unit of errors and completions. The front end holds
+       segment 0's code until segment 1's read has ended, then hands over
+       both codes or one error code. The back end takes the completion
+       entry with segment 0 and needs none for segment 1, so a job it has
+       begun always finishes.
+     - ``uci_errors`` and ``uci_errors_seed2`` (a read error on the first
+       and the last beat of each segment's read, behind and ahead of other
+       jobs, with completions held at each segment), ``uci_resets_two``
+       (soft reset swept across both walks and the boundary beat),
+       ``top_uci_read_errors`` (SLVERR and DECERR on the first and last
+       beat of each read and on the shared beat, a full result ring),
+       ``top_uci_segment_resets``
+   * - U2
+     - A = 1,013, E = 1,087. py3gpp's rate recovery exits with coded-bit
+       interleaving, which every UCI code block uses, and with it off and
+       E_r below N it exits as well. Its decoder builds the frozen set
+       without rate matching. The planned independent check of the
+       packet's bit order cannot run.
+     - medium
+     - The test undoes the coded-bit interleaver with an inverse written
+       apart from the model's, checked by a round trip, and uses py3gpp's
+       rate recovery and decoder only where E_r is at least N. Below E_r =
+       N the check stops at the interleaver.
+     - ``test_uci_segments.py`` in ``make test`` (27 jobs on both sides of
+       E_r = N)
+   * - U3
+     - A = 1,013 at 0x1000. Segment 0 reads 4 beats from 0x1000 and
+       segment 1 reads 5 beats from 0x1030, so one beat is read twice,
+       while the interface page promised one burst per job from the
+       descriptor's address. A monitor written from the page flags it.
+     - low
+     - The interface page's AXI row and its Uplink stream section give two
+       reads for a two-segment job, the second from the address plus
+       16 x floor(s/128), with one beat possibly read by both.
+     - the payload read monitor of ``tb_top`` in every top-level test
+       (``top_uci_segments``, ``top_uci_read_errors`` and the soaks among
+       them), and ``tb_uci_pay_mem`` in the ``uci_*`` tests
