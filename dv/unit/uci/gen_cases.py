@@ -10,9 +10,9 @@ import numpy as np
 
 ROOT = Path(__file__).resolve().parents[3]
 sys.path.insert(0, str(ROOT))
-from dv.model.polar import (PUNCTURING, REPETITION, SHORTENING, attach_crc, build_code,  # noqa: E402
-                            coded_bit_interleave, encode_block, encode_uci_job, uci_code,
-                            uci_job_valid, uci_segment_code, uci_segments)
+from dv.model.polar import (  # noqa: E402
+    PUNCTURING, REPETITION, SHORTENING, attach_crc, build_code, coded_bit_interleave, encode_block,
+    encode_uci_job, uci_code, uci_job_valid, uci_segment_code, uci_segments)
 
 A_MIN = 12
 A_MAX = 1012
@@ -31,8 +31,8 @@ ERROR_PERCENT = 8
 RUN_LENGTH = 4
 TWO_RUNS = [(360, 1088), (1013, 1036), (400, 1600), (800, 1700), (1200, 2600), (1706, 16384),
             (1706, 16385), (361, 16385)]
-MIXED = [(1013, 2000), (0, E_MAX), (400, 1100), (0, E_MAX), (1706, 16384), (0, E_MAX), (1300, 4097),
-         (500, 1024), (0, E_MAX), (1706, 16385)]
+MIXED = [(1013, 2000), (0, E_MAX), (400, 1100), (0, E_MAX), (1706, 16384), (0, E_MAX),
+         (1300, 4097), (500, 1024), (0, E_MAX), (1706, 16385)]
 ERROR_SHAPES = [(360, 1088), (1013, 2001), (1536, 3100), (1706, 16384)]
 RUNS = [(12, 21), (20, 64), (40, 100), (19, 215), (60, 200), (100, 512), (200, 1024), (300, 4096),
         (12, E_MAX), (359, E_MAX), (1012, 1087)]
@@ -87,7 +87,7 @@ def two_with_e_r(rng, e_r, odd):
 
 
 def split_by_rule(payload, e):
-    """A two-segment packet assembled straight from the segmentation rule, to check the model's job encoder."""
+    """A two-segment packet built from the segment rule alone, to check the model's job encoder."""
     a = len(payload)
     half = (a + 1) // 2
     filler = 2 * half - a
@@ -194,7 +194,7 @@ def two_segment_sweep(rng):
     assert sum(c.mode == PUNCTURING for c in codes) >= 4
     e_r = [e // 2 for a, e in points if two_segments(a, e)]
     assert {c.mode for c in codes} == set(MODES)
-    assert {r % 8 == 0 for r in e_r} == {True, False} and {r % 64 == 0 for r in e_r} == {True, False}
+    assert {r % 8 == 0 for r in e_r} == {r % 64 == 0 for r in e_r} == {True, False}
     assert {a % 2 for a, e in points if two_segments(a, e)} == {0, 1}
     assert {e % 2 for a, e in points if two_segments(a, e)} == {0, 1}
     reads = [payload_reads(a, e) for a, e in points if two_segments(a, e)]
