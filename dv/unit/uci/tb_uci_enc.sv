@@ -490,8 +490,8 @@ module tb_uci_enc;
     $display("tb_uci_enc: cover: repetition, puncturing, shortening: %0d %0d %0d", modes[0],
              modes[1], modes[2]);
     $display("tb_uci_enc: cover: E = N: %0d, E = 8192: %0d", equal, largest);
-    $display({"tb_uci_enc: cover: two segments: %0d jobs, %0d with A odd, %0d with E odd, ",
-              "%0d read errors"}, two, odd_a, odd_e, two_errors);
+    $display("tb_uci_enc: cover: two segments: %0d jobs, A odd %0d, E odd %0d, read errors %0d",
+             two, odd_a, odd_e, two_errors);
     $display("tb_uci_enc: cover: two segments with E_r a multiple of 8, of 64: %0d %0d",
              byte_edge, word_edge);
     $display("tb_uci_enc: cover: two segments in repetition, puncturing, shortening: %0d %0d %0d",
@@ -901,10 +901,9 @@ module tb_uci_enc;
         if (sent) sent_whole++;
         else dropped++;
       end
-      $display({"tb_uci_enc: soft reset at %0d points of line %0d (A=%0d E=%0d), first beat ",
-                "at %0d, %0d jobs dropped and %0d packets run to TLAST"}, delays.size(),
-               victims[index].line, victims[index].a, victims[index].e, latency, dropped,
-               sent_whole);
+      $display("tb_uci_enc: soft reset at %0d points of line %0d (first beat at %0d)",
+               delays.size(), victims[index].line, latency);
+      $display("tb_uci_enc: %0d jobs dropped, %0d packets run to TLAST", dropped, sent_whole);
     end
   endtask
 
@@ -967,10 +966,9 @@ module tb_uci_enc;
         hold_trial(held[0], COMPLETION_QUEUE, held[index], delay);
         points++;
       end
-      $display({"tb_uci_enc: line %0d (A=%0d E=%0d error beat %0d) behind %0d and %0d held ",
-                "completions, ready back at %0d points"}, held[index].line, held[index].a,
-               held[index].e, held[index].error_beat, COMPLETION_QUEUE - 1, COMPLETION_QUEUE,
-               points);
+      $display("tb_uci_enc: line %0d (error beat %0d) behind %0d and %0d held completions",
+               held[index].line, held[index].error_beat, COMPLETION_QUEUE - 1, COMPLETION_QUEUE);
+      $display("tb_uci_enc: ready back at %0d points", points);
     end
   endtask
 
