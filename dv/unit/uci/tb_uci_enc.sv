@@ -850,8 +850,8 @@ module tb_uci_enc;
   endtask
 
   // Soft resets from the hand-off to the first beat, one every few cycles
-  // where the segments are walked and one every cycle where segment 1's
-  // walk should begin and around the first beat
+  // where the segments are walked, and one every cycle around segment 1's
+  // read, where segment 1's walk should begin and around the first beat
   task automatic clear_sweep();
     case_t victims[$];
     int id;
@@ -860,6 +860,7 @@ module tb_uci_enc;
     int fine_start;
     int step;
     int boundary;
+    int request;
     int delays[$];
     int dropped;
     int sent_whole;
@@ -894,6 +895,12 @@ module tb_uci_enc;
       for (int delay = fine_start; delay <= latency + 2; delay += step) delays.push_back(delay);
       for (int delay = boundary - 12; delay <= boundary + 12; delay++) delays.push_back(delay);
       for (int delay = latency - 3; delay <= latency + 3; delay++) delays.push_back(delay);
+      if (placement_start(id) >= 0) begin
+        request = placement_start(id) + victims[index].n / 32 + 3;
+        for (int delay = request - 3; delay <= request + second_read(id) + 6; delay++) begin
+          delays.push_back(delay);
+        end
+      end
       dropped = 0;
       sent_whole = 0;
       foreach (delays[point]) begin
