@@ -198,9 +198,10 @@ def combine_counts(task):
     return counts
 
 
-def run_combining(pool, frames, seed):
+def run_combining(pool, frames, seed, chosen=tuple(COMBINE_GRIDS)):
     tasks = []
-    for bursts, grid in COMBINE_GRIDS.items():
+    for bursts in chosen:
+        grid = COMBINE_GRIDS[bursts]
         for point, esn0 in enumerate(grid):
             for index, size in enumerate(batches(frames)):
                 tasks.append(((bursts, point), (bursts, esn0, size, (seed, COMBINE_STREAM, bursts, point, index))))
@@ -217,6 +218,8 @@ def report_combining(counts_of, frames):
     crossings = {}
     gaps = []
     for bursts, grid in COMBINE_GRIDS.items():
+        if (bursts, 0) not in counts_of:
+            continue
         print(f"\n{bursts} burst{'s' if bursts > 1 else ''}" + (", right hypothesis with the SFN-bit check"
                                                                if bursts > 1 else ", no combining"))
         print("  Es/N0   fixed errors  float errors  wrong hypotheses passed")
@@ -243,8 +246,10 @@ def report_combining(counts_of, frames):
         print(f"  FER 1e-2 at Es/N0 {fixed_db:.2f} dB fixed, {float_db:.2f} dB float: gap {gap:+.2f} dB "
               f"(95 % range {gap_low:+.2f} to {gap_high:+.2f})")
         if bursts > 1:
-            single_fixed, single_float = crossings[1]
-            print(f"  gain over one burst: {single_fixed - fixed_db:.2f} dB fixed, {single_float - float_db:.2f} dB float")
+            if 1 in crossings:
+                single_fixed, single_float = crossings[1]
+                print(f"  gain over one burst: {single_fixed - fixed_db:.2f} dB fixed, "
+                      f"{single_float - float_db:.2f} dB float")
             high = wilson(passes, trials)[1]
             print(f"  wrong hypotheses that passed the CRC and the SFN-bit check: {passes} of {trials} "
                   f"(rate {passes / max(trials, 1):.2e}, 95 % upper bound {high:.1e})")
@@ -271,9 +276,13 @@ def main(argv=None):
     parser.add_argument("--configs", default="4:39,8:57", help="level:A pairs, or none")
     parser.add_argument("--combine", action="store_true",
                         help="also run PBCH soft combining of two and four bursts against one burst")
+    parser.add_argument("--bursts", default="1,2,4", help="burst counts of the combining run")
     args = parser.parse_args(argv)
     chosen = [tuple(int(v) for v in item.split(":")) for item in args.configs.split(",")
               if args.configs != "none"]
+    bursts = [int(item) for item in args.bursts.split(",")]
+    if any(count not in COMBINE_GRIDS for count in bursts):
+        parser.error(f"burst counts are {', '.join(str(count) for count in COMBINE_GRIDS)}")
     start = time.time()
     print(f"QPSK over AWGN, LLR = 2*sqrt(2)*y/N0 quantised as round({LLR_SCALE:g} * LLR) clipped to +-31, "
           f"{args.frames} frames per point, seed {args.seed}")
@@ -307,7 +316,7 @@ def main(argv=None):
         alarms_of = {}
         for (level, _), alarms in zip(noise_tasks, noise_results):
             alarms_of[level] = alarms_of.get(level, 0) + alarms
-        combine_counts_of = run_combining(pool, args.frames, args.seed) if args.combine else None
+        combine_counts_of = run_combining(pool, args.frames, args.seed, bursts) if args.combine else None
 
     for level, A in chosen:
         E = 108 * level

@@ -1,7 +1,8 @@
 import numpy as np
+import pytest
 
 from dv.model.fer import (ADAPTIVE, ADAPTIVE_FAST, COMBINED_FIXED, COMBINED_FLOAT, FIRST_PASS, FIXED, FLOAT_ADAPTIVE,
-                          WRONG_PASSES, WRONG_TRIALS, chunk_counts, combine_counts, crossing, wilson)
+                          WRONG_PASSES, WRONG_TRIALS, chunk_counts, combine_counts, crossing, main, wilson)
 
 
 def test_crossing_interpolates_in_log_domain():
@@ -38,3 +39,14 @@ def test_combine_counts_columns():
     assert combined[COMBINED_FIXED] == combined[COMBINED_FLOAT] == combined[WRONG_PASSES] == 0
     # four bursts at a point where one burst alone fails nearly always
     assert combine_counts((1, -13.0, 100, (3, 1)))[COMBINED_FIXED] > 90
+
+
+def test_combining_runs_only_the_chosen_burst_counts(capsys):
+    main(["--configs", "none", "--combine", "--bursts", "4", "--frames", "100"])
+    out = capsys.readouterr().out
+    assert "\n4 bursts, right hypothesis" in out and "1 burst, " not in out and "2 bursts, " not in out
+    assert "gain over one burst" not in out
+    assert "wrong hypotheses that passed the CRC and the SFN-bit check: 0 of 1200" in out
+    assert "gap PBCH, 4 bursts combined" in out and "gap PBCH, 2 bursts" not in out
+    with pytest.raises(SystemExit):
+        main(["--configs", "none", "--combine", "--bursts", "3"])
