@@ -160,8 +160,10 @@ fer:
 	$(PYTHON) -m dv.model.fer --frames 20000 --noise-frames 20000 --agreement --adaptive --configs 4:39,4:57,8:39,8:57 --jobs $(JOBS)
 
 # The long PBCH soft-combining comparison, outside CI
+COMBINE_FRAMES ?= 20000
+COMBINE_BURSTS ?= 1,2,4
 fer-combine:
-	$(PYTHON) -m dv.model.fer --configs none --combine --frames 20000 --jobs $(JOBS)
+	$(PYTHON) -m dv.model.fer --configs none --combine --bursts $(COMBINE_BURSTS) --frames $(COMBINE_FRAMES) --jobs $(JOBS)
 
 synth:
 	mkdir -p $(SYNTH_DIR)
