@@ -1049,6 +1049,122 @@ build and test times through the new order, with two slots a build, gives
 about 13 minutes at eight jobs, if each build with four compiler jobs takes
 as long as it took there with eight.
 
+Error rates
+-----------
+
+``dv/model/fer.py`` measures how far the fixed-point decoder falls behind
+its float list-8 peer. Each frame is sent as QPSK over AWGN and received as
+its exact LLR, 2√2·y/N0. The fixed-point decoder gets that LLR quantised as
+round(4 × LLR) and clipped to ±31, and the float peer gets it unquantised.
+Every batch of 1,000 frames has a seed of its own, so the counts do not
+depend on ``--jobs``, and a longer run repeats the batches of a shorter one
+before adding its own.
+
+A frame fails when no path passes or the payload is wrong. At each of four
+Es/N0 points the run counts the failures and gives each rate a 95 percent
+Wilson interval. The FER 1e-2 point is interpolated linearly in log10 of
+the rate between the two grid points around it, and the gap is the
+fixed-point decoder's point minus the float peer's. The low end of the
+gap's range pairs the fixed-point curve of lower bounds with the peer's
+curve of upper bounds, and the high end pairs the opposite bounds. A check
+fails when its gap is over 0.2 dB or when a curve does not reach 1e-2 in
+its grid. The check reads the gap itself, so we call a figure settled only
+when its whole range lies on one side of 0.2 dB.
+
+PBCH soft combining
+~~~~~~~~~~~~~~~~~~~
+
+With ``--combine`` the run decodes PBCH bursts (A = 32, E = 864) of one
+cell, two frames apart, each with noise of its own at the same Es/N0. Each
+burst is rate-recovered alone. The fixed-point path adds the kept bursts to
+the current one through their difference code words and saturates once, as
+the history pass does, and the float peer adds its bursts the same way
+without saturation. The sum is decoded with the SFN check of the right
+hypothesis. Each of the three wrong values of the SFN's 3rd and 2nd LSB is
+decoded as well and counted when it passes. A single burst is decoded
+alone, without the check. ``--bursts`` picks the burst counts, and ``make
+fer-combine`` passes ``COMBINE_BURSTS`` (1, 2 and 4 by default) and
+``COMBINE_FRAMES`` (20,000) to the run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bursts
+     - Es/N0 per burst (dB)
+   * - 1
+     - -9.0, -8.5, -8.0, -7.5
+   * - 2
+     - -12.0, -11.5, -11.0, -10.5
+   * - 4
+     - -15.0, -14.5, -14.0, -13.5
+
+Results
+~~~~~~~
+
+Four bursts were run at 100,000 frames a point with ``make fer-combine
+COMBINE_BURSTS=4 COMBINE_FRAMES=100000 JOBS=3``, which took 10 min 48 s
+beside other work on a shared 8-core machine. The same command run outside
+make gave the same counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Es/N0 per burst (dB)
+     - Fixed-point errors
+     - Float errors
+   * - -15.0
+     - 15,908
+     - 11,780
+   * - -14.5
+     - 6,299
+     - 4,472
+   * - -14.0
+     - 1,926
+     - 1,320
+   * - -13.5
+     - 424
+     - 284
+
+The fixed-point decoder reaches FER 1e-2 at -13.78 dB and the float peer at
+-13.91 dB, a gap of +0.13 dB with a 95 percent range of +0.08 to +0.17 dB.
+The whole range is below 0.2 dB, so the four-burst figure meets its target.
+It is also above zero, so the loss is real. No wrong hypothesis passed its
+CRC and SFN check in 1,200,000 tries (95 percent upper bound 3.2e-6).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Frames a point
+     - Two bursts
+     - Four bursts
+   * - ``make fer-combine COMBINE_BURSTS=4 COMBINE_FRAMES=100000``
+     - 100,000
+     - not run
+     - +0.13 dB (+0.08 to +0.17)
+   * - ``make fer-combine``, release 1.3, not rerun since
+     - 20,000
+     - +0.05 dB (-0.04 to +0.14)
+     - +0.14 dB (+0.06 to +0.23)
+   * - ``test_fer_gap_pbch_combining``
+     - 2,000
+     - +0.05 dB (-0.24 to +0.40)
+     - +0.14 dB (-0.16 to +0.44)
+
+The last row is from the test's own arguments run with three jobs
+(``python3 -m dv.model.fer --configs none --combine --jobs 3``), which took
+35 s.
+
+The loss comes from the demodulator model, not from the combining. The
+LLR's noise has a standard deviation of 2/√N0, which the scale of 4 turns
+into 1.6 levels at -14 dB a burst, against 2.8 to 3.4 levels on the
+one-burst grid and 3.3 to 5.7 levels on the grids of ``make fer``. Taken as
+added noise, rounding has a variance of about 1/12 of a level squared,
+which at 1.6 levels is worth about 0.14 dB of Es/N0 (10 log10(1 + 1/(12 ×
+1.6²))) and at 3.3 levels about 0.03 dB. An earlier probe of 6,000 frames also put the gap on the
+scale. A real demodulator would set its scale from its noise estimate, but
+the model keeps the fixed scale of 4, because the target is met with it.
+
 Fast-node cases
 ---------------
 
