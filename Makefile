@@ -74,11 +74,17 @@ setup:
 	$(PYTHON) -m pip install --quiet numpy py3gpp==0.6.0 pytest
 	command -v rumur >/dev/null || { apt-get update && apt-get install -y rumur; }
 
+# Generators whose committed case files and tables make lint compares with
+# their output, one check each
+CASE_GENERATORS = $(shell $(PYTHON) scripts/check_cases.py --list)
+
 lint:
 	$(PYTHON) scripts/run_checks.py --out $(BUILD_DIR)/lint --jobs $(JOBS) \
 	  $(foreach build,$(BUILDS), \
 	    --check "verilator $(build)" "$(call REQUIRE,rtl/$(build).f) && verilator --lint-only -Wall --timescale 1ns/1ps $(LINT_WAIVERS) $(addprefix -v ,$(MACRO_MODELS)) -f rtl/$(build).f --top-module $(build)" \
-	    --check "slang $(build)" "$(call REQUIRE,rtl/$(build).f) && slang --timescale 1ns/1ps -Werror $(SLANG_WAIVERS) --top $(build) -f rtl/$(build).f $(MACRO_MODELS)")
+	    --check "slang $(build)" "$(call REQUIRE,rtl/$(build).f) && slang --timescale 1ns/1ps -Werror $(SLANG_WAIVERS) --top $(build) -f rtl/$(build).f $(MACRO_MODELS)") \
+	  --check "case owners" "test -n '$(CASE_GENERATORS)' && $(PYTHON) scripts/check_cases.py --owners" \
+	  $(foreach generator,$(CASE_GENERATORS),--check "cases $(generator)" "$(PYTHON) scripts/check_cases.py $(generator)")
 
 # COVERAGE_WITH_TEST=1 runs the coverage runs of make coverage in the same
 # pool as the tests, and make coverage then only reports on them
