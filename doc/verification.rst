@@ -183,6 +183,78 @@ time would be about 13 minutes, but the run was not repeated on an idle
 machine. The run gave 481 passed and 2 failed. The two failures are cases
 of ``sw/test_rsl_regs.py`` that also fail without these changes.
 
+Generated cases
+---------------
+
+Every case file under ``dv/tests/cases`` and the constant package
+``rtl/rsl_polar_pkg.sv`` are written by a generator, and the committed file
+must be exactly what its generator writes. ``scripts/check_cases.py`` runs
+each generator into a temporary folder and compares the files byte for
+byte. It fails with the name of every file that differs, that the generator
+writes but is not committed, or that lies in a generator's folder without
+being written by it. A case file that no generator owns fails too, as does
+a generator that exits with an error. ``make lint`` runs one check per
+generator and one for the owners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Generator
+     - Files
+   * - ``dv/unit/construct/gen_cases.py``
+     - ``construct/tables.txt``
+   * - ``dv/unit/construct/gen_uci_cases.py``
+     - ``construct/uci_masks.txt``
+   * - ``dv/unit/history/gen_cases.py``
+     - ``history/passes.txt``
+   * - ``dv/unit/rate/gen_cases.py``
+     - ``rate/buffers.txt``
+   * - ``dv/model/gen_pbch_cases.py``
+     - ``pbch/code.txt``
+   * - ``dv/unit/uci/gen_cases.py``
+     - the 3 files of ``uci/``
+   * - ``dv/model/gen_core_cases.py``
+     - the 7 files of ``core/``
+   * - ``dv/unit/engine/gen_engine_cases.py``
+     - the 19 files of ``engine/``
+   * - ``dv/model/gen_top_cases.py``
+     - the 75 files of ``top/``
+   * - ``dv/model/gen_polar_pkg.py``
+     - ``rtl/rsl_polar_pkg.sv``
+
+Every set and top-level case seeds a random stream of its own, so a
+generator run on some of its sets writes the same files as a full run.
+``make lint`` leaves out the slowest of them, which took about two thirds of
+the processor time. These are the engine sets ``chain``, ``fast_corner`` and
+``fast_two_frames``, the core sets ``fast`` and ``sfn``, and 14 top-level
+cases (the ``slow`` lists of the script). Each of them took more than 8 s
+alone, or more than 2.2 s for a top-level case. ``python3
+scripts/check_cases.py --all`` compares every file. At a load average of
+about 10, the checks that ``make lint`` runs took 119 s of processor time in
+all (52 s for the top-level cases, the longest check), and the whole
+comparison took 333 s. The files were regenerated with Python 3.11, NumPy
+2.4.6 and py3gpp 0.6.0. NumPy does not promise the same random streams
+across versions, so another version can make the check fail on every file
+with noise in it.
+
+The release 1.3 review found that ``engine/adaptive.txt`` differed from its
+generator's output from line 10. Of the 106 LLRs of the second case, 26 were
+one step larger in magnitude, and from the fifth case on the searches had
+kept other decodes. With the window of the search for decodes that the
+second pass decides changed from -1.5 to 1.5 dB around the waterfall to -1.0
+to 1.5 dB, the generator writes the committed file exactly. So the file was
+written by an earlier state of the generator and not again after the window
+changed, while ``adaptive_reduced.txt``, which the same function wrote in
+the same commit, matches the committed window. The generator was right and
+deterministic (two runs gave the same bytes), so we regenerated the file. It
+still holds 38 cases, and ``engine_adaptive`` passes on it in the simulator.
+
+``engine/refill.txt`` had no generator. It held decodes 18, 19, 16, 17, 20
+and 21 of ``fast_codes_standard.txt``. The engine generator now writes it as
+the set ``refill`` from the same decodes, with the same data and a generated
+header, and ``engine_refill`` passes. Every other file matched its
+generator's output.
+
 Invariants
 ----------
 
