@@ -844,6 +844,37 @@ reads, which gives three error points.
      - ``rsl_uci_enc``
      - clear asserted while an uplink packet is in flight
      - ``top_soft_reset``, ``uci_resets``
+   * - ``uci_segment_filler``, ``uci_segment_no_filler``
+     - ``rsl_uci_front``
+     - a two-segment job with odd and with even A
+     - ``top_uci_segments``, ``uci_two_segment``
+   * - ``uci_segment1_shifted``, ``uci_segment1_aligned``
+     - ``rsl_uci_front``
+     - segment 1 starting inside a payload beat and on a beat boundary
+     - ``top_uci_segments``, ``uci_two_segment``
+   * - ``uci_segment0_read_error``, ``uci_segment1_read_error``
+     - ``rsl_uci_front``
+     - a payload read error in each segment's read
+     - ``top_uci_read_errors``, ``uci_errors``
+   * - ``uci_segment0_held``, ``uci_clear_between_segments``
+     - ``rsl_uci_front``
+     - segment 0's code held back with the back end ready, and clear
+       asserted between the two segments
+     - ``uci_two_segment``, ``uci_resets_two``
+   * - ``uci_join_inside_beat``, ``uci_join_on_byte_edge``,
+       ``uci_join_tail_beat``
+     - ``rsl_uci_stream``
+     - the segment boundary inside a beat and on a byte edge, and a last
+       beat of carried bits only
+     - ``top_uci_segments``, ``uci_two_segment``
+   * - ``uci_join_stalled``
+     - ``rsl_uci_stream``
+     - ``TREADY`` low on the beat that joins the two segments
+     - ``top_uci_segments``, ``uci_two_segment_seed2``
+   * - ``uci_odd_zero_bit``
+     - ``rsl_uci_stream``
+     - the zero bit that ends a two-segment packet of odd E
+     - ``top_uci_segments``, ``uci_two_segment``
 
 Coverage
 --------
@@ -1952,6 +1983,48 @@ cycles of latency, and a run of A = 100 and E = 512 allows a gap of 32. The
 bench prints ``uci latency`` and ``uci gap`` lines with the measured and the
 stated figure. In all three sweep tests each of the 89 latencies and 33 gaps
 equals its stated figure.
+
+Two-segment jobs have tests of their own, with jobs written by the same
+generator from the model's ``encode_uci_job``. The payload memory checks
+each request against the job: one read of ceil(A/128) beats, or for two
+segments ceil(s/128) beats from the address and then the read from the
+address plus 16 x floor(s/128), requested only after segment 0's last beat
+has returned. The sink takes packets of up to 16,385 bits and fails when
+``TVALID`` drops inside a packet, which checks that the segment boundary
+costs no cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - ``uci_two_segment``, ``uci_two_segment_seed2``,
+       ``uci_two_segment_random``
+     - A of 359 and 360 with E of 1,087 and 1,088, A of 1,012 and 1,013,
+       A = 1,706 with E of 16,384 and 16,385, odd and even A, E_r with and
+       without a factor of 8 and of 64, each bit selection mode within a
+       segment, runs of equal two-segment jobs, and one- and two-segment
+       jobs in turn (``two_segment.txt``, ``two_runs.txt``,
+       ``mixed.txt``); seed 2 also holds ``TREADY`` low on the boundary beat
+   * - ``uci_errors``, ``uci_errors_seed2``
+     - a read error on the first and the last beat of each segment's read
+       for four job shapes, each error job behind and ahead of other jobs,
+       and completions held back with three and with four waiting
+       (``errors.txt``, ``held.txt``)
+   * - ``uci_resets_two``, ``uci_resets_two_seed2``,
+       ``uci_resets_two_random``
+     - soft and hard reset rounds with two-segment jobs, and a soft reset
+       swept one cycle at a time across segment 1's read, the start of its
+       walk and the first beat (``resets_two.txt``)
+
+Each two-segment job's latency and each gap within a run are checked
+against the two-segment formulas of the UCI encoder page, with each read's
+own M and B. Every measured figure equals its stated one. Two gaps are not
+checked: between two-segment jobs of different E, because the general
+formula needs the cycle in which segment 0's code is taken, which is
+internal, and from a one-segment job to a two-segment one where segment 1's
+code was not taken by the earlier ``TLAST``. In the committed runs every
+such pair met that condition.
 
 py3gpp's chain (``nrCRCEncode``, ``nrPolarEncode`` and ``nrRateMatchPolar``)
 agrees with single-segment UCI only with CRC11, because it places no
