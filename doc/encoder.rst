@@ -16,9 +16,10 @@ CRC, builds the frozen and parity-check sets with its own ``rsl_code_frozen``
 (n_max 10, three parity-check bits), places the bits on u, applies the
 polar transform and the sub-block interleaver, and hands over y(n) for n
 below N. The back end (``rsl_uci_back``) applies bit selection and the
-coded-bit interleaver, writes f into one half of a two-job buffer, and
-streams the other half. A job therefore overlaps the stream of the job
-before it.
+coded-bit interleaver, writes f into one half of a two-half buffer, and
+streams the other half. A one-segment job therefore overlaps the stream of
+the job before it. A two-segment job goes through both units as two codes,
+one per segment, and its two halves leave as one packet.
 
 Every handshake is valid/ready: a transfer happens in a cycle where both are
 high, valid never depends on ready, and the payload is held while valid is
