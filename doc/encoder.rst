@@ -45,7 +45,9 @@ Ports
    * - ``o_pay_req_valid``, ``i_pay_req_ready``, ``o_pay_req_addr``,
        ``o_pay_req_beats``
      - out/in/out/out
-     - payload read of ``ceil(A/128)`` beats from the job's address
+     - payload reads, one of ``ceil(A/128)`` beats from the job's address
+       for a one-segment job and two for a two-segment job (Interface
+       specification, Uplink stream)
    * - ``i_pay_valid``, ``o_pay_ready``, ``i_pay_data``, ``i_pay_last``,
        ``i_pay_error``
      - in/out/in/in/in
@@ -63,7 +65,8 @@ Ports
      - one ``uci_done_t`` per job, in job order
 
 Between the two units, ``o_code`` (``uci_code_t``) carries the job's tag,
-ring index, admission time, E, N, the bit selection mode and an error flag,
+ring index, admission time, E (E_r for a segment), N, the bit selection
+mode, the segment flags (two segments, segment 1, odd E) and an error flag,
 and ``o_code_bits`` carries y(n) in bit n, with zeros from N up.
 
 Encoding
@@ -328,7 +331,7 @@ B0 = B1 = 2, so they come after 109 and 133 cycles.
 The next job is again taken two cycles before the last code is offered, so
 back-to-back two-segment jobs are taken every P + 2N/32 + M1 + B1 + 10
 cycles, 131 to 169 cycles for M = 10. A two-segment packet takes at least
-136 cycles on the stream. We do not request segment 1 during segment 0's
+130 cycles on the stream (A = 1,013, E = 1,036). We do not request segment 1 during segment 0's
 placement, because its beats would have nowhere to go while c is walked, and
 the overlap would save only M1 + B1 + 4 cycles a job.
 
@@ -380,7 +383,8 @@ Completions wait in job order in a queue of four entries. The head is
 offered at once for an error job, and for a streamed job in the cycle after
 its ``TLAST`` is taken. A stalled completion holds back only the
 completions behind it, never the stream. A code is taken when the queue has
-room and, unless it is an error job, the walker is idle.
+room and, unless it is an error job, the walker is idle. Segment 1's code
+needs only the idle walker, because its job's entry came with segment 0.
 
 Under ``i_clear`` the walker stops at once and no new packet is started. The
 packet whose first beat is out reads its remaining words and runs to its
@@ -417,11 +421,11 @@ word and holds only carried bits or the zero bit. The packet therefore has
 carries the job's tag on every beat and the valid bits of E on the last
 one, and only the last beat has ``TLAST``.
 
-For example, E = 383 gives E_r = 191, q = 23 and d = 7. Beat 23 holds bits
-184 to 190 of segment 0 and bit 0 of segment 1. Beats 24 to 46 each hold
-the top seven bits of one byte of segment 1 with the lowest bit of the next
-byte above them, and the tail beat 47 holds the last six bits of segment 1
-and the zero bit, so it has 7 valid bits.
+For example, A = 1,013 and E = 1,039 give E_r = 519, q = 64 and d = 7.
+Beat 64 holds bits 512 to 518 of segment 0 and bit 0 of segment 1. Beats
+65 to 128 each hold the top seven bits of one byte of segment 1 with the
+lowest bit of the next byte above them, and the tail beat 129 holds the
+last six bits of segment 1 and the zero bit, so it has 7 valid bits.
 
 A packet's first beat waits until every segment of its job is written,
 which we track with one flag per half that is set when the job's last walk
@@ -541,7 +545,8 @@ offered as soon as it can be taken, the first beat is presented in cycle
 
 A one-segment job that follows a two-segment job is claimed once the end
 beat of segment 0 is taken, so its first beat comes W' + 9 cycles after the
-later of its own take and that beat, where W' is its own walk.
+later of its own take and that beat, where W' is its own walk, but never
+before the cycle after the two-segment packet's ``TLAST`` is taken.
 
 With ``TREADY`` held high, S = ceil(E/8) - ceil(E_r/8) beats follow the
 beat that ends segment 0. The gaps between packets, when every code is
@@ -583,20 +588,20 @@ mix.
      - Segment 0 to first beat (cycles)
      - Segment 1 to first beat (cycles)
      - Gap between back-to-back jobs (cycles)
-   * - 383
-     - 191
-     - 20
-     - 20
-     - 53
-     - 27
-     - 28
-   * - 1,000
-     - 500
+   * - 1,036
+     - 518
      - 32
      - 48
      - 109
      - 55
      - 54
+   * - 1,088
+     - 544
+     - 33
+     - 50
+     - 113
+     - 57
+     - 56
    * - 2,048
      - 1,024
      - 45
