@@ -848,14 +848,17 @@ module tb_seq #(
     return e < a + ((a >= 20) ? 11 : 9);
   endfunction
 
-  // UCI admission at the limits, each with the verdict worked out by hand
+  // UCI admission case, with the verdict worked out by hand
+  typedef struct {
+    int a;
+    int e;
+    bit aligned;
+    bit error;
+  } uci_case_t;
+
+  // UCI admission at the limits. The case type sits outside the task,
+  // because Verilator's coverage build stops on a typedef inside a task.
   task automatic add_uci_limits();
-    typedef struct {
-      int a;
-      int e;
-      bit aligned;
-      bit error;
-    } uci_case_t;
     uci_case_t cases[$] = '{
         // A range
         '{11, 500, 1, 1},
