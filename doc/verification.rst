@@ -2085,6 +2085,19 @@ hit them:
 
 The sweep tests and the reset tests pass.
 
+The two-segment work changed the mutant table, which holds deliberate test
+bugs. The lines of m038, m203 and m933 are gone from the rewritten front
+end and stream, so those rows left the table, and m1050, m1051 and m1052
+put the same faults on the lines that replaced them. m1023's line in the
+sequencer's table went with the shared tag function, and m1041 drops the
+generation compare from the history report's use of that function alone.
+m1042 to m1049 are new, on the segment join, the half release, the
+completion push, the payload fetch's filler and first-beat mask, the drop
+of segment 1 after a read error and the sequencer's E_r. In a rehearsal of
+``.ci/run`` on a clean clone ``make mutants`` gave 131 passed, 0 failed,
+with m014 and m032 waived as before. m1048 is caught by the front end's
+own assertions, while the testbench's port checks saw correct outputs.
+
 List limit and short resets
 ---------------------------
 
