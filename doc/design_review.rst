@@ -796,6 +796,49 @@ documents in scope.
      - Both use one reference module, ``formal/sort/sort_reference.sv``.
      - ``make formal`` (the sort tasks)
 
+Code review of release 1.3
+--------------------------
+
+Release 1.3 was read again with its generated files, its sequencer changes
+and its error-rate figures in scope.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - ``dv/tests/cases/engine/adaptive.txt`` is not what its generator
+       writes, with LLRs off by one from line 10.
+     - low
+     - The file had been written by an earlier generator whose search drew
+       Es/N0 from -1.0 dB instead of -1.5 dB. It was regenerated, and
+       ``engine_adaptive`` passes with it. Every generated case file was
+       regenerated and compared, and ``engine/refill.txt``, which had no
+       generator, got one that writes it unchanged.
+     - ``make lint`` (``scripts/check_cases.py``, every generator but the
+       slowest sets, which ``--all`` adds)
+   * - H2
+     - The sequencer's table checks a history report's tag with a copy of
+       the expression that checks an outcome's tag, so the two can drift.
+     - low
+     - One function of the tag serves both, and the report adds only its
+       history flag.
+     - ``seq_history`` (m1041, the generation compare dropped from the
+       report's check alone)
+   * - H3
+     - The four-burst PBCH combined decode measured +0.14 dB from its float
+       peer with a 95 percent range up to +0.23 dB, past the 0.2 dB target.
+     - medium
+     - None needed. At 100,000 frames a point the gap is +0.13 dB with a
+       range of +0.08 to +0.17 dB. The loss comes from the test
+       demodulator's fixed LLR scale at -14 dB a burst, and it is listed.
+     - ``make fer-combine COMBINE_BURSTS=4 COMBINE_FRAMES=100000``
+
 Review of the fast-node plan
 ----------------------------
 
