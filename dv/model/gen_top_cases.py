@@ -1041,6 +1041,50 @@ def payload_addresses(count, first=PAYLOAD_BASE + 0x2000):
     return [first + 128 * position for position in range(count)]
 
 
+def mixed_slot(case, number, region, layout):
+    """A slot of dci, pbch and uci items as (slot tag, packets, descriptors); a uci item is (A, E, address)."""
+    mask = 0b101 if region == 0 else 0b010
+    allocator = Allocator({region: 64})
+    descriptors = [sm.slot_open_desc(number, NEVER, mask)]
+    packets = []
+    uci_tag = 0x80 if region == 0 else 0xA0
+    for item in layout:
+        if item[0] == "dci":
+            _, al, A = item
+            rnti = case.rnti()
+            _, units = case.dci_units(A, rnti, al)
+            place = allocator.take(al)
+            descriptors.append(sm.dci_desc(len(descriptors), *place, al, [A], [rnti]))
+            packets.append((*place, units))
+        elif item[0] == "pbch":
+            _, units = case.pbch_units()
+            descriptors.append(sm.pbch_desc(len(descriptors), 2, 0))
+            packets.append((2, 0, units))
+        else:
+            A, E, address = item
+            descriptors += uci_jobs(case, [(A, E)], uci_tag, [address])
+            uci_tag += 1
+    descriptors.append(sm.slot_close_desc(number))
+    return number & 0xFF, packets, descriptors
+
+
+def run_two_slots(case, slots):
+    """The first slot's data, both slots, then the second slot's data while the first drains."""
+    tag, packets, descriptors = slots[0]
+    for region, unit, units in packets:
+        case.units(region, unit, tag, units)
+    first = case.ring(*descriptors)
+    second = case.ring(*slots[1][2])
+    case.publish(wait_admission=False)
+    tag, packets, _ = slots[1]
+    for region, unit, units in packets:
+        case.units(region, unit, tag, units)
+    case.step("waitpkt")
+    for index in first + second:
+        if index in case.model.expects:
+            case.wait_record(index)
+
+
 def uci_mix():
     case = Case("uci_mix", 41)
     case.setup([(0, 64), (64, 64), (128, 16)])
@@ -1064,9 +1108,8 @@ def uci_mix():
     refused = [job(11, 180), job(1013, 1087), job(100, 8193), job(19, 24), job(360, 1088),
                job(100, 300, PAYLOAD_BASE + 0xA08), job(12, 20), job(19, 27), job(20, 30)]
 
-    slots = []
     # Slot 0x510 in regions 0 and 2, slot 0x511 in region 1
-    for number, region, layout in (
+    layouts = (
             (0x510, 0, [("dci", 4, 39), job(12, 21), job(100, 8192), ("dci", 2, 57), job(19, 400),
                         refused[0], ("pbch",), job(20, 100), refused[1], job(1012, 1024),
                         ("dci", 8, 57), job(100, 500, single), job(19, 28), job(100, 112),
@@ -1075,46 +1118,8 @@ def uci_mix():
                         job(300, 600, middle), job(100, 300), refused[4], job(19, 1000),
                         ("dci", 4, 57), refused[5], job(1012, 1087, last), job(20, 8192),
                         job(12, 100), refused[7], job(100, 160), refused[8],
-                        job(1012, 1040, crossing)])):
-        tag = number & 0xFF
-        mask = 0b101 if region == 0 else 0b010
-        allocator = Allocator({region: 64})
-        descriptors = [sm.slot_open_desc(number, NEVER, mask)]
-        packets = []
-        uci_tag = 0x80 if region == 0 else 0xA0
-        for item in layout:
-            if item[0] == "dci":
-                _, al, A = item
-                rnti = case.rnti()
-                _, units = case.dci_units(A, rnti, al)
-                place = allocator.take(al)
-                descriptors.append(sm.dci_desc(len(descriptors), *place, al, [A], [rnti]))
-                packets.append((*place, units))
-            elif item[0] == "pbch":
-                _, units = case.pbch_units()
-                descriptors.append(sm.pbch_desc(len(descriptors), 2, 0))
-                packets.append((2, 0, units))
-            else:
-                A, E, address = item
-                descriptors += uci_jobs(case, [(A, E)], uci_tag, [address])
-                uci_tag += 1
-        descriptors.append(sm.slot_close_desc(number))
-        slots.append((tag, packets, descriptors))
-
-    # The first slot's data, both slots, then the second slot's data while the first drains
-    tag, packets, descriptors = slots[0]
-    for region, unit, units in packets:
-        case.units(region, unit, tag, units)
-    first = case.ring(*descriptors)
-    second = case.ring(*slots[1][2])
-    case.publish(wait_admission=False)
-    tag, packets, _ = slots[1]
-    for region, unit, units in packets:
-        case.units(region, unit, tag, units)
-    case.step("waitpkt")
-    for index in first + second:
-        if index in case.model.expects:
-            case.wait_record(index)
+                        job(1012, 1040, crossing)]))
+    run_two_slots(case, [mixed_slot(case, *slot) for slot in layouts])
     case.read(REG_ERR_CAUSE, ERR_BAD_DESC | ERR_PAYLOAD_READ, ERR_BAD_DESC | ERR_PAYLOAD_READ)
     case.read(REG_STATUS, 0, STATUS_JOB_HALTED | STATUS_RES_HALTED)
     case.check_counters()
@@ -1284,50 +1289,16 @@ def uci_segments_slot():
                         ("uplink_ready", 60), ("step_limit", 400000)):
         case.knob(name, value)
     addresses = iter(segment_addresses(24))
-    slots = []
-    for number, region, layout in (
+    layouts = (
             (0x520, 0, [("dci", 4, 39), (1013, 2001), ("dci", 2, 57), (19, 400), (360, 1088), ("pbch",),
                         (1706, 3500), (100, 500), ("dci", 8, 57), (500, 2100), (1012, 1087),
                         (1706, 1720)]),
             (0x521, 1, [("dci", 1, 39), (1013, 1087), (20, 100), ("dci", 2, 39), (700, 1152),
-                        (1500, 4099), ("dci", 4, 57), (12, 8192), (400, 1280), (1706, 16385)])):
-        mask = 0b101 if region == 0 else 0b010
-        allocator = Allocator({region: 64})
-        descriptors = [sm.slot_open_desc(number, NEVER, mask)]
-        packets = []
-        uci_tag = 0x80 if region == 0 else 0xA0
-        for item in layout:
-            if item[0] == "dci":
-                _, al, A = item
-                rnti = case.rnti()
-                _, units = case.dci_units(A, rnti, al)
-                place = allocator.take(al)
-                descriptors.append(sm.dci_desc(len(descriptors), *place, al, [A], [rnti]))
-                packets.append((*place, units))
-            elif item[0] == "pbch":
-                _, units = case.pbch_units()
-                descriptors.append(sm.pbch_desc(len(descriptors), 2, 0))
-                packets.append((2, 0, units))
-            else:
-                descriptors += uci_jobs(case, [item], uci_tag, [next(addresses)])
-                uci_tag += 1
-        descriptors.append(sm.slot_close_desc(number))
-        slots.append((number & 0xFF, packets, descriptors))
-
-    # The first slot's data, both slots, then the second slot's data while the first drains
-    tag, packets, descriptors = slots[0]
-    for region, unit, units in packets:
-        case.units(region, unit, tag, units)
-    first = case.ring(*descriptors)
-    second = case.ring(*slots[1][2])
-    case.publish(wait_admission=False)
-    tag, packets, _ = slots[1]
-    for region, unit, units in packets:
-        case.units(region, unit, tag, units)
-    case.step("waitpkt")
-    for index in first + second:
-        if index in case.model.expects:
-            case.wait_record(index)
+                        (1500, 4099), ("dci", 4, 57), (12, 8192), (400, 1280), (1706, 16385)]))
+    run_two_slots(case, [mixed_slot(case, number, region,
+                                    [item if item[0] in ("dci", "pbch") else (*item, next(addresses))
+                                     for item in layout])
+                         for number, region, layout in layouts])
     case.read(REG_ERR_CAUSE, ERR_BAD_DESC, ERR_BAD_DESC | ERR_PAYLOAD_READ)
     case.check_counters()
     case.finish()
