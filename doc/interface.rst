@@ -592,7 +592,10 @@ is taken for writing to the result ring, every unit of its regions is
 invalidated and the regions are free. This happens before the write
 response, and also when that write then fails. So late packets of an old
 slot can never be read as data of a newer one, and early packets of the
-next slot are kept if their region is free.
+next slot are kept if their region is free. A packet in flight when its
+region is released passes the checks on both sides of the release if it
+carries the releasing slot's tag, so it is stored. A packet in flight when a
+slot with another tag takes its region is dropped and counted.
 
 A write that changes ``REGION`` r invalidates every unit written through
 region r, whatever its tag, and a packet for region r that is in progress

@@ -68,14 +68,14 @@ module rsl_llr_gather
 
   logic active_r;
 
-  // A new owner of the region with another tag, or its release, stops a packet
+  // A new owner of the region with another tag stops a packet. A release does
+  // not, because a packet in flight in a held region carries the holder's tag
+  // and passes the free region's check as well.
   function automatic logic stops(input logic claim_valid, input logic [REGIONS-1:0] claim_regions,
-                                 input logic [SLOT_TAG_W-1:0] claim_tag, input logic release_valid,
-                                 input logic [REGIONS-1:0] release_regions,
+                                 input logic [SLOT_TAG_W-1:0] claim_tag,
                                  input logic [REGION_W-1:0] packet_region,
                                  input logic [SLOT_TAG_W-1:0] packet_tag);
-    return (claim_valid && claim_regions[packet_region] && (claim_tag != packet_tag)) ||
-        (release_valid && release_regions[packet_region]);
+    return claim_valid && claim_regions[packet_region] && (claim_tag != packet_tag);
   endfunction
 
   // Unit state
@@ -239,8 +239,6 @@ module rsl_llr_gather
         i_claim_valid,
         i_claim_regions,
         i_claim_tag,
-        i_release_valid,
-        i_release_regions,
         region[s],
         tag[s]
     );
@@ -248,8 +246,6 @@ module rsl_llr_gather
         i_claim_valid,
         i_claim_regions,
         i_claim_tag,
-        i_release_valid,
-        i_release_regions,
         check_region[s],
         check_tag[s]
     );
