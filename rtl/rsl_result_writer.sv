@@ -230,8 +230,12 @@ module rsl_result_writer
   assign o_uci_done_ready = uci_take;
   assign store_take = stage_take && ((i_stage.op == STAGE_MERGE) || (i_stage.op == STAGE_COMPLETE));
 
+  // A record is formatted only into an empty output register. Refilling it in
+  // the cycle the host takes it would put the host's ring check and our store
+  // read on one path, and the host needs two cycles a record anyway.
+  assign record_room = !rec_valid_r;
+
   // The store read port serves merges and completes first, emission the other cycles
-  assign record_room = !rec_valid_r || i_rec_ready;
   assign emit_read = token_valid && !format_valid_r && record_room && !store_take && !i_clear;
   assign rd_en = store_take || (emit_read && !token_head.direct);
   assign rd_addr = store_take ? INDEX_W'(i_stage.entry) : token_head.entry;

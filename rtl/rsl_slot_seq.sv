@@ -144,6 +144,11 @@ module rsl_slot_seq
   logic                                                   blocked_nxt;
   logic             [        ENTRY_W:0]                   entries_used_r;
 
+  // Outcome register
+  logic                                                   outcome_valid_r;
+  rsl_pkg::dec_outcome_t                                  outcome_r;
+  logic                                                   table_outcome_ready;
+
   // Table interface
   logic                                                   dedup_start;
   logic                                                   dedup_done;
@@ -230,11 +235,13 @@ module rsl_slot_seq
   end
 
   // Slot context reuse waits for its abort and any outcome of it at the core
+  // or in the outcome register
   always_comb begin
     for (int c = 0; c < SLOT_CONTEXTS; c++) begin
       context_reusable[c] = !open_r[c] && !abort_request_r[c] &&
           !(abort_wait_r && (abort_ctx_r == 1'(c))) &&
-          !(i_outcome_valid && (i_outcome.tag.slot_ctx == 1'(c)));
+          !(i_outcome_valid && (i_outcome.tag.slot_ctx == 1'(c))) &&
+          !(outcome_valid_r && (outcome_r.tag.slot_ctx == 1'(c)));
     end
     open_ctx = !context_reusable[0];
     open_possible = (|context_reusable) &&
@@ -590,9 +597,9 @@ module rsl_slot_seq
       .i_job_ready         (i_job_ready),
       .o_job               (o_job),
       .o_decode_started    (decode_started),
-      .i_outcome_valid     (i_outcome_valid),
-      .o_outcome_ready     (o_outcome_ready),
-      .i_outcome           (i_outcome),
+      .i_outcome_valid     (outcome_valid_r),
+      .o_outcome_ready     (table_outcome_ready),
+      .i_outcome           (outcome_r),
       .i_hist_report_valid (i_hist_report_valid),
       .i_hist_report_tag   (i_hist_report_tag),
       .i_hist_report       (i_hist_report),
@@ -606,6 +613,23 @@ module rsl_slot_seq
       .i_free_valid        (i_handoff_valid && i_handoff.frees_entry),
       .i_free_entry        (i_handoff.entry)
   );
+
+  // Outcome register. The engine sends its outcome straight from its frames,
+  // so the table's tag check and lookups start from this register to keep
+  // the path inside one unit. It refills in the cycle the table takes it.
+  assign o_outcome_ready = (!outcome_valid_r || table_outcome_ready) && !i_clear;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      outcome_valid_r <= 1'b0;
+    end else if (o_outcome_ready) begin
+      outcome_valid_r <= i_outcome_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_outcome_ready && i_outcome_valid) outcome_r <= i_outcome;
+  end
 
   // Registers
   always_ff @(posedge i_clk) begin
@@ -696,6 +720,13 @@ module rsl_slot_seq
 
   // A reset of one edge is seen released by the disable, so these checks
   // start only in a cycle sampled out of reset
+  a_outcome_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      (i_rst_n && outcome_valid_r && !table_outcome_ready) |=> (outcome_valid_r && $stable(
+      outcome_r
+  )))
+  else $error("rsl_slot_seq: outcome register changed before the table took it");
+
   a_stage_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       (i_rst_n && o_stage_valid && !i_stage_ready) |=> (o_stage_valid && $stable(
