@@ -1,8 +1,8 @@
 # Synthesis with gatesyn, driven by the Makefile's synth target.
 # Inputs come from the environment: SYNTH_TOP, SYNTH_FILES (a file list),
 # SYNTH_SDC, SYNTH_LIBS (macros last), SYNTH_OUT and SYNTH_JOBS, and
-# optionally SYNTH_PARAMS (name=value words), SYNTH_KEEP (module names) and
-# SYNTH_EQUIV.
+# optionally SYNTH_PARAMS (name=value words), SYNTH_KEEP (module names),
+# SYNTH_TREES and SYNTH_EQUIV.
 
 set top $::env(SYNTH_TOP)
 set out $::env(SYNTH_OUT)
@@ -55,6 +55,12 @@ set stages {}
 if {[info exists ::env(SYNTH_EQUIV)] && $::env(SYNTH_EQUIV) eq "1"} {
   write_reference -findings $out/ref.found $out/ref.v
   set stages [list -stages $out/stages]
+}
+
+# Buffer trees for nets with many register loads, the reset among them, where
+# SYNTH_TREES gives the load count from which a tree is built
+if {[info exists ::env(SYNTH_TREES)] && $::env(SYNTH_TREES) ne ""} {
+  set_layout_estimate -figures [list pin_trees $::env(SYNTH_TREES)]
 }
 
 synthesize -effort medium {*}$stages
