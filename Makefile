@@ -55,7 +55,11 @@ TEST_ARGS = --build '$(TEST_BUILD)' --run '$(TEST_RUN)' --fail-pattern '$(TEST_F
 # Synthesis
 TOP ?= rsl_dec_core
 SYNTH_DIR = $(BUILD_DIR)/synth/$(TOP)
-SYNTH_SDC ?= syn/constraints_synth.sdc
+# A unit's synthesis leaves its unbuffered reset to layout. The whole block's
+# synthesis times the reset from the block's pin to every register, with the
+# buffer trees of nets of 16 or more register loads built.
+SYNTH_SDC ?= $(if $(filter rsl_top,$(TOP)),syn/constraints.sdc,syn/constraints_synth.sdc)
+SYNTH_TREES ?= $(if $(filter rsl_top,$(TOP)),16)
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS ?= $(addprefix $(ASAP7_LIB_DIR)/,asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
 	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -174,7 +178,7 @@ fer-combine:
 synth:
 	mkdir -p $(SYNTH_DIR)
 	SYNTH_TOP=$(TOP) SYNTH_FILES=rtl/$(TOP).f SYNTH_SDC=$(SYNTH_SDC) SYNTH_OUT=$(SYNTH_DIR) \
-	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_JOBS=$(JOBS) SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_EQUIV=$(SYNTH_EQUIV) SYNTH_KEEP="$(SYNTH_KEEP)" \
+	SYNTH_LIBS="$(SYNTH_LIBS)" SYNTH_JOBS=$(JOBS) SYNTH_PARAMS="$(SYNTH_PARAMS)" SYNTH_EQUIV=$(SYNTH_EQUIV) SYNTH_KEEP="$(SYNTH_KEEP)" SYNTH_TREES="$(SYNTH_TREES)" \
 	$(SYNTH) 2>&1 | tee $(SYNTH_DIR)/synth.log
 	@cat $(SYNTH_DIR)/summary.txt
 
