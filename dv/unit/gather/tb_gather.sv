@@ -806,7 +806,8 @@ module tb_gather;
     llr_ready_percent  = 100;
     gather(24, 16, 1'b0, 0, 0, cycles);
 
-    // A release, or a claim by another tag, stops a packet in progress
+    // A packet of the holder's tag passes the checks on both sides of a
+    // release, so it is stored. A claim by another tag stops a packet.
     claim(8'b0001_0000, 62);
     for (int k = 0; k < UNIT_LLRS; k++) values0[k] = random_llr();
     fork
@@ -817,7 +818,10 @@ module tb_gather;
       end
     join
     repeat (SETTLE) @(negedge clk);
-    drops_expected[0]++;
+    model_valid[102] = 1'b1;
+    model_tag[102] = 62;
+    model_region[102] = 4;
+    model_data[102] = values0;
     check_drops("release during a packet");
     check_range(102, 1, 62);
     fork
