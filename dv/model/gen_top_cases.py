@@ -8,7 +8,7 @@ import numpy as np
 import py3gpp
 
 from . import slot_model as sm
-from .channel import qpsk_soft, quantise, llr_from_bits
+from .channel import LLR_LIMIT, qpsk_soft, quantise, llr_from_bits
 from .decoder import ListDecoder, clamp_input, decode, decode_batch, decode_mother, recover_fixed
 from .fast import NODE_RATE1, NODE_SPC, fast_walk as fast_nodes_walk
 from .pbch_combine import (SFN_LIMIT, History, combine_pass, difference_code_word, difference_word, flipped_sum,
@@ -3323,6 +3323,64 @@ def adaptive_retry():
     return case
 
 
+# Level-16 frames whose list-2 pass fails, at LLR magnitude 3 under noise of
+# standard deviation 7
+RETRY_FRAMES = 4
+RETRY_MAGNITUDE = 3
+RETRY_SIGMA = 7.0
+
+
+def retry_frames(case, rnti, fast_nodes, count, tries=40):
+    """(payload, units) of A = 140 level-16 frames whose first pass fails its CRC and whose second
+    pass gives the payload back."""
+    A, E = 140, 16 * sm.UNIT_LLRS
+    frames = []
+    for _ in range(tries):
+        payloads = case.rng.integers(0, 2, (16, A))
+        received = np.stack([
+            np.clip(np.rint(llr_from_bits(encode_dci(payload, rnti, E), RETRY_MAGNITUDE)
+                            + case.rng.normal(0.0, RETRY_SIGMA, E)), -LLR_LIMIT, LLR_LIMIT).astype(np.int64)
+            for payload in payloads])
+        _, result = decode_batch(received, A, E, DCI, [rnti], fast=fast_nodes, adaptive=True)
+        for frame in np.flatnonzero(result["second_pass"] & (result["ok_mask"] != 0)):
+            outcome = decode(received[frame], A, E, DCI, [rnti], fast=fast_nodes, adaptive=True)
+            if outcome.ok_mask and outcome.second_pass and np.array_equal(outcome.payload, payloads[frame]):
+                frames.append((payloads[frame], received[frame].reshape(16, sm.UNIT_LLRS)))
+                if len(frames) == count:
+                    return frames
+    raise RuntimeError(f"{case.name}: fewer than {count} level-16 frames need the second pass")
+
+
+def level16_retry(fast_nodes=True):
+    """The level-16 target on frames that need the second pass, one slot each, with the adaptive
+    mode given by the slot_open descriptor."""
+    mode = (fast_nodes, True)
+    case = Case("level16_retry" + mode_suffix(*mode), 131 + int(fast_nodes))
+    case.setup([(0, 16)])
+    rnti = case.rnti()
+    E = 16 * sm.UNIT_LLRS
+    for frame, (payload, units) in enumerate(retry_frames(case, rnti, fast_nodes, RETRY_FRAMES)):
+        number = 0x1620 + frame
+        case.units(0, 0, number & 0xFF, units)
+        indices = case.ring(sm.slot_open_desc(number, NEVER, 1, mode=mode),
+                            sm.dci_desc(1, 0, 0, 16, [140], [rnti], E=E), sm.slot_close_desc(number))
+        case.publish(wait_admission=False)
+        case.wait_record(indices[1])
+        case.step("level16", indices[1], 1500)
+        case.wait_record(indices[-1])
+
+        # The model must expect an ok at list 8 with the sent payload
+        alternatives = case.model.expects[indices[1]].alternatives
+        value = alternatives[0][0]
+        sent = sum(int(bit) << k for k, bit in enumerate(payload))
+        if (len(alternatives) != 1 or sm.get(value, 4, 4) != sm.OK or sm.get(value, *sm.F_LIST) != 8
+                or sm.get(value, 112, 140) != sent):
+            raise RuntimeError(f"{case.name}: frame {frame} is not expected ok at list 8 with its payload")
+    case.check_counters()
+    case.finish()
+    return case
+
+
 def adaptive_pbch():
     """PBCH in adaptive fast mode: clean, one that needs the second pass, swamped, and a second
     descriptor sharing the clean decode; then the same data in adaptive standard mode."""
@@ -4259,6 +4317,10 @@ CASES = {
     "fast_differ": fast_differ,
     "fast_differ_standard": lambda: fast_differ(fast_nodes=False),
     "adaptive_retry": adaptive_retry,
+    "level16_retry_adaptive": level16_retry,
+    "level16_retry_adaptive_standard": lambda: level16_retry(fast_nodes=False),
+    "slot48_et_adaptive_standard": lambda: slot48(seeds=10, early_term=True, noisy=46, fast_nodes=False,
+                                                  adaptive_list=True),
     "adaptive_pbch": adaptive_pbch,
     "adaptive_rnti_pair": adaptive_rnti_pair,
     "adaptive_crc_fail": adaptive_crc_fail,
