@@ -2278,6 +2278,16 @@ paths of the list-two pass are dead at that bit.
        1,500 cycles; a retry shared by two candidates, noise that fails both
        passes and a clean candidate, with early termination off and on and
        again in adaptive standard mode
+   * - ``top_level16_retry_adaptive_standard``,
+       ``top_level16_retry_adaptive``
+     - four level-16 frames (A = 140) at LLR magnitude 3 with Gaussian noise
+       of standard deviation 7, each chosen so that the list-2 pass fails
+       and the list-8 pass passes, each in its own slot whose descriptor
+       sets adaptive standard or adaptive fast mode, and every record
+       against 1,500 cycles
+   * - ``top_slot48_et_adaptive_standard``
+     - the noise slot of ``top_slot48_et`` in adaptive standard mode, its ten
+       seeds' mean against 12,000
    * - ``top_adaptive_pbch``, ``top_adaptive_rnti_pair``
      - PBCH clean, retried, swamped and shared; identical candidates under
        0xFFFF and 0xFFFE and under 0x4601 and 0x4600, clean, noisy and retried
@@ -2360,7 +2370,8 @@ Results
 These figures come from the tests above with the adaptive RTL of the
 engine, the list limit, the buffers and the host merged. Every record of
 every adaptive test matched the model, and every adaptive test passes but
-``top_slot48_et_adaptive``, which is in the known issues. The standard
+``top_slot48_et_adaptive``, ``top_slot48_et_adaptive_standard`` and the two
+``top_level16_retry`` tests, which are in the known issues. The standard
 figures come from the ``_standard`` target tests.
 
 .. list-table::
@@ -2384,6 +2395,14 @@ figures come from the ``_standard`` target tests.
      -
      -
      - ``top_adaptive_retry``
+   * - level-16 records, second pass at magnitude 3 and noise of standard
+       deviation 7, four frames (target 1,500)
+     - 1,326 to 1,526
+     -
+     - 1,858 to 2,310
+     -
+     - ``top_level16_retry_adaptive``,
+       ``top_level16_retry_adaptive_standard``
    * - 48-candidate slot, early termination off (target 24,000)
      - 8,613
      - 10,544
@@ -2394,12 +2413,15 @@ figures come from the ``_standard`` target tests.
        seeds (target 12,000)
      - 15,638
      - 9,514
-     -
+     - 20,262
      - 11,464
-     - ``top_slot48_et_adaptive``
+     - ``top_slot48_et_adaptive``, ``top_slot48_et_adaptive_standard``
 
-The noise slot misses its target in adaptive mode because every noise
-decode runs both passes. The default modes meet it.
+The noise slot misses its target in both adaptive modes because every noise
+decode runs both passes. The default modes meet it. A level-16 decode that
+needs the second pass misses its target too, in standard mode on every
+frame and in fast mode on three of four, because the record's cycles field
+counts the list-2 pass and then the whole list-8 decode.
 
 PBCH history pass
 -----------------
