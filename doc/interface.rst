@@ -370,7 +370,8 @@ candidate of the slot without a record then gets one: ``ok`` if one of its
 finished decodes passed for one of its RNTIs, ``late`` otherwise. A decode
 outcome that the sequencer accepts in the cycle of expiry or earlier counts
 as finished, and any later outcome of that slot is discarded. The sequencer
-takes one outcome at a time and holds the next one back while the previous
+accepts an outcome at the earliest one cycle after it was presented, takes
+one outcome at a time and holds the next one back while the previous
 outcome is merged into its candidates, so an outcome presented shortly
 before expiry can still miss it. Candidates
 admitted to an expired slot get ``late`` at once. No candidate ever gets two
@@ -820,8 +821,11 @@ Where requests meet
      - the first to pass the first-beat checks is stored and holds the unit
        until its last beat, even if it is then dropped for its length; the
        other is dropped
-   * - An outcome presented in the cycle of its slot's expiry
-     - counts as finished only if the sequencer accepts it in that cycle
+   * - An outcome presented in the cycle of its slot's expiry, or shortly
+       before it
+     - counts as finished only if the sequencer accepts it by the expiry
+       cycle, which is one cycle after it was presented at the earliest, so
+       one presented in the expiry cycle itself never counts
    * - A full result ring
      - records wait; deadlines keep counting, and a candidate whose record
        waits is not late, but the table can fill with waiting records, so

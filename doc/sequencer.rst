@@ -161,7 +161,10 @@ that counts decodes in flight.
 Outcomes and records
 --------------------
 
-An outcome is accepted when its tag names a busy entry with the same slot
+The core's outcome first goes into a one-entry outcome register, which
+takes a new outcome whenever it is empty or the table takes its content, so
+the table's tag check and lookups start from a register and not from the
+engine's frames. An outcome is accepted when its tag names a busy entry with the same slot
 context and generation, the size is owned, and the decode's running mark is
 set. Everything else is discarded in the cycle it arrives. The generation
 changes every time an entry completes. In the cycle of acceptance every
@@ -222,7 +225,7 @@ The deadline counter of a slot context is loaded in the cycle after the
 in which the counter reads 0, which is D + 1 cycles after the handshake for
 a deadline of D. In that cycle every pending decode of the slot is dropped,
 every running mark is cleared, and every candidate with a size still pending
-is marked late. An outcome accepted in the expiry cycle still counts, and
+is marked late. An outcome accepted from the outcome register in the expiry cycle still counts, and
 one a cycle later is discarded. A candidate committed in the expiry cycle or
 later is answered with ``late`` at once.
 
@@ -236,7 +239,8 @@ and the in-flight count of the context is cleared when it is sent. The
 slot's ``slot_done`` is not sent before its abort, so gather has dropped
 every job of the slot by the time its regions are released. A slot context
 is reused by a new ``slot_open`` only after its abort has finished and while
-no outcome of that context waits at the core's outcome port. Model checking
+no outcome of that context waits at the core's outcome port or in the
+outcome register. Model checking
 found this rule necessary, see below.
 
 PBCH history candidates
@@ -494,12 +498,14 @@ The record queue holds ``TABLE_ENTRIES`` + 8 tokens, which is enough
 because an entry is not reused while its record waits.
 
 Records are formatted from the head token in two steps. When the record
-register is free or being emptied, the head token is popped and, for a
+register is free, the head token is popped and, for a
 complete, the staging word is read (merges and completes have the read port
 first, and take it at most every other cycle). The next cycle the record is formatted
 into the record register, with the status from the rule and the cycles
-field from the start time. A record therefore leaves at most every second
-cycle, which is faster than the host writes them.
+field from the start time. The pop waits for an empty register rather than
+one being taken, so the host's ready reaches only that register and not the
+store's read port. A record therefore leaves at most every third cycle,
+and the host takes one at most every second cycle.
 
 When the host takes a record of a complete or a ``slot_done``, the writer
 reports it to the sequencer one cycle later. For example, with a ring of
