@@ -239,8 +239,13 @@ and the in-flight count of the context is cleared when it is sent. The
 slot's ``slot_done`` is not sent before its abort, so gather has dropped
 every job of the slot by the time its regions are released. A slot context
 is reused by a new ``slot_open`` only after its abort has finished and while
-no outcome of that context waits at the core's outcome port or in the
-outcome register. Model checking
+no outcome of that context is in the outcome register or has waited at the
+core's outcome port since the cycle before. The port is looked at through a
+register, so that the engine's outcome does not reach the region claim. An
+outcome first offered in the cycle of reuse cannot be of that context,
+because a context is free only once every decode of its slot has been
+accepted or aborted, and the engine withdraws the outcomes of an aborted
+context. The assertion ``a_no_outcome_at_reuse`` checks this. Model checking
 found this rule necessary, see below.
 
 PBCH history candidates

@@ -148,6 +148,7 @@ module rsl_slot_seq
   logic                                                   outcome_valid_r;
   rsl_pkg::dec_outcome_t                                  outcome_r;
   logic                                                   table_outcome_ready;
+  logic             [SLOT_CONTEXTS-1:0]                   outcome_waiting_r;
 
   // Table interface
   logic                                                   dedup_start;
@@ -234,13 +235,16 @@ module rsl_slot_seq
     end
   end
 
-  // Slot context reuse waits for its abort and any outcome of it at the core
-  // or in the outcome register
+  // Slot context reuse waits for its abort and any outcome of it in the
+  // outcome register or held at the core's port since the cycle before. The
+  // port is looked at through a register to keep the engine off the claim
+  // path. An outcome first offered in the reuse cycle cannot be of a free
+  // context (a_no_outcome_at_reuse).
   always_comb begin
     for (int c = 0; c < SLOT_CONTEXTS; c++) begin
       context_reusable[c] = !open_r[c] && !abort_request_r[c] &&
           !(abort_wait_r && (abort_ctx_r == 1'(c))) &&
-          !(i_outcome_valid && (i_outcome.tag.slot_ctx == 1'(c))) &&
+          !outcome_waiting_r[c] &&
           !(outcome_valid_r && (outcome_r.tag.slot_ctx == 1'(c)));
     end
     open_ctx = !context_reusable[0];
@@ -631,6 +635,17 @@ module rsl_slot_seq
     if (o_outcome_ready && i_outcome_valid) outcome_r <= i_outcome;
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      outcome_waiting_r <= '0;
+    end else begin
+      for (int c = 0; c < SLOT_CONTEXTS; c++) begin
+        outcome_waiting_r[c] <= i_outcome_valid && !o_outcome_ready &&
+            (i_outcome.tag.slot_ctx == 1'(c));
+      end
+    end
+  end
+
   // Registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -720,6 +735,13 @@ module rsl_slot_seq
 
   // A reset of one edge is seen released by the disable, so these checks
   // start only in a cycle sampled out of reset
+  for (genvar c = 0; c < SLOT_CONTEXTS; c++) begin : g_reuse_checks
+    a_no_outcome_at_reuse :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+        !(open_nxt[c] && !open_r[c] && i_outcome_valid && (i_outcome.tag.slot_ctx == 1'(c))))
+    else $error("rsl_slot_seq: slot context %0d reused while an outcome of it is offered", c);
+  end
+
   a_outcome_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
       (i_rst_n && outcome_valid_r && !table_outcome_ready) |=> (outcome_valid_r && $stable(
