@@ -551,7 +551,9 @@ Records are 32 bytes with the kind in bits 3:0 and the status in bits 7:4
      - Field
    * - ``slot_done``
      - 15:8, 31:16, 47:32
-     - tag, slot and ring index of its ``slot_close``, status 0
+     - tag, slot and ring index, status 0. Tag and ring index are those of
+       its ``slot_close``, or of the ``slot_open`` that closed the slot, and
+       the slot is the number in the slot's own ``slot_open``
    * - ``slot_done``
      - 48, 49
      - fast nodes and adaptive list of the slot, as in its result records
