@@ -279,8 +279,8 @@ holds, and it still counts in its slot's ``slot_done``:
 
 A ``dci`` or ``pbch`` with no current slot, and a descriptor of an unknown
 kind, is answered with an ``error`` record with slot 0 that no ``slot_done``
-counts. A malformed candidate of an expired slot gets ``error``, not
-``late``. A ``slot_close`` with no current slot is ignored. A ``slot_open`` while
+counts. The record of an unknown kind carries RNTI 0 and A = 0. A
+malformed candidate of an expired slot gets ``error``, not ``late``. A ``slot_close`` with no current slot is ignored. A ``slot_open`` while
 the current slot has no ``slot_close`` closes that slot first, as its
 ``slot_close`` would, before the ``slot_open`` itself is admitted or waits, and sets ``ERR_CAUSE.BAD_DESC``. That slot's
 ``slot_done`` then carries the ring index and tag of the ``slot_open``. A ``uci`` job is
