@@ -820,8 +820,14 @@ Where requests meet
        and such a packet is dropped
    * - Two packets for one unit at once
      - the first to pass the first-beat checks is stored and holds the unit
-       until its last beat, even if it is then dropped for its length; the
-       other is dropped
+       until its last beat, even if it is then dropped for its length, and
+       the other is dropped. A packet for the unit on the other stream is
+       dropped when its first beat is taken after the holder's first beat,
+       up to and including the cycle after the holder's last beat. Every
+       cycle in which the holder's last beats wait (for a bank or a gather
+       read) adds one. On the holder's own stream the unit is free from the
+       cycle after the last beat, so a packet right behind is checked as
+       usual
    * - An outcome presented in the cycle of its slot's expiry
      - counts as finished only if the sequencer accepts it in that cycle
    * - A full result ring
