@@ -174,7 +174,10 @@ SC tree engine (``rsl_sc_engine``)
         - rate recovery's ``i_release``
       * - ``i_tables``, ``i_tables_valid``, ``o_tables_release``
         - in/in/out
-        - the constructor's entries and their release
+        - the constructor's entries and their release. Bit i of
+          ``code_tables_t.frozen`` is leaf i (1 for frozen), and bit i of
+          ``crc_init`` is the coefficient of x^i of the initial term
+          (Decoding rules, CRC, RNTI and the winner)
       * - ``i_abort_valid``, ``i_abort_slot_ctx``, ``o_abort_busy``,
           ``o_outcome_valid``, ``i_outcome_ready``, ``o_outcome``,
           ``o_frames_busy``, ``i_clear``

@@ -182,8 +182,11 @@ Node types
 Every node of stages 2 to 8 gets one type from the frozen mask, where
 leaves at or above N count as frozen, as they do for the all-frozen flags.
 Node j of stage s covers leaves j 2^s to (j + 1) 2^s - 1 and sits at entry
-``frozen_node_offset(s) + j`` of ``code_tables_t.node_type``, computed with
-N_MAX = 512, so the map has 254 entries for every code.
+``frozen_node_offset(s) + j`` of ``code_tables_t.node_type``, where
+``frozen_node_offset(s)`` is the sum of 512/2^t for t = 2 to s - 1. Stage 2
+therefore comes first, at entries 0 to 127, then stage 3 from 128, stage 4
+from 192 and so on to stage 8 at 252 and 253, so the map has 254 entries
+for every code.
 
 ============  =====  ================================================
 Type          Value  Frozen leaves of the node
