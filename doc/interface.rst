@@ -693,7 +693,9 @@ sets a bit in the cycle firmware clears it, the bit stays set.
      - ``CTRL``
      - RW
      - 0x8
-     - 0 ``ENABLE``: the job ring is read; 1 ``EARLY_TERM``; 2
+     - 0 ``ENABLE``: the job ring is read (clearing it stops new reads,
+       and the descriptors already requested, up to eight, are still read
+       and admitted); 1 ``EARLY_TERM``; 2
        ``SOFT_RESET``: write 1 to start, reads 1 until it completes; 3
        ``FAST_NODES`` and 4 ``ADAPTIVE_LIST``: modes of the slots admitted
        from now on with mode valid clear
