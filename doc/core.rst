@@ -32,7 +32,9 @@ Core ports
      - in
      - logic
      - soft reset: while high, every unit drops its work and returns to
-       idle, and no ready is asserted
+       idle, and no ready is asserted. A busy frame stays busy
+       (``o_frames_busy``) in the cycle ``i_clear`` rises and for at most
+       five cycles after it, however long ``i_clear`` is held
    * - ``i_job_valid``, ``o_job_ready``, ``i_job``
      - in/out/in
      - ``dec_job_t``
@@ -180,9 +182,22 @@ SC tree engine (``rsl_sc_engine``)
           (Decoding rules, CRC, RNTI and the winner)
       * - ``i_abort_valid``, ``i_abort_slot_ctx``, ``o_abort_busy``,
           ``o_outcome_valid``, ``i_outcome_ready``, ``o_outcome``,
-          ``o_frames_busy``, ``i_clear``
+          ``o_frames_busy``
         - in/out
         - as the core ports
+      * - ``i_clear``
+        - in
+        - as the core's. The engine expects rate recovery's full flags
+          (``i_mother_full``) and the constructor's valid flags
+          (``i_tables_valid``) to be low from the cycle after ``i_clear``
+          rises, as they are in the core. The full flag of a buffer that a
+          frame holds must not fall earlier, because the flush releases
+          the buffer in the cycle ``i_clear`` rises and ``a_release_full``
+          would fire. Flags still high once ``i_clear`` has fallen and a frame
+          is idle start a decode from the stale buffer, and
+          ``a_release_full`` fires at its release if the full flag has
+          fallen by then. The engine's testbench holds ``i_clear`` low, so
+          the engine sees it only in the core and top-level tests
 
 Mother-code buffers
 -------------------
