@@ -1159,6 +1159,8 @@ Error rates
 its float list-8 peer. Each frame is sent as QPSK over AWGN and received as
 its exact LLR, 2√2·y/N0. The fixed-point decoder gets that LLR quantised as
 round(4 × LLR) and clipped to ±31, and the float peer gets it unquantised.
+The peer uses min-sum F and G and the hard-decision path metric, in
+floating point without saturation.
 Every batch of 1,000 frames has a seed of its own, so the counts do not
 depend on ``--jobs``, and a longer run repeats the batches of a shorter one
 before adding its own.
