@@ -318,10 +318,13 @@ Dispatch, deadline and records
 ------------------------------
 
 A decode starts when the sequencer dispatches it to LLR gather. It can
-start once every unit it reads holds valid data of its slot,
-and its slot's ``slot_close`` has been admitted or the reader cannot admit
-its next descriptor (table full, a third slot, a held region or a halted
-ring). The sequencer learns that the units are valid from range checks it
+start once every unit of its candidate (AL units, or 8 for PBCH) and of the
+partner of a linked candidate holds valid data of its slot, and its slot's
+``slot_close`` has been admitted or the reader cannot admit its next
+descriptor (table full, a third slot, a held region or a halted ring). A
+decode waits for all these units whatever E is, so firmware must send
+every CCE of a candidate even when E is below 108 x AL. The sequencer
+learns that the units are valid from range checks it
 sends one a cycle in a sweep over the candidate table, so a decode is seen
 ready at most 128 cycles after the last of its units became valid (or after
 its admission, if that is later). Among the decodes seen ready, the oldest
