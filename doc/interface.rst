@@ -277,6 +277,13 @@ holds, and it still counts in its slot's ``slot_done``:
 - it is a ``pbch`` with keep set whose keep entry is in its own combine
   mask
 
+Firmware must keep every unit of a candidate and of its partner below unit
+256 of its region, because ``TUSER`` carries an 8-bit unit. Admission
+checks only the region's count, which can be up to 336, so a candidate
+that reaches unit 256 is admitted and never becomes ready. For example, a
+candidate at unit 250 with AL 16 in a region of 300 units reports ``late``
+at its slot's deadline, and its slot holds its regions until then.
+
 A ``dci`` or ``pbch`` with no current slot, and a descriptor of an unknown
 kind, is answered with an ``error`` record with slot 0 that no ``slot_done``
 counts. The record of an unknown kind carries RNTI 0 and A = 0. A

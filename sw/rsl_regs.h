@@ -69,7 +69,8 @@
 #define RSL_RING_BASE_HI_MASK   0xFFu
 #define RSL_RING_INDEX_MASK     0xFFFFu
 
-/* REGION r */
+/* REGION r. The count can reach 336, but TUSER names units 0 to 255 of a
+ * region only, so every unit of a candidate must stay below 256. */
 #define RSL_REGION_BASE_SHIFT   0u
 #define RSL_REGION_BASE_MASK    0x1FFu
 #define RSL_REGION_COUNT_SHIFT  16u
