@@ -682,9 +682,11 @@ Registers
 ---------
 
 Registers are 32 bits wide. An access to an unmapped address completes with
-``PSLVERR``, and a read of it returns 0. Writes to read-only fields are
-ignored. Status bits marked W1C clear where a 1 is written. If the hardware
-sets a bit in the cycle firmware clears it, the bit stays set.
+``PSLVERR``, and a read of it returns 0. ``PADDR[1:0]`` is ignored, so a
+read of 0x001 returns ``ID`` and a write to 0x011 writes ``IRQ_ENABLE``.
+Writes to read-only fields are ignored. Status bits marked W1C clear where
+a 1 is written. If the hardware sets a bit in the cycle firmware clears it,
+the bit stays set.
 
 .. list-table::
    :header-rows: 1
