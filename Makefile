@@ -66,7 +66,7 @@ SYNTH_EQUIV ?= 0
 SYNTH_KEEP ?= $(if $(filter rsl_top,$(TOP)),rsl_host rsl_slot_seq rsl_llr_gather rsl_result_writer \
 	rsl_uci_enc rsl_dec_core)
 
-.PHONY: all setup lint test test-times coverage-times elab mutants mutants-draw coverage fer fer-combine synth pnr equiv gls model formal polar-pkg clean
+.PHONY: all setup lint test test-times coverage-times elab mutants mutants-draw coverage fer fer-combine fer-pinned synth pnr equiv gls model formal polar-pkg clean
 
 all: lint test elab
 
@@ -170,6 +170,11 @@ COMBINE_FRAMES ?= 20000
 COMBINE_BURSTS ?= 1,2,4
 fer-combine:
 	$(PYTHON) -m dv.model.fer --configs none --combine --bursts $(COMBINE_BURSTS) --frames $(COMBINE_FRAMES) --jobs $(JOBS)
+
+# Frames found with every LLR at +-31 and a share of the signs wrong, outside CI
+PINNED_FRAMES ?= 200
+fer-pinned:
+	$(PYTHON) -m dv.model.fer --configs none --pinned --frames $(PINNED_FRAMES) --jobs $(JOBS)
 
 synth:
 	mkdir -p $(SYNTH_DIR)

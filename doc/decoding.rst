@@ -17,6 +17,13 @@ partner uses the 6-bit values as they are. The first E LLRs of the decode's
 units, in unit order and then in position order inside a unit, form the
 received sequence e(0) to e(E-1).
 
+Strong inputs with some wrong signs cost the standard mode frames, because
+G saturates at ±127 near the leaves. For example, with every LLR at ±31
+and each sign wrong with probability 1/10 (A = 39, E = N = 512), the model
+of these rules finds 60.5 percent of 200 frames in the standard mode and
+99.5 percent in fast mode, and a float list-8 decoder finds all of them
+(``make fer-pinned``, and the README's Known issues for the other modes).
+
 Mother code and rate recovery
 -----------------------------
 

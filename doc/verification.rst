@@ -1270,6 +1270,19 @@ which at 1.6 levels is worth about 0.14 dB of Es/N0 (10 log10(1 + 1/(12 ×
 scale. A real demodulator would set its scale from its noise estimate, but
 the model keeps the fixed scale of 4, because the target is met with it.
 
+Pinned inputs
+~~~~~~~~~~~~~
+
+With ``--pinned`` the run sends random DCI payloads with every LLR at ±31,
+each sign flipped with a fixed probability (1/10 for A = 39 at
+E = N = 512, 1/20 for A = 57 at E = 432), and counts the frames that each
+fixed-point mode and the float peer find with the right payload. ``make
+fer-pinned`` runs it alone at 200 frames a case, and
+``test_fer_pinned.py`` repeats those frames in ``make test`` and checks
+that the peer finds all of them and each fast mode at least 97 percent.
+The standard modes' losses on these inputs are a known issue in the
+README.
+
 Fast-node cases
 ---------------
 

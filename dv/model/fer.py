@@ -7,7 +7,7 @@ import time
 
 import numpy as np
 
-from .channel import LLR_SCALE, qpsk_soft, quantise
+from .channel import LLR_LIMIT, LLR_SCALE, llr_from_bits, qpsk_soft, quantise
 from .decoder import decode_batch, recover_fixed, recover_float
 from .pbch_combine import difference_code_word, difference_word, flipped_sum, pbch_code, scrambled_payload, sfn_bits
 from .polar import DCI, PBCH, encode_dci, encode_pbch
@@ -133,6 +133,48 @@ def chunk_alarms(task):
         if index >= 3:
             alarms[index + 3] = ((result["ok_mask"] != 0) & ~result["second_pass"]).sum()
     return alarms
+
+
+# Inputs pinned at the 6-bit limit with a share of the signs wrong, as (A, E,
+# share): N = 512 with E = N, and level 4
+PINNED_CASES = ((39, 512, 0.1), (57, 432, 0.05))
+PINNED_STREAM = 88
+PINNED_NAMES = ("standard", "fast", "adaptive standard", "adaptive fast", "float list-8")
+
+
+def pinned_found(task):
+    """Frames that each decoder of PINNED_NAMES finds, with every LLR at +-31 and each sign wrong with probability share."""
+    A, E, share, size, seed = task
+    rng = np.random.default_rng(seed)
+    payloads = rng.integers(0, 2, (size, A))
+    llrs = llr_from_bits(np.stack([encode_dci(p, RNTI, E) for p in payloads]))
+    llrs = np.where(rng.random(llrs.shape) < share, -llrs, llrs)
+    results = [decode_batch(llrs, A, E, DCI, [RNTI])[1],
+               decode_batch(llrs, A, E, DCI, [RNTI], fast=True)[1],
+               decode_batch(llrs, A, E, DCI, [RNTI], adaptive=True)[1],
+               decode_batch(llrs, A, E, DCI, [RNTI], fast=True, adaptive=True)[1],
+               decode_batch(llrs.astype(np.float64), A, E, DCI, [RNTI], fixed=False)[1]]
+    return np.array([size - frame_errors(result, payloads).sum() for result in results])
+
+
+def run_pinned(pool, frames, seed):
+    """Frames found per case of PINNED_CASES, summed over its batches."""
+    tasks = [(case, (A, E, share, size, (seed, PINNED_STREAM, case, index)))
+             for case, (A, E, share) in enumerate(PINNED_CASES)
+             for index, size in enumerate(batches(frames))]
+    found = [0] * len(PINNED_CASES)
+    for (case, _), counts in zip(tasks, pool.imap(pinned_found, [task for _, task in tasks])):
+        found[case] = found[case] + counts
+    return found
+
+
+def report_pinned(found, frames, seed):
+    print(f"\nLLRs pinned at +-{LLR_LIMIT}, each sign wrong with the probability given, {frames} frames per case, "
+          f"seed {seed}, frames found")
+    print("  A    E  wrong  " + "  ".join(f"{name:>17}" for name in PINNED_NAMES))
+    for (A, E, share), counts in zip(PINNED_CASES, found):
+        cells = "  ".join(f"{f'{count} ({100 * count / frames:.1f} %)':>17}" for count in counts)
+        print(f"  {A:2d}  {E:3d}  {share:5.2f}  {cells}")
 
 
 # PBCH soft combining: Es/N0 grids (dB, per burst) for one, two and four bursts
@@ -277,15 +319,20 @@ def main(argv=None):
     parser.add_argument("--combine", action="store_true",
                         help="also run PBCH soft combining of two and four bursts against one burst")
     parser.add_argument("--bursts", default="1,2,4", help="burst counts of the combining run")
+    parser.add_argument("--pinned", action="store_true",
+                        help="also count the frames found with LLRs pinned at +-31 and a share of the signs wrong")
     args = parser.parse_args(argv)
     chosen = [tuple(int(v) for v in item.split(":")) for item in args.configs.split(",")
               if args.configs != "none"]
     bursts = [int(item) for item in args.bursts.split(",")]
     if any(count not in COMBINE_GRIDS for count in bursts):
         parser.error(f"burst counts are {', '.join(str(count) for count in COMBINE_GRIDS)}")
+    if not chosen and not args.combine and not args.pinned:
+        parser.error("nothing to run")
     start = time.time()
-    print(f"QPSK over AWGN, LLR = 2*sqrt(2)*y/N0 quantised as round({LLR_SCALE:g} * LLR) clipped to +-31, "
-          f"{args.frames} frames per point, seed {args.seed}")
+    if chosen or args.combine:
+        print(f"QPSK over AWGN, LLR = 2*sqrt(2)*y/N0 quantised as round({LLR_SCALE:g} * LLR) clipped to +-31, "
+              f"{args.frames} frames per point, seed {args.seed}")
     worst = 0.0
     complete = True
     gaps = []
@@ -317,6 +364,7 @@ def main(argv=None):
         for (level, _), alarms in zip(noise_tasks, noise_results):
             alarms_of[level] = alarms_of.get(level, 0) + alarms
         combine_counts_of = run_combining(pool, args.frames, args.seed, bursts) if args.combine else None
+        pinned = run_pinned(pool, args.frames, args.seed) if args.pinned else None
 
     for level, A in chosen:
         E = 108 * level
@@ -380,7 +428,8 @@ def main(argv=None):
                 print(f"  decided by the first pass, {ALARM_NAMES[which - ADAPTIVE + 3]}: {first} of {total} "
                       f"({first / total:.3f}; {share})")
 
-    print()
+    if levels:
+        print()
     for level in levels:
         A = min(a for lv, a in chosen if lv == level)
         alarms = alarms_of.get(level, np.zeros(9, dtype=np.int64))
@@ -393,6 +442,11 @@ def main(argv=None):
                 line += f", {alarms[index + 3]} of them from the first pass"
             print(line)
     combine_gaps = report_combining(combine_counts_of, args.frames) if args.combine else []
+    if args.pinned:
+        report_pinned(pinned, args.frames, args.seed)
+    if not chosen and not args.combine:
+        print(f"\n{time.time() - start:.0f} s")
+        return 0
     for name, gap in combine_gaps:
         if np.isnan(gap):
             complete = False
