@@ -17,6 +17,13 @@ partner uses the 6-bit values as they are. The first E LLRs of the decode's
 units, in unit order and then in position order inside a unit, form the
 received sequence e(0) to e(E-1).
 
+Strong inputs with some wrong signs cost the standard mode frames, because
+G saturates at ±127 near the leaves. For example, with every LLR at ±31
+and each sign wrong with probability 1/10 (A = 39, E = N = 512), the model
+of these rules finds 60.5 percent of 200 frames in the standard mode and
+99.5 percent in fast mode, and a float list-8 decoder finds all of them
+(``make fer-pinned``, and the README's Known issues for the other modes).
+
 Mother code and rate recovery
 -----------------------------
 
@@ -182,8 +189,11 @@ Node types
 Every node of stages 2 to 8 gets one type from the frozen mask, where
 leaves at or above N count as frozen, as they do for the all-frozen flags.
 Node j of stage s covers leaves j 2^s to (j + 1) 2^s - 1 and sits at entry
-``frozen_node_offset(s) + j`` of ``code_tables_t.node_type``, computed with
-N_MAX = 512, so the map has 254 entries for every code.
+``frozen_node_offset(s) + j`` of ``code_tables_t.node_type``, where
+``frozen_node_offset(s)`` is the sum of 512/2^t for t = 2 to s - 1. Stage 2
+therefore comes first, at entries 0 to 127, then stage 3 from 128, stage 4
+from 192 and so on to stage 8 at 252 and 253, so the map has 254 entries
+for every code.
 
 ============  =====  ================================================
 Type          Value  Frozen leaves of the node

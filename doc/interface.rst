@@ -277,10 +277,17 @@ holds, and it still counts in its slot's ``slot_done``:
 - it is a ``pbch`` with keep set whose keep entry is in its own combine
   mask
 
+Firmware must keep every unit of a candidate and of its partner below unit
+256 of its region, because ``TUSER`` carries an 8-bit unit. Admission
+checks only the region's count, which can be up to 336, so a candidate
+that reaches unit 256 is admitted and never becomes ready. For example, a
+candidate at unit 250 with AL 16 in a region of 300 units reports ``late``
+at its slot's deadline, and its slot holds its regions until then.
+
 A ``dci`` or ``pbch`` with no current slot, and a descriptor of an unknown
 kind, is answered with an ``error`` record with slot 0 that no ``slot_done``
-counts. A malformed candidate of an expired slot gets ``error``, not
-``late``. A ``slot_close`` with no current slot is ignored. A ``slot_open`` while
+counts. The record of an unknown kind carries RNTI 0 and A = 0. A
+malformed candidate of an expired slot gets ``error``, not ``late``. A ``slot_close`` with no current slot is ignored. A ``slot_open`` while
 the current slot has no ``slot_close`` closes that slot first, as its
 ``slot_close`` would, before the ``slot_open`` itself is admitted or waits, and sets ``ERR_CAUSE.BAD_DESC``. That slot's
 ``slot_done`` then carries the ring index and tag of the ``slot_open``. A ``uci`` job is
@@ -318,10 +325,13 @@ Dispatch, deadline and records
 ------------------------------
 
 A decode starts when the sequencer dispatches it to LLR gather. It can
-start once every unit it reads holds valid data of its slot,
-and its slot's ``slot_close`` has been admitted or the reader cannot admit
-its next descriptor (table full, a third slot, a held region or a halted
-ring). The sequencer learns that the units are valid from range checks it
+start once every unit of its candidate (AL units, or 8 for PBCH) and of the
+partner of a linked candidate holds valid data of its slot, and its slot's
+``slot_close`` has been admitted or the reader cannot admit its next
+descriptor (table full, a third slot, a held region or a halted ring). A
+decode waits for all these units whatever E is, so firmware must send
+every CCE of a candidate even when E is below 108 x AL. The sequencer
+learns that the units are valid from range checks it
 sends one a cycle in a sweep over the candidate table, so a decode is seen
 ready at most 128 cycles after the last of its units became valid (or after
 its admission, if that is later). Among the decodes seen ready, the oldest
@@ -552,7 +562,9 @@ Records are 32 bytes with the kind in bits 3:0 and the status in bits 7:4
      - Field
    * - ``slot_done``
      - 15:8, 31:16, 47:32
-     - tag, slot and ring index of its ``slot_close``, status 0
+     - tag, slot and ring index, status 0. Tag and ring index are those of
+       its ``slot_close``, or of the ``slot_open`` that closed the slot, and
+       the slot is the number in the slot's own ``slot_open``
    * - ``slot_done``
      - 48, 49
      - fast nodes and adaptive list of the slot, as in its result records
@@ -671,9 +683,11 @@ Registers
 ---------
 
 Registers are 32 bits wide. An access to an unmapped address completes with
-``PSLVERR``, and a read of it returns 0. Writes to read-only fields are
-ignored. Status bits marked W1C clear where a 1 is written. If the hardware
-sets a bit in the cycle firmware clears it, the bit stays set.
+``PSLVERR``, and a read of it returns 0. ``PADDR[1:0]`` is ignored, so a
+read of 0x001 returns ``ID`` and a write to 0x011 writes ``IRQ_ENABLE``.
+Writes to read-only fields are ignored. Status bits marked W1C clear where
+a 1 is written. If the hardware sets a bit in the cycle firmware clears it,
+the bit stays set.
 
 .. list-table::
    :header-rows: 1
@@ -692,7 +706,9 @@ sets a bit in the cycle firmware clears it, the bit stays set.
      - ``CTRL``
      - RW
      - 0x8
-     - 0 ``ENABLE``: the job ring is read; 1 ``EARLY_TERM``; 2
+     - 0 ``ENABLE``: the job ring is read (clearing it stops new reads,
+       and the descriptors already requested, up to eight, are still read
+       and admitted); 1 ``EARLY_TERM``; 2
        ``SOFT_RESET``: write 1 to start, reads 1 until it completes; 3
        ``FAST_NODES`` and 4 ``ADAPTIVE_LIST``: modes of the slots admitted
        from now on with mode valid clear
@@ -819,8 +835,14 @@ Where requests meet
        and such a packet is dropped
    * - Two packets for one unit at once
      - the first to pass the first-beat checks is stored and holds the unit
-       until its last beat, even if it is then dropped for its length; the
-       other is dropped
+       until its last beat, even if it is then dropped for its length, and
+       the other is dropped. A packet for the unit on the other stream is
+       dropped when its first beat is taken after the holder's first beat,
+       up to and including the cycle after the holder's last beat. Every
+       cycle in which the holder's last beats wait (for a bank or a gather
+       read) adds one. On the holder's own stream the unit is free from the
+       cycle after the last beat, so a packet right behind is checked as
+       usual
    * - An outcome presented in the cycle of its slot's expiry, or shortly
        before it
      - counts as finished only if the sequencer accepts it by the expiry
