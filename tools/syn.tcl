@@ -69,6 +69,22 @@ write_verilog $out/$top.v
 report_checks -path_delay max -group_path_count 20 -format end > $out/endpoints.rpt
 report_checks -path_delay max -group_path_count 5 > $out/timing.rpt
 report_cell_usage > $out/cells.rpt
+
+# Worst path from each input and to each output, by port name, for the
+# budgets of the paths between units
+close [open $out/ports.rpt w]
+foreach {direction ports} [list from [all_inputs] to [all_outputs]] {
+  set groups [dict create]
+  foreach port $ports {
+    regsub {\[[0-9]+\]$} [get_full_name $port] {} name
+    dict lappend groups $name $port
+  }
+  foreach name [lsort [dict keys $groups]] {
+    if {$name ne "i_clk"} {
+      report_checks -$direction [dict get $groups $name] -format end >> $out/ports.rpt
+    }
+  }
+}
 report_results > $out/results.rpt
 
 # Summary from the results report
