@@ -1575,7 +1575,8 @@ checked on the fast figure there, and on the standard figure in the
 release 1.0. We ran copies of ``level16``, ``level16_standard``, ``slot48``
 and ``slot48_standard`` with the limit just below the measured figure, and
 of ``level16`` with the two groups of ``faster`` swapped, and each of the
-five failed on that check. The figures below are from one run of each test.
+five failed on that check. The figures below are from one run of each test
+on the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1587,24 +1588,23 @@ five failed on that check. The figures below are from one run of each test.
      - Tests
    * - level-16 candidate, A = 140, record's cycles field
      - 1,500 cycles
-     - 910
-     - 1,269
+     - 911
+     - 1,270
      - ``top_level16``, ``top_level16_standard``
    * - 48 candidates, early termination off, last LLR write to
        ``slot_done``
      - 24,000 cycles
-     - 10,544
-     - 14,065
+     - 10,546
+     - 14,067
      - ``top_slot48``, ``top_slot48_standard``
    * - the same with noise in 46 candidates and early termination on, mean
        of ten seeds
      - under 12,000 cycles
-     - 9,565
-     - 11,505
+     - 9,518
+     - 11,468
      - ``top_slot48_et``, ``top_slot48_et_standard``
 
-The standard figures are those of release 1.0, and the fast target tests
-measure the same standard figures in their second run.
+The fast target tests measure the same standard figures in their second run.
 
 .. list-table::
    :header-rows: 1
@@ -2399,37 +2399,37 @@ figures come from the ``_standard`` target tests.
      - Standard
      - Test
    * - level-16 record, clean (target 1,500)
-     - 750
-     - 910
-     - 1,269
-     - 1,269
+     - 751
+     - 911
+     - 1,270
+     - 1,270
      - ``top_level16_adaptive``, ``top_level16_adaptive_standard``
    * - level-16 record, second pass (target 1,500)
-     - 1,326
+     - 1,327
      -
      -
      -
      - ``top_adaptive_retry``
    * - level-16 records, second pass at magnitude 3 and noise of standard
        deviation 7, four frames (target 1,500)
-     - 1,326 to 1,526
+     - 1,327 to 1,527
      -
-     - 1,858 to 2,310
+     - 1,859 to 2,311
      -
      - ``top_level16_retry_adaptive``,
        ``top_level16_retry_adaptive_standard``
    * - 48-candidate slot, early termination off (target 24,000)
-     - 8,613
-     - 10,544
+     - 8,615
+     - 10,546
      -
-     - 14,065
+     - 14,067
      - ``top_slot48_adaptive``
    * - 48-candidate slot, noise in 46, early termination on, mean of ten
        seeds (target 12,000)
-     - 15,638
-     - 9,514
-     - 20,262
-     - 11,464
+     - 15,639
+     - 9,518
+     - 20,264
+     - 11,468
      - ``top_slot48_et_adaptive``, ``top_slot48_et_adaptive_standard``
 
 The noise slot misses its target in both adaptive modes because every noise
