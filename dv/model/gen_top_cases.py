@@ -1,6 +1,7 @@
 """Write the top-level test cases (dv/tests/cases/top/<name>.txt) from the slot model."""
 
 import argparse
+import copy
 import functools
 import pathlib
 
@@ -2586,6 +2587,104 @@ def review_slot_done_release():
 
 
 
+def race_values(held, free, close, user, llrs):
+    """CNT_DROPPED after a packet raced against its region's release and after a copy of it.
+
+    One pair for each order the testbench tells apart: released before the
+    first beat, released in flight, and stored before the release. free is the
+    model after the release, and held the model before the slot_close at index
+    close was admitted, so that its slot still holds the region.
+    """
+    free = copy.deepcopy(free)
+    stored_free = free.packet(user, llrs)
+    after_free = free.counters["dropped"]
+    free.packet(user, llrs)
+
+    held = copy.deepcopy(held)
+    stored_held = held.packet(user, llrs)
+    after_held = held.counters["dropped"]
+    held.publish(close + 1)
+    held.packet(user, llrs)
+
+    released = (after_free, free.counters["dropped"])
+    stored = (after_held, held.counters["dropped"])
+    # In flight, the packet must pass the checks on both sides of the release
+    flight = released if stored_held and stored_free else stored
+    return released, flight, stored
+
+
+def race_read(case, address, mask, values):
+    case.step("raceread", hex_of(address, 12), hex_of(mask, 32), *(hex_of(value, 32) for value in values))
+
+
+def release_race(case, number, tag, offset):
+    """Slot number holds region 0 while its slot_done waits for a full result ring, and a packet
+    for region 0 unit 10 with tag starts offset cycles before the RES_CONS write that lets it out."""
+    case.step("consumer", 0)
+    rnti = case.rnti()
+    case.packet(0, 0, number & 0xFF, case.dci_units(20, rnti, 1)[1][0], port=0)
+    indices = case.ring(sm.slot_open_desc(number, NEVER, 0b1), sm.dci_desc(1, 0, 0, 1, [20], [rnti]),
+                        sm.slot_close_desc(number))
+    held = copy.deepcopy(case.model)
+    held.publish(indices[2])
+    case.publish()
+
+    # The result record fills the ring of two, and slot_done stays in the writer
+    case.wait_record(indices[1])
+    case.wait(200)
+    case.step("reccount", 1)
+    case.read(REG_RES_PROD, 1)
+    case.read(REG_CNT_DROPPED, 0)
+
+    reader = case.rnti()
+    llrs = case.dci_units(20, reader, 1)[1][0]
+    user = sm.demod_user(0, 10, tag)
+    values = race_values(held, case.model, indices[2], user, llrs)
+    case.step("race", 0, hex_of(user, 20), sm.UNIT_BEATS, hex_of(pack_llrs(llrs), 648), offset,
+              hex_of(REG_RES_CONS, 12), hex_of(1, 32))
+    case.wait_record(indices[2])
+    case.wait(50)
+    drops = [dropped for dropped, _ in values]
+    race_read(case, REG_CNT_DROPPED, 0xFFFFFFFF, drops)
+    race_read(case, REG_ERR_CAUSE, ERR_STREAM_DROP[0] | ERR_STREAM_DROP[1],
+              [ERR_STREAM_DROP[0] if count else 0 for count in drops])
+    race_read(case, REG_IRQ_STATUS, 0x4, [0x4 if count else 0 for count in drops])
+
+    # A copy of the packet is dropped only while the first one is still valid
+    case.step("pkt", 0, hex_of(user, 20), sm.UNIT_BEATS, hex_of(pack_llrs(llrs), 648))
+    case.step("waitpkt")
+    case.wait(50)
+    drops = [dropped for _, dropped in values]
+    race_read(case, REG_CNT_DROPPED, 0xFFFFFFFF, drops)
+    race_read(case, REG_ERR_CAUSE, ERR_STREAM_DROP[0] | ERR_STREAM_DROP[1],
+              [ERR_STREAM_DROP[0] if count else 0 for count in drops])
+    case.step("racereport")
+    case.model.packet(user, llrs)
+    case.model.packet(user, llrs)
+
+    # Every order leaves the unit valid with tag by now, and a slot of that tag decodes it
+    case.step("consumer", 1)
+    reading = 0x200 | tag
+    indices = case.ring(sm.slot_open_desc(reading, NEVER, 0b1), sm.dci_desc(2, 0, 10, 1, [20], [reader]),
+                        sm.slot_close_desc(reading))
+    case.publish()
+    case.wait_record(indices[-1])
+
+
+def release_in_flight():
+    # Slot 300 (tag 0x2C) is released while a packet is in flight, first one
+    # of its own tag and then one of the next slot's
+    case = Case("release_in_flight", 66)
+    case.setup([(0, 40)], res_size=2)
+    sweep = [(tag, offset) for tag in (0x2C, 0x2D) for offset in range(-12, 17)]
+    for position, (tag, offset) in enumerate(sweep):
+        release_race(case, 300, tag, offset)
+        if position < len(sweep) - 1:
+            case.soft_reset(mid_traffic=False)
+    case.finish()
+    return case
+
+
 def pbch_mix():
     # PBCH among DCI candidates: a mixed slot, a PBCH behind two decodes in
     # flight, one that expires, and one waiting through a soft reset
@@ -4231,6 +4330,7 @@ CASES = {
     "review_expiry_outcome": review_expiry_outcome,
     "review_table_entries": review_table_entries,
     "review_slot_done_release": review_slot_done_release,
+    "release_in_flight": release_in_flight,
     "pbch_mix": pbch_mix,
     "fast_toggle": fast_toggle,
     "dci_levels_standard": lambda: dci_levels("dci_levels_standard", fast_nodes=False),

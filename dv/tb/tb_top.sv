@@ -643,6 +643,127 @@ module tb_top;
     rst_n <= 1'b1;
   endtask
 
+  // Packet raced against a register write
+
+  // The write lets a waiting record out, so that record's AW handshake is the
+  // latest cycle in which the block can have taken it.
+  int race_port = 0;
+  int race_offset = 0;
+  logic [11:0] race_address = '0;
+  bit race_armed = 1'b0;
+  longint race_first = -1;
+  longint race_last = -1;
+  longint race_write = -1;
+  longint race_record = -1;
+  logic [2:0] race_orders = '0;
+  bit race_mismatch = 1'b0;
+  localparam int RACE_FREE = 0;
+  localparam int RACE_FLIGHT = 1;
+  localparam int RACE_STORED = 2;
+
+  always @(posedge clk) begin
+    if (race_armed) begin
+      if (race_write >= 0 && race_record < 0 && axi_awvalid === 1'b1 && axi_awready === 1'b1)
+        race_record = cycle;
+      if (race_write < 0 && apb_psel === 1'b1 && apb_penable === 1'b1 && apb_pready === 1'b1 &&
+          apb_pwrite === 1'b1 && apb_paddr === race_address)
+        race_write = cycle;
+      if ((race_port == 0 ? demod0_tvalid && demod0_tready : demod1_tvalid && demod1_tready) === 1'b1) begin
+        if (race_first < 0) race_first = cycle;
+        if ((race_port == 0 ? demod0_tlast : demod1_tlast) === 1'b1 && race_last < 0) race_last = cycle;
+      end
+    end
+  end
+
+  function automatic string race_text(input logic [2:0] orders);
+    string text;
+    text = "";
+    if (orders[RACE_FREE]) text = {text, " released before the first beat,"};
+    if (orders[RACE_FLIGHT]) text = {text, " released in flight,"};
+    if (orders[RACE_STORED]) text = {text, " stored before the release,"};
+    return (text == "") ? "none" : text.substr(1, text.len() - 2);
+  endfunction
+
+  // The first beat is taken two edges after the packet is queued at a falling
+  // edge, and a write started right after a rising edge completes two edges
+  // later. Both threads start at one edge, so the offset is their delay
+  // difference as long as TREADY and PREADY are high at once, which is checked.
+  task automatic race(input int port, input logic [18:0] user, input int beats,
+                      input logic [647:0] data, input int offset, input logic [11:0] address,
+                      input logic [31:0] value);
+    longint stop_at;
+    race_port = port;
+    race_offset = offset;
+    race_address = address;
+    race_first = -1;
+    race_last = -1;
+    race_write = -1;
+    race_record = -1;
+    race_mismatch = 1'b0;
+    race_armed = 1'b1;
+    @(posedge clk);
+    fork
+      begin
+        repeat (offset < 0 ? -offset : 0) @(posedge clk);
+        @(negedge clk);
+        if (port == 0) u_demod0.push(user, beats, data);
+        else u_demod1.push(user, beats, data);
+      end
+      begin
+        repeat (offset > 0 ? offset : 0) @(posedge clk);
+        apb_write(address, value);
+      end
+    join
+    stop_at = cycle + step_limit;
+    while ((race_last < 0 || race_record < 0) && cycle < stop_at) begin
+      @(posedge clk);
+      service();
+    end
+    race_armed = 1'b0;
+    if (race_last < 0 || race_record < 0) begin
+      fail($sformatf("race at offset %0d: TLAST or the released record never came", offset));
+      race_mismatch = 1'b1;
+      return;
+    end
+    if (race_write - race_first != longint'(offset))
+      fail($sformatf("race: the write completed %0d cycles after the first beat, not %0d",
+                     race_write - race_first, offset));
+
+    // The record is taken no earlier than the write completes and no later
+    // than its AW handshake. A release in the cycle of the first beat may fall
+    // on either side of its checks, and the store follows TLAST by a few cycles
+    // that the specification leaves open, so a release after TLAST may come
+    // before or after it.
+    race_orders[RACE_FREE] = race_write <= race_first;
+    race_orders[RACE_FLIGHT] = race_record >= race_first;
+    race_orders[RACE_STORED] = race_record > race_last;
+    $display("race at offset %0d: first beat %0d, TLAST %0d, write %0d, record AW %0d: %s", offset,
+             race_first, race_last, race_write, race_record, race_text(race_orders));
+  endtask
+
+  // One expected value for each order, and the orders left must agree with
+  // every read. A read that fails leaves the orders as they were, so that the
+  // reads after it are judged on their own.
+  task automatic race_read(input logic [11:0] address, input logic [31:0] mask,
+                           input logic [31:0] values[3]);
+    logic [31:0] data;
+    logic error;
+    logic [2:0] matching;
+    apb_read(address, data, error);
+    last_read = data;
+    foreach (values[order]) matching[order] = (data & mask) === (values[order] & mask);
+    if (error !== 1'b0) begin
+      fail($sformatf("APB read of %h answered with PSLVERR %b", address, error));
+    end else if ((race_orders & matching) == '0) begin
+      fail($sformatf("race at offset %0d: register %h reads %h, expected %h, %h or %h under mask %h for the orders left (%s)",
+                     race_offset, address, data, values[RACE_FREE], values[RACE_FLIGHT],
+                     values[RACE_STORED], mask, race_text(race_orders)));
+      race_mismatch = 1'b1;
+    end else begin
+      race_orders &= matching;
+    end
+  endtask
+
   // Case file
 
   int file;
@@ -903,6 +1024,31 @@ module tb_top;
           if (port == 0) u_demod0.push(user, beats, data);
           else u_demod1.push(user, beats, data);
         end
+        "race": begin
+          int port, beats, offset;
+          logic [18:0] user;
+          logic [647:0] data;
+          logic [11:0] address;
+          port = read_int();
+          user = 19'(read_hex());
+          beats = read_int();
+          data = read_hex();
+          offset = read_int();
+          address = 12'(read_hex());
+          race(port, user, beats, data, offset, address, 32'(read_hex()));
+        end
+        "raceread": begin
+          logic [11:0] address;
+          logic [31:0] mask;
+          logic [31:0] values[3];
+          address = 12'(read_hex());
+          mask = 32'(read_hex());
+          foreach (values[order]) values[order] = 32'(read_hex());
+          race_read(address, mask, values);
+        end
+        "racereport":
+          if (race_mismatch) $display("race at offset %0d: a read agrees with no order", race_offset);
+          else $display("race at offset %0d: the reads agree with %s", race_offset, race_text(race_orders));
         "expect": begin
           int index, count;
           index = read_int();
