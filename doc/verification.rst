@@ -49,6 +49,14 @@ Levels of test
      - descriptors to records through ``rsl_top`` with BFMs on every port,
        backpressure, errors, resets and the cycle targets
 
+At the top level, ``top_release_in_flight`` starts a 9-beat packet for a
+held region at every cycle from 16 cycles before to 12 cycles after the
+completion of the ``RES_CONS`` write that lets the holder's ``slot_done``
+out of a full result ring. A packet of the holder's tag must be stored at every offset, and one
+of the next slot's tag must be dropped while the region is held and stored
+once it is free, with both outcomes allowed where the write and the
+record's AW handshake leave the order of release and first beat open.
+
 Every test runs on fixed seeds with assertions on, in the simulator (``make
 test``) and in Verilator (``make test SIM=verilator``). A test that fails
 stays in ``dv/tests.list``. It is also listed with its reason in
@@ -218,7 +226,7 @@ generator and one for the owners.
    * - ``dv/unit/engine/gen_engine_cases.py``
      - the 19 files of ``engine/``
    * - ``dv/model/gen_top_cases.py``
-     - the 75 files of ``top/``
+     - the 82 files of ``top/``
    * - ``dv/model/gen_polar_pkg.py``
      - ``rtl/rsl_polar_pkg.sv``
 
