@@ -206,7 +206,9 @@ module rsl_rate_recover
 
   // Handshakes
   assign o_job_ready = (state_r == ST_IDLE) && !(&owned_r) && !i_abort_valid && !i_clear;
-  assign o_llr_ready = (state_r == ST_FILL) && !i_abort_valid && !i_clear;
+  // Gather drops the beats of a job on a clear or an abort of the job's slot
+  // context, so the ready waits for neither and stays off their path
+  assign o_llr_ready = state_r == ST_FILL;
   assign job_take = i_job_valid && o_job_ready;
   assign beat_take = i_llr_valid && o_llr_ready;
 

@@ -200,6 +200,7 @@ module rsl_slot_seq
   logic                                                   entry_room;
   logic             [SLOT_CONTEXTS-1:0]                   context_reusable;
   logic                                                   open_possible;
+  logic                                                   open_take;
   logic                                                   open_ctx;
   logic                                                   implicit_close;
 
@@ -438,6 +439,10 @@ module rsl_slot_seq
 
   assign o_desc_ready = admit_take && !i_clear;
 
+  // The same as admit_take of a slot_open, formed apart so that the region
+  // claim does not depend on the staging grant and the writer's room
+  assign open_take = (admit_state_r == ADMIT_DECIDE) && (action_r == ACTION_OPEN) && open_possible;
+
   // A slot_open over a current slot closes that slot in its first decide cycle,
   // whether or not the open is taken then. The open may wait for the regions of
   // that very slot, which are freed only after its slot_done.
@@ -495,7 +500,7 @@ module rsl_slot_seq
       current_valid_nxt = 1'b0;
     end
 
-    if (admit_take && (action_r == ACTION_OPEN)) begin
+    if (open_take) begin
       open_nxt[open_ctx] = 1'b1;
       closed_nxt[open_ctx] = 1'b0;
       done_sent_nxt[open_ctx] = 1'b0;
@@ -741,6 +746,11 @@ module rsl_slot_seq
         !(open_nxt[c] && !open_r[c] && i_outcome_valid && (i_outcome.tag.slot_ctx == 1'(c))))
     else $error("rsl_slot_seq: slot context %0d reused while an outcome of it is offered", c);
   end
+
+  a_open_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      open_take == (admit_take && (action_r == ACTION_OPEN)))
+  else $error("rsl_slot_seq: slot_open taken apart from its admission");
 
   a_outcome_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
