@@ -57,9 +57,9 @@ TOP ?= rsl_dec_core
 SYNTH_DIR = $(BUILD_DIR)/synth/$(TOP)
 # A unit's synthesis leaves its unbuffered reset to layout. The whole block's
 # synthesis times the reset from the block's pin to every register, with the
-# buffer trees of nets of 16 or more register loads built.
+# buffer trees of nets of 4,096 or more register loads built.
 SYNTH_SDC ?= $(if $(filter rsl_top,$(TOP)),syn/constraints.sdc,syn/constraints_synth.sdc)
-SYNTH_TREES ?= $(if $(filter rsl_top,$(TOP)),16)
+SYNTH_TREES ?= $(if $(filter rsl_top,$(TOP)),4096)
 ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 SYNTH_LIBS ?= $(addprefix $(ASAP7_LIB_DIR)/,asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
 	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
