@@ -32,7 +32,8 @@ Core ports
      - in
      - logic
      - soft reset: while high, every unit drops its work and returns to
-       idle, and no ready is asserted. A busy frame stays busy
+       idle. No ready is asserted but ``o_llr_ready``, and a beat taken
+       then is discarded. A busy frame stays busy
        (``o_frames_busy``) in the cycle ``i_clear`` rises and for at most
        five cycles after it, however long ``i_clear`` is held
    * - ``i_job_valid``, ``o_job_ready``, ``i_job``
@@ -81,8 +82,11 @@ of the job, unless the job's slot context is aborted. An abort drops the job
 in gather at once, whether the core has taken its header or not, and no
 further beat of it is sent. Rate recovery drops a partly filled buffer of
 that context in the same cycle, so a cut job never reaches the engine. No
-header or beat is handed over in the cycle of an abort, because the core
-holds both readies low then.
+header is handed over in the cycle of an abort, because the core holds
+``o_job_ready`` low then. ``o_llr_ready`` stays up, so that neither the
+abort nor the clear reaches gather's read pipeline, and a beat handed over
+in that cycle is discarded if its job has the aborted slot context. Beats
+of a job of the other context are taken as usual.
 
 Units and their interfaces
 --------------------------

@@ -206,11 +206,12 @@ module rsl_rate_recover
 
   // Handshakes
   assign o_job_ready = (state_r == ST_IDLE) && !(&owned_r) && !i_abort_valid && !i_clear;
-  // Gather drops the beats of a job on a clear or an abort of the job's slot
-  // context, so the ready waits for neither and stays off their path
+  // The LLR ready waits for no clear or abort, to keep them off the path
+  // into gather's read pipeline. A beat handed over in such a cycle is
+  // discarded if it belongs to the aborted fill, as gather drops the rest.
   assign o_llr_ready = state_r == ST_FILL;
   assign job_take = i_job_valid && o_job_ready;
-  assign beat_take = i_llr_valid && o_llr_ready;
+  assign beat_take = i_llr_valid && o_llr_ready && !i_clear && !abort_fill;
 
   always_comb begin
     for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
