@@ -839,6 +839,67 @@ and its error-rate figures in scope.
        demodulator's fixed LLR scale at -14 dB a burst, and it is listed.
      - ``make fer-combine COMBINE_BURSTS=4 COMBINE_FRAMES=100000``
 
+Code review of release 1.4
+--------------------------
+
+Release 1.4 was read again with its cycle targets in all four modes and the
+timing of the paths between units in scope.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 27 25
+
+   * - Case
+     - Finding
+     - Severity
+     - Fix
+     - Covered by
+   * - K1
+     - Region 0 is held by slot tag 0x2C while its ``slot_done`` waits for
+       a full result ring. A packet of tag 0x2C for a unit that is not
+       valid starts, and ``RES_CONS`` moves so that the record is taken
+       and the region released while the packet is in flight. The gather
+       dropped and counted the packet at 9 of 29 offsets, though it passes
+       the checks both before and after the release.
+     - medium
+     - A release no longer stops a packet in flight. Only a claim by
+       another tag does, because a packet in flight in a held region
+       carries the holder's tag.
+     - ``top_release_in_flight`` (offsets -12 to +16 for tags 0x2C and
+       0x2D), ``gather_unit``
+   * - K2
+     - A level-16 candidate that needs the second pass, and the noise slot
+       with early termination, in both adaptive modes. The README gave the
+       first pass's figures and listed only adaptive fast mode's slot miss.
+     - medium
+     - None in the RTL: the second pass starts after the list-2 pass and
+       both count. Both misses in both modes are measured and listed.
+     - ``top_level16_retry_adaptive``,
+       ``top_level16_retry_adaptive_standard``,
+       ``top_slot48_et_adaptive_standard`` (all listed in
+       ``dv/known_issues.list``)
+   * - K3
+     - The engine's outcome is a multiplexer of its frames' state, and the
+       sequencer's tag check and lookups took it with no register, while
+       each unit's port budget allowed 70 percent of the period on its own
+       side. The host's ring check and the result writer's store read
+       formed another such path. The reset reached every unit with the
+       same budgets and was false-pathed in the whole block's synthesis.
+     - high
+     - The sequencer takes the outcome into a register and reads the
+       outcome port's slot context for its reuse check through one, the
+       result writer refills its record register only when it is empty,
+       the region claim no longer follows the staging grant, and rate
+       recovery's LLR ready waits for no clear or abort. The whole block's
+       synthesis times the reset and the clear with their buffer trees.
+       Other crossings with logic on both sides remain (Known issues). One
+       arrival time per signal, tried in layout, did not close, because
+       paths from an input to an output pay the unit's clock spread twice
+       and the staging and UCI completion handshakes chain three units.
+     - ``make pnr`` and ``make equiv`` of the sequencer, result writer,
+       gather and rate recovery, ``make synth TOP=rsl_top``,
+       ``top_release_in_flight`` and the other top-level tests for the
+       behaviour
 Review of the fast-node plan
 ----------------------------
 
