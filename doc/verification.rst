@@ -2653,7 +2653,7 @@ found entry 3 every time. The figures below come from one run of
      - 38
    * - four-hypothesis search, last LLR write to ``slot_done``, combining
        one, two and three entries
-     - 1,089, 1,115 and 1,147
+     - 1,090, 1,116 and 1,148
 
 The keep alone adds nothing to the record's cycles field, and a combine of
 three entries adds 38 cycles, which is below the plan's estimate of about 70
