@@ -643,6 +643,13 @@ module tb_top;
     rst_n <= 1'b1;
   endtask
 
+  // Packet onto one of the two demodulator streams
+  task automatic push_packet(input int port, input logic [18:0] user, input int beats,
+                             input logic [647:0] data);
+    if (port == 0) u_demod0.push(user, beats, data);
+    else u_demod1.push(user, beats, data);
+  endtask
+
   // Packet raced against a register write
 
   // The write lets a waiting record out, so that record's AW handshake is the
@@ -706,8 +713,7 @@ module tb_top;
       begin
         repeat (offset < 0 ? -offset : 0) @(posedge clk);
         @(negedge clk);
-        if (port == 0) u_demod0.push(user, beats, data);
-        else u_demod1.push(user, beats, data);
+        push_packet(port, user, beats, data);
       end
       begin
         repeat (offset > 0 ? offset : 0) @(posedge clk);
@@ -1021,8 +1027,7 @@ module tb_top;
           user = 19'(read_hex());
           beats = read_int();
           data = read_hex();
-          if (port == 0) u_demod0.push(user, beats, data);
-          else u_demod1.push(user, beats, data);
+          push_packet(port, user, beats, data);
         end
         "race": begin
           int port, beats, offset;
