@@ -103,6 +103,7 @@ module rsl_result_writer
     logic [COUNT_W-1:0] error;
   } slot_counts_t;
 
+  logic                               clear_r;
   writer_state_e                      state_r;
   writer_state_e                      state_nxt;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -121,9 +122,11 @@ module rsl_result_writer
   logic          [       INDEX_W-1:0] rd_addr;
   stage_word_t                        rd_data;
 
+  logic                               intake_free;
+  logic                               stage_room;
+  logic                               uci_room;
   logic                               stage_take;
   logic                               uci_take;
-  logic                               stage_direct;
   logic                               store_take;
 
   // Queues
@@ -211,23 +214,32 @@ module rsl_result_writer
       .o_rd_data(rd_data)
   );
 
-  // Command intake, UCI completions take every other free turn
-  assign stage_direct = (i_stage.op == STAGE_RECORD) || (i_stage.op == STAGE_SLOT_DONE) ||
-      (i_stage.op == STAGE_UCI_ERROR);
+  // Command intake
+  //
+  // Both readies come from registers only. The turn register offers the
+  // intake to one channel at a time, and the room check is the same for every
+  // staging op, so neither ready needs the other side's valid or op.
+  assign intake_free = (state_r == WRITER_IDLE) && !clear_r;
+  assign stage_room = direct_count_r < DIRECT_COUNT_W'(DIRECT_DEPTH);
+  assign uci_room = direct_count_r < DIRECT_COUNT_W'(UCI_LIMIT);
 
+  assign o_stage_ready = intake_free && !uci_turn_r && stage_room;
+  assign o_uci_done_ready = intake_free && uci_turn_r && uci_room;
+  assign stage_take = i_stage_valid && o_stage_ready;
+  assign uci_take = i_uci_done_valid && o_uci_done_ready;
+
+  // The turn rests with the staging channel and moves to a waiting completion
+  // once no command waits or one has just been taken. It comes back when the
+  // completion is taken or gone, and also when a command waits and the
+  // completion has no room, so a slot_done is not held behind it.
   always_comb begin
-    logic stage_possible;
-    logic uci_possible;
-    stage_possible = (state_r == WRITER_IDLE) && i_stage_valid && !i_clear &&
-        (!stage_direct || (direct_count_r < DIRECT_COUNT_W'(DIRECT_DEPTH)));
-    uci_possible = (state_r == WRITER_IDLE) && i_uci_done_valid && !i_clear &&
-        (direct_count_r < DIRECT_COUNT_W'(UCI_LIMIT));
-    stage_take = stage_possible && !(uci_possible && uci_turn_r);
-    uci_take = uci_possible && !stage_take;
+    if (uci_turn_r) begin
+      uci_turn_nxt = i_uci_done_valid && !uci_take && !(i_stage_valid && !uci_room);
+    end else begin
+      uci_turn_nxt = i_uci_done_valid && (stage_take || !i_stage_valid);
+    end
   end
 
-  assign o_stage_ready = stage_take;
-  assign o_uci_done_ready = uci_take;
   assign store_take = stage_take && ((i_stage.op == STAGE_MERGE) || (i_stage.op == STAGE_COMPLETE));
 
   // A record is formatted only into an empty output register. Refilling it in
@@ -236,7 +248,7 @@ module rsl_result_writer
   assign record_room = !rec_valid_r;
 
   // The store read port serves merges and completes first, emission the other cycles
-  assign emit_read = token_valid && !format_valid_r && record_room && !store_take && !i_clear;
+  assign emit_read = token_valid && !format_valid_r && record_room && !store_take && !clear_r;
   assign rd_en = store_take || (emit_read && !token_head.direct);
   assign rd_addr = store_take ? INDEX_W'(i_stage.entry) : token_head.entry;
 
@@ -299,15 +311,13 @@ module rsl_result_writer
   // Queue pushes: direct records at intake, completes and UCI completions a cycle later.
   // A complete's token waits for its write-back, so the emission read finds the start time.
   always_comb begin
-    state_nxt    = state_r;
-    uci_turn_nxt = uci_turn_r;
-    token_push   = 1'b0;
-    token_in     = '0;
-    direct_push  = 1'b0;
-    direct_in    = '0;
+    state_nxt   = state_r;
+    token_push  = 1'b0;
+    token_in    = '0;
+    direct_push = 1'b0;
+    direct_in   = '0;
 
     if (stage_take) begin
-      uci_turn_nxt = 1'b1;
       direct_in.status = i_stage.status;
       direct_in.counted = i_stage.counted;
       direct_in.slot_ctx = i_stage.slot_ctx;
@@ -348,7 +358,6 @@ module rsl_result_writer
     end
 
     if (uci_take) begin
-      uci_turn_nxt = 1'b0;
       state_nxt = WRITER_UCI;
     end
 
@@ -386,7 +395,7 @@ module rsl_result_writer
   ) u_token_queue (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_clear    (i_clear),
+      .i_clear    (clear_r),
       .i_in_valid (token_push),
       .o_in_ready (token_in_ready),
       .i_in_data  (token_in),
@@ -401,7 +410,7 @@ module rsl_result_writer
   ) u_direct_queue (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_clear    (i_clear),
+      .i_clear    (clear_r),
       .i_in_valid (direct_push),
       .o_in_ready (direct_in_ready),
       .i_in_data  (direct_in),
@@ -517,8 +526,17 @@ module rsl_result_writer
     end
   end
 
+  // Soft reset, one cycle after the host like every other unit
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n) begin
+      clear_r <= 1'b0;
+    end else begin
+      clear_r <= i_clear;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear_r) begin
       state_r         <= WRITER_IDLE;
       uci_turn_r      <= 1'b0;
       direct_count_r  <= '0;
@@ -553,43 +571,43 @@ module rsl_result_writer
     if (stage_take) command_r <= i_stage;
   end
 
-  assign o_rec_valid = rec_valid_r && !i_clear;
+  assign o_rec_valid = rec_valid_r && !clear_r;
   assign o_rec = rec_r;
-  assign o_handoff_valid = handoff_valid_r && !i_clear;
+  assign o_handoff_valid = handoff_valid_r && !clear_r;
   assign o_handoff = handoff_r;
-  assign o_direct_room = direct_room_r && !i_clear;
+  assign o_direct_room = direct_room_r && !clear_r;
 
   // Assertions
 `ifndef SYNTHESIS
   // A reset of one edge is seen released by the disable, so this check
   // starts only in a cycle sampled out of reset
   a_rec_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
       (i_rst_n && o_rec_valid && !i_rec_ready) |=> (o_rec_valid && $stable(
       o_rec
   )))
   else $error("rsl_result_writer: record changed while waiting");
 
   a_format_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
       format_valid_r |-> !rec_valid_r)
   else $error("rsl_result_writer: record formatted over a waiting one");
 
   a_token_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) token_push |-> token_in_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r) token_push |-> token_in_ready)
   else $error("rsl_result_writer: record queue overflow");
 
   a_direct_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
       direct_push |-> direct_in_ready)
   else $error("rsl_result_writer: direct record queue overflow");
 
   a_direct_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) direct_pop |-> direct_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r) direct_pop |-> direct_valid)
   else $error("rsl_result_writer: direct record missing at its turn");
 
   a_known_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_stage_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r) i_stage_valid |-> !$isunknown(
       i_stage.op
   ))
   else $error("rsl_result_writer: unknown staging command");
