@@ -1,4 +1,5 @@
-// Result writer against random staging commands and UCI completions, then a full result ring
+// Result writer against random staging commands and UCI completions, then a full result ring,
+// saturated slot counts and a soft reset
 module tb_writer;
   timeunit 1ns; timeprecision 1ps;
 
@@ -390,6 +391,10 @@ module tb_writer;
     int stage_percent;
     bit stage_taken;
     bit uci_taken;
+    bit stage_ready_early;
+    bit uci_ready_early;
+    int stage_passed;
+    int uci_passed;
     longint time_base;
 
     sent = 0;
@@ -397,6 +402,8 @@ module tb_writer;
     stage_percent = 80;
     stage_taken = 0;
     uci_taken = 0;
+    stage_passed = 0;
+    uci_passed = 0;
     time_base = 64'd4000000000 + longint'($urandom_range(0, 1000));
     stage_valid = 0;
     stage = '0;
@@ -410,9 +417,11 @@ module tb_writer;
     repeat (4) @(negedge clk);
     rst_n = 1;
 
-    while (sent < COMMANDS || expected_q.size() != 0 || stage_valid) begin
+    while (sent < COMMANDS || expected_q.size() != 0 || stage_valid || uci_done_valid) begin
       @(negedge clk);
       time_now = TIME_W'(time_base + longint'(cycle));
+      stage_ready_early = stage_ready;
+      uci_ready_early = uci_done_ready;
 
       if (stage_taken) begin
         stage_valid = 0;
@@ -445,10 +454,25 @@ module tb_writer;
 
       #0.1;
 
+      // Readies come from the writer's registers, one channel at a time
+      if (stage_ready !== stage_ready_early || uci_done_ready !== uci_ready_early) begin
+        fail("a ready changed with the inputs of its own cycle");
+      end
+      if (stage_ready && uci_done_ready) fail("intake offered to both channels");
+
+      // While one channel waits, the other is served at most once. A staging
+      // command may pass more often while a completion has no room, which
+      // direct_room low covers.
+      if (stage_valid && stage_ready && uci_done_valid && direct_room) uci_passed++;
+      if (uci_done_valid && uci_done_ready && stage_valid) stage_passed++;
+      if (uci_passed > 1) fail("uci_done passed over twice by staging commands");
+      if (stage_passed > 1) fail("staging command passed over twice by uci_done");
+
       if (stage_valid && stage_ready) begin
         apply(stage);
         sent++;
-        stage_taken = 1;
+        stage_taken  = 1;
+        stage_passed = 0;
       end
       if (uci_done_valid && uci_done_ready) begin
         uci_done_rec_t ud;
@@ -460,7 +484,8 @@ module tb_writer;
         ud.cycles = saturated(longint'(TIME_W'(time_now - uci_done.admit_time)));
         if (stage_valid && stage_ready) fail("staging command and uci_done taken in one cycle");
         expected_q.push_back(plain(DESC_W'(ud)));
-        uci_taken = 1;
+        uci_taken  = 1;
+        uci_passed = 0;
       end
       observe();
 
@@ -776,6 +801,129 @@ module tb_writer;
         waited++;
       end
       if (expected_q.size() != 0) fail("saturation: records missing");
+    end
+
+    // Soft reset with records waiting. The writer registers the clear, so its
+    // outputs drop one cycle after the clear rises and stay low until one
+    // cycle after it falls, and nothing staged before it survives.
+    begin
+      stage_cmd_t plan[$];
+      stage_cmd_t c;
+      int waited;
+
+      c = '0;
+      c.op = STAGE_OPEN;
+      c.entry = ENTRY_W'(5);
+      c.slot_ctx = 1'b1;
+      c.counted = 1'b1;
+      c.tag = 8'd50;
+      c.slot = 16'd300;
+      c.ring_index = 16'd3000;
+      c.rnti = 16'h5000;
+      c.a = 8'd24;
+      plan.push_back(c);
+      c = '0;
+      c.op = STAGE_COMPLETE;
+      c.entry = ENTRY_W'(5);
+      c.slot_ctx = 1'b1;
+      c.rule = RULE_BEST;
+      plan.push_back(c);
+      for (int k = 0; k < 4; k++) begin
+        c = '0;
+        c.op = STAGE_RECORD;
+        c.status = STATUS_LATE;
+        c.counted = 1'b1;
+        c.slot_ctx = 1'b1;
+        c.tag = 8'(51 + k);
+        c.slot = 16'd300;
+        c.ring_index = 16'(3001 + k);
+        c.a = 8'd24;
+        plan.push_back(c);
+      end
+
+      rec_ready = 0;
+      foreach (plan[i]) begin
+        @(negedge clk);
+        time_now = TIME_W'(time_base + longint'(cycle));
+        stage = plan[i];
+        stage_valid = 1;
+        waited = 0;
+        forever begin
+          #0.1;
+          observe();
+          waited++;
+          if (stage_ready || waited >= 20) break;
+          @(negedge clk);
+          time_now = TIME_W'(time_base + longint'(cycle));
+        end
+        if (!stage_ready) fail($sformatf("clear: command %0d not taken", i));
+        else apply(plan[i]);
+      end
+      @(negedge clk);
+      stage_valid = 0;
+      #0.1;
+      observe();
+      repeat (4) begin
+        @(negedge clk);
+        #0.1;
+        observe();
+      end
+      if (rec_valid !== 1'b1) fail("clear: no record waiting before the clear");
+
+      @(negedge clk);
+      clear = 1;
+      #0.1;
+      if (rec_valid !== 1'b1) fail("clear: record withdrawn in the cycle the clear rose");
+      repeat (4) begin
+        @(negedge clk);
+        #0.1;
+        if (rec_valid || handoff_valid || direct_room || stage_ready || uci_done_ready) begin
+          fail("clear: output high while the writer holds the clear");
+        end
+      end
+      @(negedge clk);
+      clear = 0;
+      #0.1;
+      if (rec_valid || handoff_valid || direct_room || stage_ready || uci_done_ready) begin
+        fail("clear: output high in the cycle the clear fell");
+      end
+      expected_q.delete();
+      foreach (staged[e]) staged[e] = '{default: 0};
+      counts = '{'{0, 0, 0, 0}, '{0, 0, 0, 0}};
+
+      // The first command after the clear is a slot_done, which must report
+      // no counts and be the only record
+      c = '0;
+      c.op = STAGE_SLOT_DONE;
+      c.slot_ctx = 1'b1;
+      c.tag = 8'd55;
+      c.slot = 16'd300;
+      c.ring_index = 16'd3005;
+      @(negedge clk);
+      time_now = TIME_W'(time_base + longint'(cycle));
+      stage = c;
+      stage_valid = 1;
+      rec_ready = 1;
+      #0.1;
+      observe();
+      if (stage_ready !== 1'b1) begin
+        fail("clear: intake not offered one cycle after the clear fell");
+      end else begin
+        apply(c);
+        sent++;
+      end
+      @(negedge clk);
+      stage_valid = 0;
+      #0.1;
+      observe();
+      if (direct_room !== 1'b1) fail("clear: no direct room two cycles after the clear fell");
+      repeat (40) begin
+        @(negedge clk);
+        time_now = TIME_W'(time_base + longint'(cycle));
+        #0.1;
+        observe();
+      end
+      if (expected_q.size() != 0) fail("clear: slot_done missing after the clear");
     end
 
     if (merges == 0 || replaced == merges) fail("merges never kept an earlier outcome");
