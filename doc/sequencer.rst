@@ -436,7 +436,7 @@ Ports
    * - ``i_clk``, ``i_rst_n``, ``i_clear``
      - in
      - 1
-     - clock, reset, soft-reset clear
+     - clock, reset, soft-reset clear (registered before use)
    * - ``i_time``
      - in
      - 32
@@ -444,15 +444,15 @@ Ports
    * - ``i_stage_valid``, ``o_stage_ready``, ``i_stage``
      - in/out/in
      - ``stage_cmd_t``
-     - staging channel
+     - staging channel, ready from registers only
    * - ``i_uci_done_valid``, ``o_uci_done_ready``, ``i_uci_done``
      - in/out/in
      - ``uci_done_t``
-     - UCI completions from the encoder
+     - UCI completions from the encoder, ready from registers only
    * - ``o_rec_valid``, ``i_rec_ready``, ``o_rec``
      - out/in/out
      - 1, 1, 256
-     - records to the host
+     - records to the host, valid from registers only
    * - ``o_handoff_valid``, ``o_handoff``
      - out
      - 1, ``handoff_t``
@@ -526,16 +526,62 @@ The direct queue can fill only with error records or UCI completions. An
 error record of admission is offered only while ``o_direct_room`` is high,
 and a UCI completion is taken only while two places are left, so a
 ``slot_done`` finds room. A ``late`` record of a candidate committed after
-expiry is not held back, and a ninth waiting direct record holds the
-channel until one leaves.
+expiry is not held back. While eight direct records wait, the staging
+channel takes no command of any kind until one leaves. The check does not
+look at the command's op, because the ready must not depend on the channel's
+inputs.
 
-UCI completions and staging commands share the intake. When both wait, they
-take turns, so neither can starve the other. A UCI completion is put into
-the direct queue one cycle after it is taken, with the cycles field
-computed from registered times. The writer keeps the four status counts of
-each slot context and clears them when it formats that context's
-``slot_done``. Each count stops at 255, so a slot of 300 ``late`` records
-reports 255. Payload bits at and above A are cleared.
+UCI completions and staging commands share the intake, and at most one of
+them is taken in a cycle. No output of the writer follows one of its inputs
+in the same cycle, so both readies are decoded from registers: the
+intake state, the direct queue count and a turn register that offers the
+intake to one channel at a time. The turn stays with the staging channel
+until a UCI completion waits while no command is waiting or a command has
+just been taken. It moves back once the completion is taken, once no
+completion waits, or when a command waits and the completion has no room.
+The table below shows the usual case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Inputs
+     - Turn
+     - Taken
+   * - 0
+     - a ``STAGE_RECORD`` and a completion wait
+     - staging
+     - the record
+   * - 1
+     - the completion waits
+     - UCI
+     - the completion
+   * - 2
+     - a merge waits
+     - staging
+     - nothing, the completion is queued
+   * - 3
+     - the merge waits
+     - staging
+     - the merge
+
+Neither channel is therefore passed over twice while it waits, except a
+completion without room. A completion that arrives while the turn is with
+the staging channel is taken one cycle later than a free intake would allow,
+which the ``uci_done`` cycles field shows. A UCI completion is put into the
+direct queue one cycle after it is taken, with the cycles field computed
+from registered times.
+
+The writer takes ``i_clear`` into a register and uses only that register,
+like every other unit. Its outputs therefore drop one cycle after the host
+raises the clear and come back one cycle after the host drops it, and
+``o_direct_room`` follows one cycle later still, when its register has been
+reloaded.
+
+The writer keeps the four status counts of each slot context and clears
+them when it formats that context's ``slot_done``. Each count stops at 255,
+so a slot of 300 ``late`` records reports 255. Payload bits at and above A
+are cleared.
 
 Model checking
 --------------
@@ -1176,13 +1222,15 @@ Open points
   ps before the mode flag and -18.0 ps with it. The expiry update now tests
   the registered state, which takes the tag check off that path, and the
   path's endpoints are no longer among the worst 20.
-  ``rsl_result_writer`` gives 11,596 cells, of them 3,063 registers, and
-  +133.9 ps from the soft-reset clear input into the token queue
-  (11,183, 2,911 and +176.0 ps before the history fields, and 10,623, 2,771
-  and +156.4 ps before the mode bits, both from the staging store's read
-  through the cycles subtraction to the record register). The unchanged
-  writer gave +256 ps on that path, so its margin moves by about 85 ps with
-  the way synthesis builds the 32-bit subtractor. ``rsl_host`` gives 13,325
+  ``rsl_result_writer`` (``make synth TOP=rsl_result_writer``) gives 11,551
+  cells, of them 3,064 registers, and +124.1 ps from the staging store's
+  read through the cycles subtraction to the record register. Before the
+  clear was registered it gave 11,596, 3,063 and +133.9 ps from the
+  soft-reset clear input into the token queue (11,183, 2,911 and +176.0 ps
+  before the history fields, and 10,623, 2,771 and +156.4 ps before the mode
+  bits, both on the store read path). The unchanged writer gave +256 ps on
+  that path, so its margin moves by about 85 ps with the way synthesis
+  builds the 32-bit subtractor. ``rsl_host`` gives 13,325
   cells, of them 3,250 registers, and +195.0 ps with ``HIST_VALID``. The dedup compare, the oldest pick over the
   64 x 64 age matrix and the merge match across the table each fill a
   cycle. The range query sweep had come out 124 ps short in one run before
