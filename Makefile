@@ -82,13 +82,19 @@ setup:
 # their output, one check each
 CASE_GENERATORS = $(shell $(PYTHON) scripts/check_cases.py --list)
 
+# Units whose paths from inputs to outputs make lint checks, one check each
+PORT_UNITS = $(shell $(PYTHON) scripts/check_port_budgets.py --list)
+PORT_CHECK = $(PYTHON) scripts/check_port_budgets.py --out $(BUILD_DIR)/lint/port_budgets
+
 lint:
 	$(PYTHON) scripts/run_checks.py --out $(BUILD_DIR)/lint --jobs $(JOBS) \
 	  $(foreach build,$(BUILDS), \
 	    --check "verilator $(build)" "$(call REQUIRE,rtl/$(build).f) && verilator --lint-only -Wall --timescale 1ns/1ps $(LINT_WAIVERS) $(addprefix -v ,$(MACRO_MODELS)) -f rtl/$(build).f --top-module $(build)" \
 	    --check "slang $(build)" "$(call REQUIRE,rtl/$(build).f) && slang --timescale 1ns/1ps -Werror $(SLANG_WAIVERS) --top $(build) -f rtl/$(build).f $(MACRO_MODELS)") \
 	  --check "case owners" "test -n '$(CASE_GENERATORS)' && $(PYTHON) scripts/check_cases.py --owners" \
-	  $(foreach generator,$(CASE_GENERATORS),--check "cases $(generator)" "$(PYTHON) scripts/check_cases.py $(generator)")
+	  $(foreach generator,$(CASE_GENERATORS),--check "cases $(generator)" "$(PYTHON) scripts/check_cases.py $(generator)") \
+	  $(foreach unit,$(PORT_UNITS),--check "port paths $(unit)" "$(PORT_CHECK) $(unit)") \
+	  --check "port budgets table" "test -n '$(PORT_UNITS)' && $(PORT_CHECK) table"
 
 # COVERAGE_WITH_TEST=1 runs the coverage runs of make coverage in the same
 # pool as the tests, and make coverage then only reports on them
