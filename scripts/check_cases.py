@@ -134,10 +134,14 @@ def check(name, generator, everything):
     return problems
 
 
+# Folders of small case files that are written by hand
+HAND_WRITTEN = {f"{CASES}/port_budgets"}
+
+
 def unowned_files():
-    """Case files that belong to no generator."""
+    """Case files that belong to no generator and lie in no folder of hand-written files."""
     owned = set()
-    folders = set()
+    folders = set(HAND_WRITTEN)
     for generator in GENERATORS.values():
         if generator.files:
             owned |= {f"{generator.folder}/{file_name}" for file_name in generator.files}
