@@ -194,7 +194,8 @@ of ``sw/test_rsl_regs.py`` that also fail without these changes.
 Generated cases
 ---------------
 
-Every case file under ``dv/tests/cases`` and the constant package
+Every case file under ``dv/tests/cases``, but the small tables of
+``port_budgets/`` (Port budgets), and the constant package
 ``rtl/rsl_polar_pkg.sv`` are written by a generator, and the committed file
 must be exactly what its generator writes. ``scripts/check_cases.py`` runs
 each generator into a temporary folder and compares the files byte for
@@ -262,6 +263,87 @@ and 21 of ``fast_codes_standard.txt``. The engine generator now writes it as
 the set ``refill`` from the same decodes, with the same data and a generated
 header, and ``engine_refill`` passes. Every other file matched its
 generator's output.
+
+Port budgets
+------------
+
+The block is laid out one unit at a time, and each unit's layout times its
+ports against the delays of ``syn/constraints.sdc``. A path between two
+units closes only if the source's output delay and the sink's input delay
+leave the period plus the wire between them. The SDC therefore gives every
+signal between units one arrival time in its ``unit_signals`` table. The
+source gets the period less the arrival as its output delay, and each sink
+gets the arrival plus the wire as its input delay. Pins of the block keep
+30 percent of the period. ``scripts/check_port_budgets.py`` checks that the
+RTL and the table fit this scheme, and ``make lint`` runs it as one check
+per unit (``port paths <unit>``) and one for the table (``port budgets
+table``).
+
+A unit's check reads the unit's own file list with Yosys and its slang
+frontend, at the unit's default parameters, and flattens it. The macro
+models of ``rtl/macros`` are black boxes whose outputs are registered. We
+then follow every output bit back through the logic to registers and input
+ports. The check fails on every output that an input reaches this way,
+unless the pair is in the script's allow list. The list holds only the
+host's paths between the block's pins and the units:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output of ``rsl_host``
+     - Inputs
+   * - ``o_apb_prdata``
+     - ``i_apb_paddr``, ``i_open_slots``, ``i_seq_busy``, ``i_table_used``
+   * - ``o_apb_pslverr``
+     - ``i_apb_paddr``, ``i_apb_psel``, ``i_apb_penable``
+   * - ``o_axi_rready``
+     - ``i_axi_rid``, ``i_pay_ready``
+   * - ``o_pay_valid``
+     - ``i_axi_rid``, ``i_axi_rvalid``
+   * - ``o_pay_data``
+     - ``i_axi_rdata``
+   * - ``o_pay_error``
+     - ``i_axi_rresp``
+
+An allowed path must also leave its output due after its input arrives. An
+input pin arrives at 30 percent of the period and an output pin is due at
+70 percent. A unit port counts at its row's arrival, plus the wire for an
+input. For example, ``i_pay_ready`` with an arrival of 1,000 ps and 130 ps
+of wire arrives at 1,130 ps, well before ``o_axi_rready`` is due at
+1,822.8 ps. If it arrived after 1,822.8 ps, the host's check would fail.
+
+The table's check reads ``rsl_top`` with the eight units as black boxes,
+so that the wiring of ``rsl_top.sv`` and ``rsl_dec_core.sv`` gives the
+unit outputs and pins that drive each unit input. It fails when:
+
+- a unit output drives a unit input and has no row, or its row does not
+  list that input
+- a row names a port that no unit has, or a sink that its source does not
+  drive
+- a row lists a unit input that a pin drives (the reset, the demodulator
+  and AXI inputs), because such an input keeps the pin delay
+- a row's arrival plus its wire is not below the period, or a source has
+  two rows
+
+Every fault is one ``FAIL`` line, and a check that cannot run (no Yosys, a
+file that does not parse, no table in the SDC, a unit missing from
+``rsl_top``) fails as well. ``dv/model/tests/test_port_budgets.py`` runs
+the table's check on the real wiring between the sequencer and the result
+writer, with the hand-written tables of ``dv/tests/cases/port_budgets``.
+Each table holds one fault (a missing row, a sink under the wrong source, a
+row for a signal that does not exist, a port that no unit has, the reset
+as a sink and a late arrival) and must give exactly its own ``FAIL``
+lines. The test also checks the arrival rule on the host's real paths.
+
+The checks are structural. A word-level cell other than a gate or a
+multiplexer counts every input bit as reaching every output bit, so a
+reported path may be one that the logic never uses, but a path is never
+missed. Asynchronous set, reset and load inputs of registers do not count
+as paths, and a latch counts as logic. The checks do not say whether an
+arrival can be met by the logic behind a port (``ports.rpt`` of ``make
+synth TOP=<unit>`` shows that), how much time a sink is left beyond a
+positive amount, or anything about hold, and they do not look at outputs
+that drive no unit.
 
 Invariants
 ----------
