@@ -1,13 +1,13 @@
 // Slot sequencer: admission, slot contexts, deadlines and the staging channel
 //
 // We look at the head descriptor without taking it, check it, and take it
-// only in the cycle it is committed, so a descriptor that cannot be admitted
-// stays in the ring. Candidates go into rsl_seq_table, which deduplicates,
-// dispatches and merges outcomes. Every record-related command leaves on one
-// staging channel to the result writer in a fixed priority (merge, complete,
+// only once it is committed, so a descriptor that cannot be admitted stays in
+// the ring. Candidates go into rsl_seq_table, which deduplicates, dispatches
+// and merges outcomes. Every record-related command leaves on one staging
+// channel to the result writer in a fixed priority (merge, complete,
 // slot_done, admission), which keeps each slot's slot_done behind its records.
 // Entries and regions are given back only when the writer hands their record
-// to the host.
+// to the host. No output port follows an input port in the same cycle.
 module rsl_slot_seq
   import rsl_seq_pkg::*;
 #(
@@ -87,6 +87,7 @@ module rsl_slot_seq
     ADMIT_COMMIT
   } admit_state_e;
 
+  logic                                                   clear_r;
   admit_state_e                                           admit_state_r;
   admit_state_e                                           admit_state_nxt;
   logic             [       DESC_W-1:0]                   desc_r;
@@ -124,6 +125,7 @@ module rsl_slot_seq
   logic                                                   current_r;
   logic                                                   current_nxt;
   logic             [SLOT_CONTEXTS-1:0]                   expire_now;
+  logic             [SLOT_CONTEXTS-1:0]                   deadline_hold;
   logic             [SLOT_CONTEXTS-1:0]                   slot_eligible_r;
   logic             [SLOT_CONTEXTS-1:0]                   slot_eligible_nxt;
 
@@ -182,6 +184,17 @@ module rsl_slot_seq
   stage_cmd_t                                             admit_cmd;
   logic                                                   admit_grant;
   logic                                                   admit_take;
+  logic                                                   desc_ready_r;
+
+  // Hand-off register
+  logic                                                   handoff_valid_r;
+  handoff_t                                               handoff_r;
+  logic                                                   handoff_ends_slot;
+
+  // Counter pulses
+  logic                                                   count_shared_r;
+  logic                                                   count_late_r;
+  logic                                                   bad_desc_r;
 
   // UCI queue
   logic                                                   uci_push;
@@ -203,6 +216,23 @@ module rsl_slot_seq
   logic                                                   open_take;
   logic                                                   open_ctx;
   logic                                                   implicit_close;
+
+  // Soft-reset clear, registered as in every unit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) clear_r <= 1'b0;
+    else clear_r <= i_clear;
+  end
+
+  // Hand-off from the writer. Every effect of it (the slot context freed, the
+  // release to gather, the table entry freed) is applied from this register.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear_r) handoff_valid_r <= 1'b0;
+    else handoff_valid_r <= i_handoff_valid;
+  end
+
+  always_ff @(posedge i_clk) handoff_r <= i_handoff;
+
+  assign handoff_ends_slot = handoff_valid_r && handoff_r.ends_slot;
 
   assign open_desc  = slot_open_desc_t'(desc_r);
   assign close_desc = slot_close_desc_t'(desc_r);
@@ -228,10 +258,13 @@ module rsl_slot_seq
     assign slot_tag[c] = slot_r[c][SLOT_TAG_W-1:0];
   end
 
-  // Deadline counters and expiry
+  // Deadline counters and expiry. A new slot's counter holds in the cycle of
+  // the host's handshake, one after the take, so the slot still expires D + 1
+  // cycles after the handshake.
   always_comb begin
     for (int c = 0; c < SLOT_CONTEXTS; c++) begin
-      expire_now[c] = open_r[c] && !expired_r[c] && (deadline_r[c] == '0);
+      deadline_hold[c] = desc_ready_r && (action_r == ACTION_OPEN) && (current_r == 1'(c));
+      expire_now[c] = open_r[c] && !expired_r[c] && (deadline_r[c] == '0) && !deadline_hold[c];
       slot_eligible_nxt[c] = closed_r[c] || blocked_r || i_job_halted;
     end
   end
@@ -269,14 +302,14 @@ module rsl_slot_seq
     end
   end
 
-  assign o_abort_valid = (|abort_fire) && !i_clear;
+  assign o_abort_valid = (|abort_fire) && !clear_r;
   assign o_abort_slot_ctx = abort_fire[1];
 
   // Checks of the head descriptor
   rsl_seq_check u_check (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_clear         (i_clear),
+      .i_clear         (clear_r),
       .i_check         (admit_state_r == ADMIT_CHECK),
       .i_desc          (desc_r),
       .i_current_valid (current_valid_r),
@@ -366,7 +399,7 @@ module rsl_slot_seq
       admit_offer;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || clear_r) begin
       stage_valid_r <= 1'b0;
     end else if (stage_load) begin
       stage_valid_r <= merge_valid || complete_valid || (|slot_done_request) || admit_offer;
@@ -385,7 +418,7 @@ module rsl_slot_seq
     end
   end
 
-  assign o_stage_valid = stage_valid_r;
+  assign o_stage_valid = stage_valid_r && !clear_r;
   assign o_stage = stage_r;
 
   // Admission steps
@@ -400,8 +433,10 @@ module rsl_slot_seq
     admit_take = 1'b0;
     blocked_nxt = 1'b0;
     case (admit_state_r)
+      // The host pops a taken descriptor in the cycle after the take, while
+      // desc_ready_r is high, so that cycle still shows it and is skipped.
       ADMIT_IDLE: begin
-        if (i_desc_valid) admit_state_nxt = ADMIT_CHECK;
+        if (i_desc_valid && !desc_ready_r) admit_state_nxt = ADMIT_CHECK;
       end
       ADMIT_CHECK: admit_state_nxt = ADMIT_DECIDE;
       ADMIT_DECIDE: begin
@@ -437,7 +472,12 @@ module rsl_slot_seq
     endcase
   end
 
-  assign o_desc_ready = admit_take && !i_clear;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear_r) desc_ready_r <= 1'b0;
+    else desc_ready_r <= admit_take;
+  end
+
+  assign o_desc_ready = desc_ready_r && !clear_r;
 
   // The same as admit_take of a slot_open, formed apart so that the region
   // claim does not depend on the staging grant and the writer's room
@@ -471,10 +511,11 @@ module rsl_slot_seq
     abort_ctx_nxt = abort_ctx_r;
     o_claim_valid = 1'b0;
     o_release_valid = 1'b0;
-    o_release_regions = regions_r[i_handoff.slot_ctx];
+    o_release_regions = regions_r[handoff_r.slot_ctx];
 
     for (int c = 0; c < SLOT_CONTEXTS; c++) begin
-      if (open_r[c] && !expired_r[c] && !done_sent_r[c] && (deadline_r[c] != '0)) begin
+      if (open_r[c] && !expired_r[c] && !done_sent_r[c] && (deadline_r[c] != '0) &&
+          !deadline_hold[c]) begin
         deadline_nxt[c] = deadline_r[c] - 1'b1;
       end
       if (expire_now[c]) begin
@@ -518,7 +559,7 @@ module rsl_slot_seq
       end
       current_valid_nxt = 1'b1;
       current_nxt = open_ctx;
-      o_claim_valid = !i_clear;
+      o_claim_valid = !clear_r;
     end
 
     // The context stays open, holding its regions, until its slot_done is written
@@ -526,10 +567,12 @@ module rsl_slot_seq
       done_sent_nxt[slot_done_ctx] = 1'b1;
     end
 
-    if (i_handoff_valid && i_handoff.ends_slot) begin
-      open_nxt[i_handoff.slot_ctx] = 1'b0;
-      done_sent_nxt[i_handoff.slot_ctx] = 1'b0;
-      o_release_valid = !i_clear;
+    // The release leaves while the context is still open, so a claim of its
+    // regions comes one cycle after gather has seen the release at the earliest
+    if (handoff_ends_slot) begin
+      open_nxt[handoff_r.slot_ctx] = 1'b0;
+      done_sent_nxt[handoff_r.slot_ctx] = 1'b0;
+      o_release_valid = !clear_r;
     end
   end
 
@@ -561,7 +604,7 @@ module rsl_slot_seq
   ) u_uci_queue (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_clear    (i_clear),
+      .i_clear    (clear_r),
       .i_in_valid (uci_push),
       .o_in_ready (uci_in_ready),
       .i_in_data  (uci_job_in),
@@ -576,7 +619,7 @@ module rsl_slot_seq
   ) u_table (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_clear             (i_clear),
+      .i_clear             (clear_r),
       .i_time              (time_r),
       .i_region_base       (i_region_base),
       .i_slot_tag          (slot_tag),
@@ -619,17 +662,17 @@ module rsl_slot_seq
       .o_complete          (complete_cmd),
       .o_complete_late     (complete_late),
       .i_complete_grant    (complete_grant),
-      .i_free_valid        (i_handoff_valid && i_handoff.frees_entry),
-      .i_free_entry        (i_handoff.entry)
+      .i_free_valid        (handoff_valid_r && handoff_r.frees_entry),
+      .i_free_entry        (handoff_r.entry)
   );
 
   // Outcome register. The engine sends its outcome straight from its frames,
   // so the table's tag check and lookups start from this register to keep
   // the path inside one unit. It refills in the cycle the table takes it.
-  assign o_outcome_ready = (!outcome_valid_r || table_outcome_ready) && !i_clear;
+  assign o_outcome_ready = (!outcome_valid_r || table_outcome_ready) && !clear_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || clear_r) begin
       outcome_valid_r <= 1'b0;
     end else if (o_outcome_ready) begin
       outcome_valid_r <= i_outcome_valid;
@@ -641,7 +684,7 @@ module rsl_slot_seq
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || clear_r) begin
       outcome_waiting_r <= '0;
     end else begin
       for (int c = 0; c < SLOT_CONTEXTS; c++) begin
@@ -653,7 +696,7 @@ module rsl_slot_seq
 
   // Registers
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || clear_r) begin
       admit_state_r   <= ADMIT_IDLE;
       open_r          <= '0;
       closed_r        <= '0;
@@ -703,17 +746,30 @@ module rsl_slot_seq
     end
   end
 
-  // Counters and status
-  assign o_count_decode = decode_started && !i_clear;
-  assign o_count_shared = commit && commit_shared && !i_clear;
-  assign o_count_late = ((complete_grant && complete_late) ||
-      (admit_grant && (admit_cmd.op == STAGE_RECORD) && (admit_cmd.status == STATUS_LATE))) &&
-      !i_clear;
-  assign o_bad_desc = ((admit_grant && (admit_cmd.status == STATUS_ERROR)) || implicit_close) &&
-      !i_clear;
+  // Counter pulses, one cycle after their event. The decode count comes from
+  // the dispatch's own register of the job handshake.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || clear_r) begin
+      count_shared_r <= 1'b0;
+      count_late_r   <= 1'b0;
+      bad_desc_r     <= 1'b0;
+    end else begin
+      count_shared_r <= commit && commit_shared;
+      count_late_r <= (complete_grant && complete_late) ||
+          (admit_grant && (admit_cmd.op == STAGE_RECORD) && (admit_cmd.status == STATUS_LATE));
+      bad_desc_r <= (admit_grant && (admit_cmd.status == STATUS_ERROR)) || implicit_close;
+    end
+  end
+
+  assign o_count_decode = decode_started && !clear_r;
+  assign o_count_shared = count_shared_r && !clear_r;
+  assign o_count_late   = count_late_r && !clear_r;
+  assign o_bad_desc     = bad_desc_r && !clear_r;
+
+  // Status
   // Registered for the status port, admission uses the count of this cycle
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || clear_r) begin
       entries_used_r <= '0;
     end else begin
       entries_used_r <= table_used + (ENTRY_W + 1)'(uci_count_r);
@@ -729,55 +785,55 @@ module rsl_slot_seq
   // Assertions
 `ifndef SYNTHESIS
   a_desc_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (admit_state_r != ADMIT_IDLE) |-> i_desc_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
+      (admit_state_r != ADMIT_IDLE) && !i_desc_valid |=> clear_r)
   else $error("rsl_slot_seq: descriptor withdrawn before it was taken");
 
   a_desc_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (admit_state_r != ADMIT_IDLE) |-> (i_desc == desc_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
+      (admit_state_r != ADMIT_IDLE) && i_desc_valid |-> (i_desc == desc_r))
   else $error("rsl_slot_seq: descriptor changed while it was checked");
 
   // A reset of one edge is seen released by the disable, so these checks
   // start only in a cycle sampled out of reset
   for (genvar c = 0; c < SLOT_CONTEXTS; c++) begin : g_reuse_checks
     a_no_outcome_at_reuse :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
         !(open_nxt[c] && !open_r[c] && i_outcome_valid && (i_outcome.tag.slot_ctx == 1'(c))))
     else $error("rsl_slot_seq: slot context %0d reused while an outcome of it is offered", c);
   end
 
   a_open_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
       open_take == (admit_take && (action_r == ACTION_OPEN)))
   else $error("rsl_slot_seq: slot_open taken apart from its admission");
 
   a_outcome_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
       (i_rst_n && outcome_valid_r && !table_outcome_ready) |=> (outcome_valid_r && $stable(
       outcome_r
   )))
   else $error("rsl_slot_seq: outcome register changed before the table took it");
 
   a_stage_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
       (i_rst_n && o_stage_valid && !i_stage_ready) |=> (o_stage_valid && $stable(
       o_stage
   )))
   else $error("rsl_slot_seq: staging command changed while waiting");
 
   a_entries_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
       o_entries_used <= (ENTRY_W + 1)'(TABLE_ENTRIES))
   else $error("rsl_slot_seq: more entries in use than the table holds");
 
   a_open_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
       !(admit_take && (action_r == ACTION_OPEN) && (&open_r)))
   else $error("rsl_slot_seq: third slot opened");
 
   a_current_left_closed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
       (i_rst_n && current_valid_r && (!current_valid_nxt || (current_nxt != current_r))) |=>
       closed_r[$past(
       current_r
@@ -785,36 +841,41 @@ module rsl_slot_seq
   else $error("rsl_slot_seq: a slot stopped being current without a close");
 
   a_regions_disjoint :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
       (&open_r) |-> ((regions_r[0] & regions_r[1]) == '0))
   else $error("rsl_slot_seq: two open slots hold one region");
 
   a_slot_done_after_close :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
       slot_done_grant |-> closed_r[slot_done_ctx] && !slot_busy[slot_done_ctx])
   else $error("rsl_slot_seq: slot_done before its records");
 
   a_abort_after_job :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
       o_abort_valid |-> !(o_job_valid && (o_job.tag.slot_ctx == o_abort_slot_ctx)))
   else $error("rsl_slot_seq: abort while a job of its context waits for gather");
 
   a_release_after_abort :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (i_handoff_valid && i_handoff.ends_slot) |-> !abort_request_r[i_handoff.slot_ctx])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
+      handoff_ends_slot |-> !abort_request_r[handoff_r.slot_ctx])
   else $error("rsl_slot_seq: regions released before the abort of their slot");
 
   a_modes_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (i_rst_n && !i_clear && !(admit_take && (action_r == ACTION_OPEN))) |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
+      (i_rst_n && !clear_r && !(admit_take && (action_r == ACTION_OPEN))) |=> $stable(
       {fast_nodes_r, adaptive_list_r}
   ))
   else $error("rsl_slot_seq: slot modes changed outside a slot_open");
 
   a_handoff_done_sent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (i_handoff_valid && i_handoff.ends_slot) |-> done_sent_r[i_handoff.slot_ctx])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
+      handoff_ends_slot |-> done_sent_r[handoff_r.slot_ctx])
   else $error("rsl_slot_seq: slot_done written for a slot that did not send one");
+
+  a_claim_after_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
+      !(o_claim_valid && o_release_valid && (|(o_claim_regions & o_release_regions))))
+  else $error("rsl_slot_seq: region claimed in the cycle of its release");
 `endif
 
 endmodule

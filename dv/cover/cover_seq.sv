@@ -78,11 +78,11 @@ bind rsl_slot_seq cover_seq u_cover (
     .entries_used      (o_entries_used),
     .outcome_take      (i_outcome_valid && o_outcome_ready),
     .outcome_ctx       (i_outcome.tag.slot_ctx),
-    .expire            (i_clear ? '0 : expire_now),
-    .open_admit        (admit_take && (action_r == rsl_seq_pkg::ACTION_OPEN) && !i_clear),
+    .expire            (clear_r ? '0 : expire_now),
+    .open_admit        (admit_take && (action_r == rsl_seq_pkg::ACTION_OPEN) && !clear_r),
     .open_desc         (open_desc),
     .ctrl_fast_nodes   (i_fast_nodes),
     .ctrl_adaptive_list(i_adaptive_list),
-    .error_admit       (admit_grant && (admit_cmd.status == STATUS_ERROR) && !i_clear),
+    .error_admit       (admit_grant && (admit_cmd.status == STATUS_ERROR) && !clear_r),
     .pbch_desc         (pbch_desc)
 );

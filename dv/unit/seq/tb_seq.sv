@@ -51,6 +51,8 @@ module tb_seq #(
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic clear = 1'b0;
+  // The units act on the host's clear one cycle after it rises and falls
+  bit unit_clear = 1'b0;
   int cycle = 0;
   int errors = 0;
   int last_progress = 0;
@@ -60,6 +62,7 @@ module tb_seq #(
 
   // DUT signals
   logic                                        desc_valid;
+  logic                                        desc_shown;
   logic                                        desc_ready;
   logic         [      DESC_W-1:0]             desc;
   logic         [RING_INDEX_W-1:0]             desc_index;
@@ -120,7 +123,7 @@ module tb_seq #(
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_clear          (clear),
-      .i_desc_valid     (desc_valid),
+      .i_desc_valid     (desc_shown),
       .o_desc_ready     (desc_ready),
       .i_desc           (desc),
       .i_desc_index     (desc_index),
@@ -170,6 +173,9 @@ module tb_seq #(
       .o_busy           (busy),
       .o_time           (time_now)
   );
+
+  // The host shows no descriptor while it clears
+  assign desc_shown = desc_valid && !clear;
 
   rsl_result_writer #(
       .TABLE_ENTRIES(TABLE)
@@ -331,6 +337,9 @@ module tb_seq #(
 
   // Mode rules seen at slot_open admission, each with another slot still open
   logic [1:0] head_ctrl;
+  // CTRL modes of the cycle before, in which the sequencer took the descriptor
+  // that the host hands over now
+  logic [1:0] take_ctrl;
   int descriptor_over_ctrl[2] = '{0, 0};
   int write_while_waiting = 0;
   int write_ignored_while_waiting = 0;
@@ -963,11 +972,11 @@ module tb_seq #(
   // Which mode rule decided a slot admitted while another slot is open
   task automatic note_modes(input slot_open_desc_t o, input bit other_open);
     logic [1:0] ctrl;
-    ctrl = {adaptive_list, fast_nodes};
+    ctrl = take_ctrl;
     if (!other_open) return;
     if (o.mode_valid) begin
-      if (o.fast_nodes != fast_nodes) descriptor_over_ctrl[0]++;
-      if (o.adaptive_list != adaptive_list) descriptor_over_ctrl[1]++;
+      if (o.fast_nodes != ctrl[0]) descriptor_over_ctrl[0]++;
+      if (o.adaptive_list != ctrl[1]) descriptor_over_ctrl[1]++;
       if (ctrl != head_ctrl) write_ignored_while_waiting++;
     end else begin
       if (ctrl != head_ctrl) write_while_waiting++;
@@ -1077,8 +1086,8 @@ module tb_seq #(
         s.deadline = longint'(o.deadline);
         s.open_cycle = cycle;
         s.expiry_cycle = longint'(cycle) + longint'(o.deadline) + 1;
-        s.fast = o.mode_valid ? o.fast_nodes : fast_nodes;
-        s.adaptive = o.mode_valid ? o.adaptive_list : adaptive_list;
+        s.fast = o.mode_valid ? o.fast_nodes : take_ctrl[0];
+        s.adaptive = o.mode_valid ? o.adaptive_list : take_ctrl[1];
         slot_modes[s.fast]++;
         adaptive_modes[s.adaptive]++;
         note_modes(o, open_count() > 0);
@@ -1158,7 +1167,8 @@ module tb_seq #(
           end else begin
             a.error = dci_error(d, slots[current_slot].regions);
           end
-          a.late_at_once = !a.error && (longint'(cycle) >= slots[current_slot].expiry_cycle);
+          // The commit was a cycle before the handshake
+          a.late_at_once = !a.error && (longint'(cycle) - 1 >= slots[current_slot].expiry_cycle);
           slots[current_slot].members.push_back(ring);
         end
         admitted[ring] = a;
@@ -1716,6 +1726,7 @@ module tb_seq #(
     bit range_answer;
     bit desc_taken;
     int clear_until;
+    int clear_length;
     int clears;
     int first_clear;
     slot_open_desc_t head_open;
@@ -1819,6 +1830,7 @@ module tb_seq #(
     range_answer = 0;
     desc_taken = 0;
     clear_until = -1;
+    clear_length = 0;
     clears = 0;
     first_clear = $urandom_range(1000, 4000);
 
@@ -1833,14 +1845,19 @@ module tb_seq #(
                       bad_desc, busy, stage_ready, uci_done_ready, rec_valid, handoff_valid}))
         fail("a valid, ready or count output is unknown");
 
-      // Soft reset under traffic: everything not yet answered is dropped
+      // Soft reset under traffic. The host hides its descriptor at once, and
+      // the units drop everything not yet answered a cycle later.
+      unit_clear = clear;
       clear = (cycle <= clear_until);
       if (mode == "clear" && !clear && cycle > 500 && (cycle == first_clear || $urandom_range(
               0, 2999
           ) == 0)) begin
-        clear_until = cycle + $urandom_range(0, 3);
+        clear_length = $urandom_range(0, 3);
+        clear_until = cycle + clear_length;
         clear = 1;
         clears++;
+      end
+      if (unit_clear && (cycle - 1 == clear_until - clear_length)) begin
         foreach (admitted[ring]) if (!admitted[ring].recorded) admitted[ring].dropped = 1;
         foreach (slots[k]) begin
           slots[k].done = 1;
@@ -1856,7 +1873,7 @@ module tb_seq #(
         range_answer = 0;
         for (int u = 0; u < LLR_UNITS; u++) unit_valid_cycle[u] = -1;
       end
-      if (clear_until == cycle - 1) begin
+      if (clear_until == cycle - 2) begin
         if (busy !== 1'b0 || entries_used !== 0 || open_slots !== 0) begin
           fail($sformatf(
                "after a soft reset busy %0b, %0d entries, %0d open slots",
@@ -1866,6 +1883,8 @@ module tb_seq #(
                ));
         end
       end
+
+      take_ctrl = {adaptive_list, fast_nodes};
 
       // Firmware turns the mode over after every slot_open, and inverts it for
       // short stretches in the middle of slots
@@ -1945,7 +1964,7 @@ module tb_seq #(
           if (report_q[k].due_cycle <= cycle &&
               (first < 0 || report_q[k].serial < report_q[first].serial)) first = k;
         end
-        if (first >= 0 && !clear) begin
+        if (first >= 0 && !clear && !unit_clear) begin
           report_t rp;
           rp = report_q[first];
           report_q.delete(first);
@@ -1963,18 +1982,19 @@ module tb_seq #(
         end
       end
 
-      job_ready = ($urandom_range(0, 99) >= stall_percent) && !clear;
+      job_ready = ($urandom_range(0, 99) >= stall_percent) && !clear && !unit_clear;
       if (gather_stalls && cycle > gather_stall_until && $urandom_range(0, 399) == 0) begin
         gather_stall_until = cycle + $urandom_range(200, 2000);
       end
       if (cycle <= gather_stall_until) job_ready = 0;
-      rec_ready = ($urandom_range(0, 99) >= stall_percent) && !clear;
+      rec_ready = ($urandom_range(0, 99) >= stall_percent) && !clear && !unit_clear;
       if (mode == "result_full" && cycle < RING_STALL_CYCLES) rec_ready = 0;
       if (mode == "result_full" && cycle == RING_STALL_CYCLES && entries_used < 4) begin
         fail($sformatf("only %0d entries held when the host resumed", entries_used));
       end
-      uci_ready = (uci_stall ? (cycle > 60000) : ($urandom_range(0, 99) >= 50)) && !clear;
-      if (clear) outcome_valid = 0;
+      uci_ready = (uci_stall ? (cycle > 60000) : ($urandom_range(0, 99) >= 50)) && !clear &&
+          !unit_clear;
+      if (clear || unit_clear) outcome_valid = 0;
 
       // UCI completions
       uci_done_valid = 0;
@@ -2022,7 +2042,7 @@ module tb_seq #(
       end
 
       // Handshakes of this cycle
-      if (desc_valid && desc_ready) begin
+      if (desc_shown && desc_ready) begin
         on_admit(desc, ring_next);
         ring_next++;
         program_index++;
@@ -2031,7 +2051,7 @@ module tb_seq #(
 
       // Table entry of each candidate, which its jobs carry in their tag. The
       // command gives only the low 16 bits of the ring count.
-      if (stage_valid && (stage.op == STAGE_OPEN)) begin
+      if (stage_valid && (stage.op == STAGE_OPEN) && !clear) begin
         int ring;
         ring = (ring_next - 1) - int'(16'(ring_next - 1 - int'(stage.ring_index)));
         if (!admitted.exists(ring)) fail($sformatf("entry %0d given to ring %0d", stage.entry, ring));
@@ -2063,8 +2083,9 @@ module tb_seq #(
         if (mode == "reverse") begin
           geometry_t geometries[$];
           int offsets[$];
-          geometries = reverse_geometry[slots.num()-1];
-          offsets = reverse_offset[slots.num()-1];
+          // The claim comes a cycle before the slot_open's handshake
+          geometries = reverse_geometry[slots.num()];
+          offsets = reverse_offset[slots.num()];
           for (int c = 0; c < geometries.size(); c++) begin
             geometry_t g;
             g = geometries[c];
