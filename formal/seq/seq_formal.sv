@@ -223,12 +223,34 @@ module seq_formal
     end
   end
 
-  // Reachability of a full round trip and of an entry reused after its hand-off
+  // Gather's view of the regions. A region is claimed again only in a cycle
+  // after gather has seen its release, never together with it.
+  logic [REGIONS-1:0] region_held = '0;
+  logic [REGIONS-1:0] region_released = '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      region_held     <= '0;
+      region_released <= '0;
+    end else begin
+      region_held <= (region_held & ~(release_valid ? release_regions : '0)) |
+          (claim_valid ? claim_regions : '0);
+      if (release_valid) region_released <= region_released | release_regions;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (started && rst_n && claim_valid) assert ((claim_regions & region_held) == '0);
+  end
+
+  // Reachability of a full round trip, of an entry reused after its hand-off
+  // and of a region claimed again after its release
   always_ff @(posedge clk) begin
     if (started && rst_n) begin
       cover (stage_fire && (stage.op == STAGE_COMPLETE));
       cover (stage_fire && (stage.op == STAGE_OPEN) && reused[stage_entry]);
       cover (release_valid);
+      cover (claim_valid && ((claim_regions & region_released) != '0));
     end
   end
 
