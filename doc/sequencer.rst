@@ -28,9 +28,17 @@ Admission
 ---------
 
 A descriptor goes through four steps: capture, check, decide and, for a
-candidate with decodes, a five-cycle deduplication before the commit. A
-``dci`` or ``pbch`` therefore takes about nine cycles from ``desc_valid``
-to its handshake, and a ``slot_open`` or ``slot_close`` three.
+candidate with decodes, a five-cycle deduplication before the commit. The
+take is decided in the decide or commit step, and everything the
+descriptor does (the region claim, the close, the table commit, the
+staging command, the UCI push) happens in that cycle. ``o_desc_ready``
+comes from a register one cycle later, and the host pops the descriptor on
+it. In that cycle the host still shows the descriptor, so admission stays
+idle and captures the next one in the cycle after. A ``dci`` or ``pbch``
+therefore takes about ten cycles from ``desc_valid`` to its handshake, and
+a ``slot_open`` or ``slot_close`` four. For example, a ``slot_close``
+shown in cycle 0 is checked in cycle 1, taken in cycle 2 and popped in
+cycle 3, and the next descriptor is captured in cycle 4.
 
 In the decide step the descriptor waits while it cannot be admitted:
 
@@ -217,15 +225,24 @@ regions are released to gather and the slot context is free. The deadline
 counter stops once ``slot_done`` has been sent, so a slot whose records
 wait for the host does not expire and abort.
 
+The writer's hand-off (``i_handoff_valid``, ``i_handoff``) goes into a
+register first, and all of its effects are applied from there one cycle
+later, in the same cycle: the release to gather, the slot context freed
+and the table entry freed. The context still counts as open in the cycle
+of the release, so a ``slot_open`` that waits for those regions claims
+them one cycle after gather has seen the release at the earliest. Gather
+never sees a claim and a release of one region in the same cycle
+(``a_claim_after_release``).
+
 Deadlines and aborts
 --------------------
 
-The deadline counter of a slot context is loaded in the cycle after the
-``slot_open`` handshake and counts down to 0. The slot expires in the cycle
-in which the counter reads 0, which is D + 1 cycles after the handshake for
-a deadline of D. In that cycle every pending decode of the slot is dropped,
-every running mark is cleared, and every candidate with a size still pending
-is marked late. An outcome accepted from the outcome register in the expiry cycle still counts, and
+The deadline counter of a slot context is loaded with the deadline D in
+the cycle the ``slot_open`` is taken, holds in the next cycle (the host's
+handshake) and then counts down to 0. The slot expires in the cycle in
+which the counter reads 0, which is D + 1 cycles after the handshake. In
+that cycle every pending decode of the slot is dropped, every running mark
+is cleared, and every candidate with a size still pending is marked late. An outcome accepted from the outcome register in the expiry cycle still counts, and
 one a cycle later is discarded. A candidate committed in the expiry cycle or
 later is answered with ``late`` at once.
 
@@ -326,15 +343,31 @@ only A and E on, and the encoder derives the segments from them itself.
 Counters and soft reset
 -----------------------
 
-``o_count_decode`` pulses in the cycle after gather takes a job, so a job
-dropped at expiry is not counted. ``o_count_shared`` pulses when a
-committed candidate attached at least one size to an existing decode,
-``o_count_late`` for every ``late`` record (at once or at completion), and
-``o_bad_desc`` for every ``error`` record, every ``uci_done`` error of admission and every
-slot closed by a ``slot_open``.
+Every counter pulse comes from a register. ``o_count_decode`` pulses in
+the cycle after gather takes a job, so a job dropped at expiry is not
+counted. The other three pulse one cycle after their event:
+``o_count_shared`` after the commit of a candidate that attached at least
+one size to an existing decode, ``o_count_late`` after a ``late`` record
+is staged (at once or at completion), and ``o_bad_desc`` after an
+``error`` record or a ``uci_done`` error of admission is staged or a slot
+is closed by a ``slot_open``.
 
-While ``i_clear`` is high both units return to idle and hold every ready and
-every pulse low, so no transfer completes during a soft reset.
+The sequencer takes ``i_clear`` into the register ``clear_r`` and uses
+only that register inside, also for its submodules and assertions, so it
+acts on a soft reset one cycle after the host raises the clear and until
+one cycle after the host drops it, like every other unit. While
+``clear_r`` is high the sequencer returns to idle and holds
+``o_desc_ready``, ``o_claim_valid``, ``o_release_valid``,
+``o_abort_valid``, ``o_outcome_ready``, ``o_stage_valid``, ``o_uci_valid``
+and the counter pulses low. A job or a range query can still be shown in
+the first cycle of ``clear_r``, when gather clears as well. The host hides
+its descriptor from the first cycle of its clear, so a descriptor whose
+take was decided in the cycle before is never popped and the clear drops
+what was done with it.
+
+No output port depends combinationally on an input port. The readies and
+valids come from registers or logic of registers only, and ``i_stage_ready``
+and ``i_direct_room`` feed registers only.
 
 Ports
 -----
@@ -353,7 +386,8 @@ Ports
    * - ``i_desc_valid``, ``o_desc_ready``, ``i_desc``, ``i_desc_index``
      - in/out/in/in
      - 1, 1, 256, 16
-     - head descriptor of the job ring and its ring index
+     - head descriptor of the job ring and its ring index (``o_desc_ready``
+       is registered, one cycle after the take)
    * - ``i_job_halted``, ``i_early_term``, ``i_fast_nodes``,
        ``i_adaptive_list``
      - in
@@ -371,7 +405,7 @@ Ports
    * - ``o_release_valid``, ``o_release_regions``
      - out
      - 1, 8
-     - a slot is done
+     - a slot is done, one cycle after its hand-off
    * - ``o_range_valid``, ``o_range_base``, ``o_range_count``,
        ``o_range_tag``, ``i_range_ok``
      - out/in
@@ -403,6 +437,7 @@ Ports
      - in
      - 1, ``handoff_t``
      - a record was taken by the host: free its entry or end its slot
+       (registered, applied one cycle later)
    * - ``i_direct_room``
      - in
      - 1
@@ -415,7 +450,7 @@ Ports
        ``o_bad_desc``
      - out
      - 1
-     - counter and error pulses
+     - counter and error pulses, from registers
    * - ``o_entries_used``, ``o_open_slots``, ``o_busy``
      - out
      - 7, 2, 1
@@ -964,20 +999,22 @@ Proof
 -----
 
 ``formal/seq`` runs the sequencer at a table of four entries with free
-inputs and a host that holds its descriptor until it is taken. A stand-in
-for the writer drives the hand-off. It marks the record of every complete
+inputs and a host that holds its descriptor until the cycle of
+``o_desc_ready``. A stand-in for the writer drives the hand-off. It marks the record of every complete
 and every ``slot_done`` as waiting, and the host may take any waiting record
 in any cycle (a ``slot_done`` only after the records of its slot), with the
 hand-off one cycle later. ``i_direct_room`` is a free input. The harness
 checks that an open command never names an entry that has no record yet or
 whose record still waits for the host, that complete and merge commands
 name an open entry, that ``slot_done`` never comes while a candidate of its
-slot has no record, and that a context sends no second ``slot_done`` before
-the first was handed back. We run it from ``formal/seq`` with ``sby -f
-seq.sby``. Bounded model checking finds no violation to depth 30, which is
+slot has no record, that a context sends no second ``slot_done`` before
+the first was handed back, and that a region is claimed only in a cycle
+after gather has seen its release. We run it from ``formal/seq`` with
+``sby -f seq.sby``. Bounded model checking finds no violation to depth 30, which is
 not a full proof. The cover task runs to the same depth and reaches a
-region release at step 11, a full open to complete round trip at step 19
-and an entry opened again after its hand-off at step 26.
+region release at step 13, a claim of a released region at step 14, a
+full open to complete round trip at step 20 and an entry opened again
+after its hand-off at step 29 (``make formal FORMAL_ONLY=seq``).
 The UCI queue is a one-entry stand-in in the proof, and the history
 request store a flop stand-in, because the proof front end rejects the
 assertions of their RAM wrapper. History reports are free inputs, and the
@@ -1077,9 +1114,12 @@ Tests
        ``slot_open``, and the bad-descriptor pulses must equal the error
        records plus these implicit closes. Before the fix this test hung.
    * - ``seq_clear``, ``seq_clear_seed2``
-     - soft resets under traffic (the first between cycles 1,000 and
-       4,000). No record of a dropped candidate may appear, and the units
-       are idle afterwards.
+     - soft resets of one to four cycles under traffic (the first between
+       cycles 1,000 and 4,000). The testbench's host hides its descriptor
+       from the first cycle of the clear, and its gather, core and encoder
+       drop their work one cycle later, as the units do. No record of a
+       dropped candidate may appear, and the sequencer must be idle in the
+       second cycle after the clear falls.
    * - ``seq_full_random``, ``seq_full_expiry``
      - 30 slots at the full table size of 64.
    * - ``seq_history``, ``seq_history_seed2``, ``seq_full_history``
