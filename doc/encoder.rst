@@ -37,7 +37,7 @@ Ports
      - Meaning
    * - ``i_clear``
      - in
-     - soft reset, see below
+     - soft reset, taken into ``clear_r`` first (see Timing below)
    * - ``i_job_valid``, ``o_job_ready``, ``i_job``
      - in/out/in
      - jobs (``uci_job_t``) in admission order; the sequencer sends only
@@ -192,7 +192,7 @@ admitted job, because admission refuses E below K + 3 where there are
 parity-check bits, the only case in which shortening leaves too few
 positions.
 
-While ``i_clear`` is high the front end takes no job and makes no payload
+While ``clear_r`` is high the front end takes no job and makes no payload
 request. It cancels the build and the CRC, drops every job it holds,
 including one waiting on ``o_code_valid`` and one between its two segments,
 and keeps ``o_code_valid`` low. The host drops the payload beats of a read in
@@ -386,11 +386,11 @@ completions behind it, never the stream. A code is taken when the queue has
 room and, unless it is an error job, the walker is idle. Segment 1's code
 needs only the idle walker, because its job's entry came with segment 0.
 
-Under ``i_clear`` the walker stops at once and no new packet is started. The
+Under ``clear_r`` the walker stops at once and no new packet is started. The
 packet whose first beat is out reads its remaining words and runs to its
 ``TLAST``. In the cycle after that, or at once if no packet is out, the back
 end empties its buffer halves, word queue and completion queue. This also
-holds if ``i_clear`` falls before the packet has ended.
+holds if the clear ends before the packet has ended.
 
 Two-segment jobs
 ~~~~~~~~~~~~~~~~
@@ -439,7 +439,7 @@ output register, so the beats do not change anywhere, the boundary beat
 included.
 
 A two-segment job whose read failed arrives as one error code and is
-handled like any other error job. Under ``i_clear`` the packet whose first
+handled like any other error job. Under ``clear_r`` the packet whose first
 beat is out also reads segment 1's half and runs to its ``TLAST``. A job
 that has sent nothing is dropped with both segments, whether it is between
 its two walks, waiting for a half or waiting for its first beat.
@@ -646,13 +646,24 @@ segment, is the unit here. A two-segment job gets exactly one ``uci_done``,
 whose entry is taken with segment 0's code, or with the single error code
 when a read of either segment failed.
 
-``i_clear`` is the host's soft reset. While it is high the encoder takes no
-job, drops every job that has not presented its first beat, and offers no
-completion. A request or completion that was waiting for its ready is
-withdrawn, and the unit at the other end (the host, the sequencer or the
-result writer) clears in the same cycle, so the stability rule of the
-handshakes applies only outside ``i_clear``. A two-segment job that has
-sent nothing is dropped with both segments.
+``i_clear`` is the host's soft reset. The encoder takes it into one
+register, ``clear_r``, and its front end, back end and assertions use only
+that register, so no output depends on ``i_clear`` in the same cycle. The
+encoder therefore sees the clear from the cycle after the host raises it
+until the cycle after the host drops it, as the sequencer and the result
+writer do. While ``clear_r`` is high the encoder takes no job, drops every
+job that has not presented its first beat, and offers no completion. A job
+or completion that was waiting for its ready is withdrawn, and the unit at
+the other end clears in the same cycle, so the stability rule of the
+handshakes applies only outside the clear. The host stops its payload port
+a cycle earlier, in the cycle it raises ``i_clear``, and the encoder simply
+sees no ready and no beat there. A two-segment job that has sent nothing is
+dropped with both segments.
+
+Note that in the first cycle of the host's clear the encoder still works
+as usual, so a packet can start then. Its ``o_uplink_busy`` rises in the
+next cycle, and it runs to its ``TLAST`` like any packet already out, even
+if the host has ended the clear by then.
 
 While four completions wait, for example behind a full result ring, the
 back end takes no new job. It still takes segment 1 of a job whose segment 0

@@ -47,12 +47,19 @@ module rsl_uci_enc
   logic                      code_ready;
   uci_code_t                 code;
   logic      [UCI_N_MAX-1:0] code_bits;
+  logic                      clear_r;
+
+  // Soft reset, one register for the whole encoder
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) clear_r <= 1'b0;
+    else clear_r <= i_clear;
+  end
 
   // Fetch, CRC, code construction and transform
   rsl_uci_front u_front (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_clear        (i_clear),
+      .i_clear        (clear_r),
       .i_job_valid    (i_job_valid),
       .o_job_ready    (o_job_ready),
       .i_job          (i_job),
@@ -75,7 +82,7 @@ module rsl_uci_enc
   rsl_uci_back u_back (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_clear        (i_clear),
+      .i_clear        (clear_r),
       .i_code_valid   (code_valid),
       .o_code_ready   (code_ready),
       .i_code         (code),
@@ -96,21 +103,21 @@ module rsl_uci_enc
   // A reset of one edge is seen released by the disable, so these checks
   // start only in a cycle sampled out of reset
   a_code_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
       i_rst_n && code_valid && !code_ready |=> code_valid && $stable(
       {code, code_bits}
   ))
   else $error("rsl_uci_enc: code changed while waiting");
 
   a_pay_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
       i_rst_n && o_pay_req_valid && !i_pay_req_ready |=> o_pay_req_valid && $stable(
       {o_pay_req_addr, o_pay_req_beats}
   ))
   else $error("rsl_uci_enc: payload request changed while waiting");
 
   a_done_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
       i_rst_n && o_done_valid && !i_done_ready |=> o_done_valid && $stable(
       o_done
   ))

@@ -53,6 +53,6 @@ bind rsl_uci_enc cover_uci u_cover (
     .job        (i_job),
     .code_take  (code_valid && code_ready),
     .code       (code),
-    .clear      (i_clear),
+    .clear      (clear_r),
     .uplink_busy(o_uplink_busy)
 );

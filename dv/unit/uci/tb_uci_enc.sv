@@ -36,6 +36,7 @@ module tb_uci_enc;
   logic                                       clk = 1'b0;
   logic                                       rst_n = 1'b0;
   logic                                       clear = 1'b0;
+  logic                                       unit_clear = 1'b0;
   logic                                       job_valid = 1'b0;
   logic                                       job_ready;
   rsl_seq_pkg::uci_job_t                      job = '0;
@@ -82,6 +83,9 @@ module tb_uci_enc;
   int                                         boundary_stall = 50;
 
   always #1 clk = ~clk;
+
+  // The encoder registers the host's clear, so its logic sees it one cycle later
+  always @(posedge clk) unit_clear <= rst_n && clear;
 
   rsl_uci_enc u_dut (
       .i_clk          (clk),
@@ -139,7 +143,7 @@ module tb_uci_enc;
   tb_uci_done_check u_done (
       .clk          (clk),
       .rst_n        (rst_n),
-      .clear        (clear),
+      .clear        (unit_clear),
       .done_valid   (done_valid),
       .done_ready   (done_ready),
       .done         (done),
@@ -165,13 +169,13 @@ module tb_uci_enc;
     if (!previous_rst_n && check_reset) begin
       if (job_ready !== 1'b0) fail($sformatf("job ready %b in reset", job_ready));
       if (pay_req_valid !== 1'b0) fail("payload request in reset");
-    end else if (rst_n && clear && job_ready !== 1'b0) begin
+    end else if (rst_n && unit_clear && job_ready !== 1'b0) begin
       fail("job ready during a soft reset");
     end
 
     // A job taken at the edge that ends a reset is still followed, so that
     // one such fault does not upset every later check
-    if (rst_n && job_valid && job_ready === 1'b1 && offering && !clear) begin
+    if (rst_n && job_valid && job_ready === 1'b1 && offering && !unit_clear) begin
       if (!previous_rst_n) fail("job taken at the clock edge that ends the reset");
       offer_id = hand_off(offer_case);
       offer_cycle = cycle;
@@ -180,10 +184,10 @@ module tb_uci_enc;
     end
 
     if (rst_n && !previous_rst_n) reset_end_cycle = cycle;
-    if (rst_n && !clear && previous_clear) clear_end_cycle = cycle;
+    if (rst_n && !unit_clear && previous_clear) clear_end_cycle = cycle;
     uplink_idle = (uplink_busy === 1'b0);
     previous_rst_n = rst_n;
-    previous_clear = clear;
+    previous_clear = unit_clear;
   end
 
   function automatic bit two_segments(input int a, input int e);
@@ -721,17 +725,20 @@ module tb_uci_enc;
     start_round(first, round, 1'b1);
     repeat ($urandom_range(0, 20)) @(posedge clk);
 
-    // Soft reset while the long packet waits on TREADY
+    // Soft reset while the long packet waits on TREADY. The books are kept
+    // once the edge that ends the encoder's first clear cycle has run.
     clear <= 1'b1;
     stop_sending = 1'b1;
     @(posedge clk);
+    @(posedge clk);
+    @(negedge clk);
     started = u_sink.packets + (u_sink.open_packet ? 1 : 0);
     dropped = u_sink.expected.size() - (u_sink.open_packet ? 1 : 0);
     u_sink.drop_waiting();
     u_done.soft_reset(started);
     wait_until_set(round_sent);
     offer(cases[first+JOBS_PER_ROUND-1]);
-    clear_cycles = 1;
+    clear_cycles = 2;
     repeat ($urandom_range(
         4, 40
     )) begin
@@ -799,10 +806,12 @@ module tb_uci_enc;
 
     clear <= 1'b1;
     @(posedge clk);
+    clear <= 1'b0;
+    @(posedge clk);
+    @(negedge clk);
     started = u_sink.packets + (u_sink.open_packet ? 1 : 0);
     u_sink.drop_waiting();
     u_done.soft_reset(started);
-    clear <= 1'b0;
     repeat (5) @(posedge clk);
     set_traffic(100, 100, 100, 0, 0);
     wait_idle($sformatf("stop pulse %0d", in_packet));
@@ -823,8 +832,9 @@ module tb_uci_enc;
     while (cycle < handoff_cycle[id] + delay) @(posedge clk);
 
     // The books are kept at the falling edge, when every check of the
-    // rising edge that first sees the clear has run
+    // rising edge that ends the encoder's first clear cycle has run
     clear <= 1'b1;
+    @(posedge clk);
     @(posedge clk);
     @(negedge clk);
     started = u_sink.packets + (u_sink.open_packet ? 1 : 0);
@@ -832,7 +842,7 @@ module tb_uci_enc;
     u_sink.drop_waiting();
     u_done.soft_reset(started);
     offer(follower);
-    clear_cycles = 1;
+    clear_cycles = 2;
     repeat ($urandom_range(1, 5)) begin
       @(posedge clk);
       clear_cycles++;
