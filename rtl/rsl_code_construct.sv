@@ -154,6 +154,7 @@ module rsl_code_construct
   logic         [MOTHER_BUFFERS-1:0] entry_slot_r;
   logic         [MOTHER_BUFFERS-1:0] entry_slot_nxt;
 
+  logic                              clear_r;
   logic                              abort_build;
   logic                              take_pending;
   logic                              start_kept;
@@ -250,6 +251,12 @@ module rsl_code_construct
   assign order_busy = order_active_r || order_fetch_valid_r || order_index_valid_r ||
       order_write_valid_r;
 
+  // Soft reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) clear_r <= 1'b0;
+    else clear_r <= i_clear;
+  end
+
   // Start, queue and abort
   assign abort_build = i_abort_valid && (state_r != ST_IDLE) && (slot_r == i_abort_slot_ctx);
   always_comb begin
@@ -340,7 +347,7 @@ module rsl_code_construct
     endcase
 
     if (abort_build) state_nxt = ST_IDLE;
-    if (i_clear) begin
+    if (clear_r) begin
       state_nxt   = ST_IDLE;
       pending_nxt = '0;
     end
@@ -356,7 +363,7 @@ module rsl_code_construct
   ) u_frozen (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_cancel       (abort_build || i_clear),
+      .i_cancel       (abort_build || clear_r),
       .i_start        (state_r == ST_SIZE),
       .i_k            (k_r),
       .i_e            (e_r),
@@ -376,7 +383,7 @@ module rsl_code_construct
     int threshold;
     order_active_nxt = order_active_r;
     order_group_nxt = order_group_r;
-    order_fetch_valid_nxt = order_active_r && !abort_build && !i_clear;
+    order_fetch_valid_nxt = order_active_r && !abort_build && !clear_r;
     threshold = K_MAX - int'(k_r);
     for (int lane = 0; lane < LANES; lane++) begin
       index = int'(order_group_r) * LANES + lane;
@@ -391,13 +398,13 @@ module rsl_code_construct
       order_active_nxt = 1'b1;
       order_group_nxt  = '0;
     end
-    if (abort_build || i_clear) order_active_nxt = 1'b0;
+    if (abort_build || clear_r) order_active_nxt = 1'b0;
   end
 
   // Interleaver compaction, write index
   always_comb begin
     logic [LANE_W:0] kept;
-    order_index_valid_nxt = order_fetch_valid_r && !abort_build && !i_clear;
+    order_index_valid_nxt = order_fetch_valid_r && !abort_build && !clear_r;
     order_index_keep_nxt = order_keep_r;
     order_index_value_nxt = order_value_r;
     kept = '0;
@@ -413,7 +420,7 @@ module rsl_code_construct
   // consecutive indices, so each index modulo 16 (a bank) takes at most one
   // lane, and the entries then need no 16-way selection of their own.
   always_comb begin
-    order_write_valid_nxt = order_index_valid_r && !abort_build && !i_clear;
+    order_write_valid_nxt = order_index_valid_r && !abort_build && !clear_r;
     order_bank_valid_nxt  = '0;
     for (int bank = 0; bank < LANES; bank++) begin
       order_bank_row_nxt[bank]   = '0;
@@ -443,7 +450,7 @@ module rsl_code_construct
       crc_step_nxt   = '0;
       crc_init_nxt   = '0;
     end
-    if (abort_build || i_clear) crc_active_nxt = 1'b0;
+    if (abort_build || clear_r) crc_active_nxt = 1'b0;
   end
 
   // Output entries
@@ -485,7 +492,7 @@ module rsl_code_construct
       entry_slot_nxt[entry_r] = slot_r;
     end
 
-    if (i_clear) valid_nxt = '0;
+    if (clear_r) valid_nxt = '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -543,7 +550,7 @@ module rsl_code_construct
   // Protocol checks
 `ifndef SYNTHESIS
   property p_start_on_free_entry;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear) i_start |-> !valid_r[i_entry];
+    @(posedge i_clk) disable iff (!i_rst_n || clear_r) i_start |-> !valid_r[i_entry];
   endproperty
   a_start_on_free_entry :
   assert property (p_start_on_free_entry)
@@ -558,7 +565,7 @@ module rsl_code_construct
   end
 
   property p_start_not_building;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    @(posedge i_clk) disable iff (!i_rst_n || clear_r)
       i_start |-> !((state_r != ST_IDLE) && entry_r == i_entry) && queued_entry == '0 &&
                   !(&pending_r);
   endproperty
@@ -572,7 +579,7 @@ module rsl_code_construct
   else $error("gap in the start queue");
 
   property p_release_valid;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    @(posedge i_clk) disable iff (!i_rst_n || clear_r)
       |i_tables_release |-> (i_tables_release & ~valid_r) == '0;
   endproperty
   a_release_valid :
@@ -580,14 +587,14 @@ module rsl_code_construct
   else $error("release of a table entry that is not valid");
 
   property p_build_entry_free;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear) state_r != ST_IDLE |-> !valid_r[entry_r];
+    @(posedge i_clk) disable iff (!i_rst_n || clear_r) state_r != ST_IDLE |-> !valid_r[entry_r];
   endproperty
   a_build_entry_free :
   assert property (p_build_entry_free)
   else $error("table entry written while valid");
 
   property p_build_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    @(posedge i_clk) disable iff (!i_rst_n || clear_r)
       state_r == ST_SIZE |-> ##[1:BUILD_CYCLES_MAX] (state_r == ST_IDLE);
   endproperty
   a_build_bounded :
@@ -595,7 +602,7 @@ module rsl_code_construct
   else $error("table build did not finish");
 
   property p_frozen_progress;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    @(posedge i_clk) disable iff (!i_rst_n || clear_r)
       state_r == ST_BUILD && !frozen_done_r |-> frozen_busy || frozen_done;
   endproperty
   a_frozen_progress :
@@ -630,7 +637,7 @@ module rsl_code_construct
   else $error("rate-0 node types differ from the all-frozen flags");
 
   property p_payload_size;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    @(posedge i_clk) disable iff (!i_rst_n || clear_r)
       i_start |-> (i_a != '0) && (i_a <= A_W'(A_MAX));
   endproperty
   a_payload_size :

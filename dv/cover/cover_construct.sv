@@ -14,5 +14,5 @@ endmodule
 bind rsl_code_construct cover_construct u_cover (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
-    .abort_build((abort_build || (pending_r & ~pending_kept) != '0) && !i_clear)
+    .abort_build((abort_build || (pending_r & ~pending_kept) != '0) && !clear_r)
 );
