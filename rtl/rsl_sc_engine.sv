@@ -202,15 +202,22 @@ module rsl_sc_engine
   logic         [    FRAMES-1:0][ LIST_SIZE-1:0]                crc_alive_any;
 
   // Frame start, aborts and outcomes
+  logic                                                         clear_r;
   logic                                                         start_any;
   logic         [  BUFFER_W-1:0]                                start_buffer;
   logic         [   FRAME_W-1:0]                                start_frame;
   logic         [   FRAME_W-1:0]                                older_frame;
 
+  // Soft reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) clear_r <= 1'b0;
+    else clear_r <= i_clear;
+  end
+
   rsl_sc_engine_start u_start (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_clear         (i_clear),
+      .i_clear         (clear_r),
       .i_mother_full   (i_mother_full),
       .i_mother_job    (i_mother_job),
       .o_mother_release(o_mother_release),
@@ -647,7 +654,7 @@ module rsl_sc_engine
   ) u_crc (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_clear             (i_clear),
+      .i_clear             (clear_r),
       .i_abort             (crc_abort),
       .i_abort_frame       (crc_abort_frame),
       .i_flush             (flush),

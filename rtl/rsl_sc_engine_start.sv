@@ -3,9 +3,11 @@
 // A decode starts in a free frame context from the oldest full buffer that no
 // frame holds, once that buffer's code tables are valid, and we remember which
 // frame started first, since it wins every conflict. The buffers are kept in
-// the order in which they became full, for any number of buffers. An abort
-// flushes the frames of its slot context and hands back the mother buffers
-// they still own. Outcomes leave the older frame first.
+// the order in which they became full, for any number of buffers. Buffers and
+// table entries are released from registers, one cycle after the frame gives
+// the buffer back or starts. An abort flushes the frames of its slot context
+// and releases nothing, because rate recovery and the constructor free that
+// context's buffers and tables themselves. Outcomes leave the older frame first.
 module rsl_sc_engine_start
   import rsl_pkg::FRAMES, rsl_pkg::FRAME_W, rsl_pkg::MOTHER_BUFFERS;
   import rsl_pkg::dec_job_t, rsl_pkg::dec_outcome_t, rsl_pkg::dec_tag_t;
@@ -69,6 +71,9 @@ module rsl_sc_engine_start
   logic [       FRAME_W-1:0]               start_frame;
   logic [       FRAME_W-1:0]               first_frame_r;
   logic [        FRAMES-1:0][BUFFER_W-1:0] buffer_r;
+  logic [MOTHER_BUFFERS-1:0]               given_back;
+  logic [MOTHER_BUFFERS-1:0]               mother_release_r;
+  logic [MOTHER_BUFFERS-1:0]               tables_release_r;
 
   assign waiting = i_mother_full & ~bound_r;
   assign filled  = i_mother_full & ~full_r;
@@ -88,7 +93,8 @@ module rsl_sc_engine_start
   end
 
   // A buffer whose slot context is aborted in this cycle must not start, because
-  // rate recovery frees it and the constructor clears its tables in the same cycle
+  // rate recovery frees it and the constructor clears its tables in the same cycle.
+  // The same rule drops a release of such a buffer.
   always_comb begin
     for (int b = 0; b < MOTHER_BUFFERS; b++) begin
       aborting[b] = i_abort_valid && i_mother_job[b].tag.slot_ctx == i_abort_slot_ctx;
@@ -123,7 +129,9 @@ module rsl_sc_engine_start
       full_r <= i_mother_full & ~o_mother_release;
       preceded_by_r <= preceded_by;
       for (int b = 0; b < MOTHER_BUFFERS; b++) begin
-        if (!i_mother_full[b] || o_mother_release[b]) bound_r[b] <= 1'b0;
+        if (!i_mother_full[b] || o_mother_release[b] || aborting[b] || i_clear) begin
+          bound_r[b] <= 1'b0;
+        end
       end
       if (start_any) begin
         bound_r[start_buffer] <= 1'b1;
@@ -133,16 +141,37 @@ module rsl_sc_engine_start
     end
   end
 
-  assign o_tables_release = start_any ? (MOTHER_BUFFERS'(1) << start_buffer) : '0;
-
-  // Aborts and the mother buffers handed back
+  // Aborts
   always_comb begin
-    o_mother_release = '0;
     for (int f = 0; f < FRAMES; f++) begin
       o_flush[f] = i_clear || (i_abort_valid && i_busy[f] && i_tag[f].slot_ctx == i_abort_slot_ctx);
-      if (i_release[f] || (o_flush[f] && i_owns_mother[f])) o_mother_release[buffer_r[f]] = 1'b1;
     end
   end
+
+  // Releases. A release reaches rate recovery one cycle after the frame
+  // gives its buffer back. Rate recovery frees the buffers of an aborted slot
+  // context in the abort cycle and can take the next job into one from the
+  // cycle after, so a release that meets an abort of its buffer's context,
+  // or a clear, is dropped here and never frees the new job's buffer.
+  always_comb begin
+    given_back = '0;
+    for (int f = 0; f < FRAMES; f++) begin
+      if (i_release[f]) given_back[buffer_r[f]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mother_release_r <= '0;
+      tables_release_r <= '0;
+    end else begin
+      mother_release_r <= i_clear ? '0 : given_back & ~aborting;
+      tables_release_r <= start_any ? (MOTHER_BUFFERS'(1) << start_buffer) : '0;
+    end
+  end
+
+  assign o_mother_release = mother_release_r;
+  assign o_tables_release = tables_release_r;
 
   // Outcomes, first-started frame first
   // The pick is held while the port stalls, since the older frame can finish
@@ -232,7 +261,7 @@ module rsl_sc_engine_start
 
   a_bound_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (bound_r & ~o_mother_release & ~owned) == '0);
+                   (bound_r & ~given_back & ~o_mother_release & ~owned) == '0);
 
   // Exactly one waiting buffer is the oldest
   a_one_oldest :
@@ -240,7 +269,33 @@ module rsl_sc_engine_start
 
   // A mother buffer is released only while it is full
   a_release_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_mother_release & ~i_mother_full) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   (o_mother_release & ~i_mother_full) == '0);
+
+  // Rate recovery and the constructor drop an aborted context's buffers and
+  // tables in the abort cycle, since the engine releases none of them
+  logic [MOTHER_BUFFERS-1:0] aborted_full_r;
+  logic [MOTHER_BUFFERS-1:0] aborted_tables_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aborted_full_r   <= '0;
+      aborted_tables_r <= '0;
+    end else begin
+      aborted_full_r   <= aborting & i_mother_full;
+      aborted_tables_r <= aborting & i_tables_valid;
+    end
+  end
+
+  a_abort_frees_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   (aborted_full_r & i_mother_full) == '0)
+  else $error("rsl_sc_engine_start: buffer of an aborted slot context still full");
+
+  a_abort_frees_tables :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+                   (aborted_tables_r & i_tables_valid) == '0)
+  else $error("rsl_sc_engine_start: tables of an aborted slot context still valid");
 `endif
 
 endmodule

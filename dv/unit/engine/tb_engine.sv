@@ -80,6 +80,7 @@ module tb_engine #(
   bit               aborted        [MAX_CASES];
   bit               finished       [MAX_CASES];
   int               aborts_hit = 0;
+  int               release_aborts = 0;
 
   task automatic read_cases(input string path);
     int    fd;
@@ -291,9 +292,10 @@ module tb_engine #(
 
   always @(posedge i_clk) cycle <= cycle + 1;
 
+  // The table release comes in the cycle after the frame's start
   always @(posedge i_clk) begin
     for (int b = 0; b < MOTHER_BUFFERS; b++) begin
-      if (tables_release[b]) start_cycle[case_of(mother_job[b].tag)] = cycle;
+      if (tables_release[b]) start_cycle[case_of(mother_job[b].tag)] = cycle - 1;
     end
     if (frames_busy != '0) busy_cycles++;
     for (int f = 0; f < FRAMES; f++) begin
@@ -710,6 +712,54 @@ module tb_engine #(
     aborted[second] = 1'b0;
   endtask
 
+  // An abort of a decode's slot context in the cycle its frame gives the
+  // buffer back. Rate recovery frees the buffer in the abort cycle and can
+  // take the next job into it in the cycle after, so the engine's release
+  // must not come then. The next job is loaded into the buffer as soon as
+  // its full flag may rise again. A decode that keeps its buffer to the end
+  // (an adaptive first pass that passes) is skipped.
+  task automatic release_abort_round(input int first, input int second);
+    longint limit;
+    wait_idle();
+    finished[first]  = 1'b0;
+    finished[second] = 1'b0;
+    load(0, first, 1'b1);
+    limit = cycle + TIMEOUT;
+    while ((u_dut.frame_release & ~u_dut.done) == '0 && !finished[first] && cycle < limit) begin
+      @(negedge i_clk);
+    end
+    if (cycle >= limit) begin
+      $display("FAIL time-out waiting for case %0d", first);
+      errors++;
+      return;
+    end
+    if (finished[first]) return;
+    abort_valid    = 1'b1;
+    abort_slot_ctx = 1'b1;
+    @(posedge i_clk);
+    if (!finished[first]) aborted[first] = 1'b1;
+    mother_full[0]  <= 1'b0;
+    tables_valid[0] <= 1'b0;
+    @(negedge i_clk);
+    abort_valid = 1'b0;
+    if (mother_release[0]) begin
+      $display("FAIL case %0d: buffer 0 released in the cycle after the abort that freed it",
+               first);
+      errors++;
+    end
+    release_aborts++;
+    @(negedge i_clk);
+    load(0, second, 1'b0);
+
+    limit = cycle + TIMEOUT;
+    while ((frames_busy != '0 || !finished[second]) && cycle < limit) @(negedge i_clk);
+    if (cycle >= limit) begin
+      $display("FAIL time-out after the abort of case %0d on its release", first);
+      errors++;
+    end
+    aborted[first] = 1'b0;
+  endtask
+
   initial begin
     string path;
     string phase_name;
@@ -794,6 +844,15 @@ module tb_engine #(
       $display("FAIL the two frames never ran both first passes or one pass each");
       errors++;
     end
+
+    // After the counts above, so that they stay those of the main sequence
+    for (int c = 0; release_aborts < 4 && c + 1 < case_count; c++) release_abort_round(c, c + 1);
+    $display("%0d aborts in the cycle of a buffer's give-back", release_aborts);
+    if (release_aborts == 0) begin
+      $display("FAIL no abort met a buffer's give-back");
+      errors++;
+    end
+
     $display("%0d decodes walked the tree as the rules do", walks_checked);
     if (walks_checked == 0) begin
       $display("FAIL no decode had its walk checked");
