@@ -35,7 +35,7 @@ Core ports
        idle. No ready is asserted but ``o_llr_ready``, and a beat taken
        then is discarded. A busy frame stays busy
        (``o_frames_busy``) in the cycle ``i_clear`` rises and for at most
-       five cycles after it, however long ``i_clear`` is held
+       six cycles after it, however long ``i_clear`` is held
    * - ``i_job_valid``, ``o_job_ready``, ``i_job``
      - in/out/in
      - ``dec_job_t``
@@ -111,10 +111,12 @@ Code constructor (``rsl_code_construct``)
    interleaver into the original index of each information leaf in decoding
    order and sums the CRC initial term. When the walk is done it adds the
    all-frozen flags and the type of every node of stages 2 to 8. Its result is
-   ``o_tables[b]`` (``code_tables_t``) with ``o_tables_valid[b]``; the
-   engine clears an entry with ``i_tables_release[b]`` when it has copied it
-   at frame start. A build that finds fewer than K usable positions sets
-   ``error``.
+   ``o_tables[b]`` (``code_tables_t``) with ``o_tables_valid[b]``. The
+   engine clears an entry with ``i_tables_release[b]`` in the cycle after it
+   has copied it at frame start. A build that finds fewer than K usable
+   positions sets ``error``. The constructor takes ``i_clear`` into one
+   register (``clear_r``), and the clear drops its build, its queue and every
+   valid entry from that register, a cycle after the host raises it.
 
    A start that arrives during a build waits in a queue with one place for
    every other entry, so it can never overflow, because each queued start
@@ -156,14 +158,15 @@ SC tree engine (``rsl_sc_engine``)
    tables valid (see Mother-code buffers below), it starts the decode in
    that frame, copies the tables and runs the SC schedule. A table entry with
    ``error`` produces an ``OUTCOME_ERROR`` outcome at once. It owns the
-   path memory, the sorter and the CRC unit and produces the outcome. It
-   pulses ``i_release[b]`` of rate recovery in the cycle after the last row
-   of the root's G is fetched, and in the cycle of an abort if the aborted
-   frame still owns buffer b. In the first pass of an adaptive decode the
-   frame keeps the buffer, because a second pass reads it again, and
-   releases it at the end of a first pass that passed. It pulses
-   ``i_tables_release[b]`` in the cycle the frame starts. Its schedule is
-   described in the SC tree engine page.
+   path memory, the sorter and the CRC unit and produces the outcome. The
+   frame gives buffer b back in the cycle after the last row of the root's
+   G is fetched, and the engine pulses ``i_release[b]`` of rate recovery
+   from a register one cycle later. In the first pass of an adaptive decode
+   the frame keeps the buffer, because a second pass reads it again, and
+   gives it back at the end of a first pass that passed. The engine pulses
+   ``i_tables_release[b]`` from a register in the cycle after the frame
+   starts. It releases nothing on an abort or a clear (see Mother-code
+   buffers below). Its schedule is described in the SC tree engine page.
 
    .. list-table::
       :header-rows: 1
@@ -191,17 +194,15 @@ SC tree engine (``rsl_sc_engine``)
         - as the core ports
       * - ``i_clear``
         - in
-        - as the core's. The engine expects rate recovery's full flags
-          (``i_mother_full``) and the constructor's valid flags
-          (``i_tables_valid``) to be low from the cycle after ``i_clear``
-          rises, as they are in the core. The full flag of a buffer that a
-          frame holds must not fall earlier, because the flush releases
-          the buffer in the cycle ``i_clear`` rises and ``a_release_full``
-          would fire. Flags still high once ``i_clear`` has fallen and a frame
-          is idle start a decode from the stale buffer, and
-          ``a_release_full`` fires at its release if the full flag has
-          fallen by then. The engine's testbench holds ``i_clear`` low, so
-          the engine sees it only in the core and top-level tests
+        - as the core's. The engine takes it into one register
+          (``clear_r``), which flushes the frames and the CRC unit and
+          drops any release registered in that cycle. It expects rate
+          recovery's full flags (``i_mother_full``) and the constructor's
+          valid flags (``i_tables_valid``) to be low from the cycle after
+          its ``clear_r`` rises, which holds when both units register
+          ``i_clear`` in the same way. The engine's testbench holds
+          ``i_clear`` low, so the engine sees it only in the core and
+          top-level tests
 
 Mother-code buffers
 -------------------
@@ -250,9 +251,24 @@ buffers 0 and 1 to their ends, about 1,250 cycles, while the next decode is
 gathered and built into buffer 2, so it can start as soon as either pass
 ends. An abort releases every buffer whose job has the aborted slot
 context, whether it is filling, waiting or held. Rate recovery frees all of
-them in the cycle of the abort, the constructor clears their table entries
-and queued starts, and the engine releases the held ones with their frames.
-No decode starts in that cycle from a buffer of the aborted context.
+them in the cycle of the abort, and the constructor clears their table
+entries and queued starts. The engine flushes the frames that hold them and
+releases nothing itself. No decode starts in that cycle from a buffer of the
+aborted context.
+
+The engine's releases come from registers, one cycle after the frame gives
+the buffer back or starts, and the abort rule keeps a late release away
+from a buffer that has been handed out again. Rate recovery can take a new
+job into a freed buffer from the cycle after the abort, so the engine drops
+a release whose buffer's slot context is aborted in the cycle the frame
+gives the buffer back. For example, if frame 0 gives buffer 1 back in cycle
+500 and slot context 1 of that job is aborted in cycle 500, rate recovery
+frees buffer 1 in cycle 500 and may take the next header into it in cycle
+501, and the engine sends no release in cycle 501. If the abort comes in
+cycle 501 instead, the release and the abort reach rate recovery together
+and free the same buffer. A table release comes in the cycle after the
+start, while the frame still holds the buffer, so its entry cannot have
+been built again by then. An abort in that cycle clears the same entry.
 
 Path memory (``rsl_path_mem``)
    Per frame and stage from 8 down to 1, eight LLR buffers, one pointer per

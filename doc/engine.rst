@@ -556,19 +556,37 @@ completion only picks one. A frame waiting for its sorter result or
 its write-back leaves every group free, and the other frame fills those
 cycles. Interleaving is on.
 
-The mother-code buffer is handed back in the cycle after the last row of the
-root's G is fetched, so the next decode's rate recovery runs beside the
-second half of this one. An abort flushes every context with the aborted slot
-context in five cycles, hands back its mother-code buffer in the abort cycle
-if the context still owns it, and drops the decode's sorter and CRC work in
-flight. A buffer whose job has the aborted slot context is not started in the
-abort cycle, because rate recovery frees it and the constructor clears its
-tables in that same cycle. Once the abort has finished, the engine shows no
+The frame gives the mother-code buffer back in the cycle after the last row
+of the root's G is fetched, so the next decode's rate recovery runs beside
+the second half of this one. The start logic (``rsl_sc_engine_start``) turns
+that into ``o_mother_release`` from a register one cycle later, and the
+start of a frame into ``o_tables_release`` in the same way, so neither port
+depends on an input in the same cycle. An abort flushes every context with
+the aborted slot context in five cycles and drops the decode's sorter and
+CRC work in flight. It releases nothing, because rate recovery frees the
+context's buffers and the constructor clears their tables in the abort
+cycle. For the same reason a buffer whose job has the aborted slot context
+is not started in the abort cycle, and a release of such a buffer that the
+start logic would register in that cycle is dropped. Rate recovery can take
+a new job into the freed buffer in the next cycle, and the late release
+would free it again. The rule and an example are in the Decoder core page
+(Mother-code buffers). Once the abort has finished, the engine shows no
 outcome of that slot context until a new decode of the context starts.
 With early termination on, the frame looks at the CRC unit's alive
 bits two cycles after every CRC bit (in fast mode whenever the CRC unit
 reports a bit or a node applied) and stops when no active path is alive,
 with a ``nodci`` outcome and ``early_stop`` set.
+
+The engine takes ``i_clear`` into one register (``clear_r``) and uses only
+that register, for the frame flush, the CRC unit and the start logic. It
+therefore sees the clear one cycle after the host raises it, in the same
+cycle as rate recovery and the constructor, and a release registered in a
+clear cycle is dropped.
+
+Every engine test ends with up to four more decodes, each aborted in the
+cycle its frame gives the buffer back. The bench frees the buffer at the
+abort as rate recovery does, fails if the engine releases it in the next
+cycle, and then loads the next case into it, which must decode as usual.
 
 Outcomes leave the first-started frame first. Once an outcome is shown and
 ``i_outcome_ready`` is low, the engine keeps showing the same frame until it
@@ -1027,6 +1045,10 @@ Assertions
    * - ``rsl_sc_engine_start``, ``rsl_sc_engine``
      - a mother-code buffer is released only while full, and the top stage is
        read only from a buffer the frame owns
+   * - ``rsl_sc_engine_start``
+     - in the cycle after an abort no buffer of the aborted slot context is
+       full and no table entry of it is valid, since the engine leaves both
+       to rate recovery and the constructor
    * - ``rsl_sc_engine``
      - the path memory and its frame agree on the active paths
    * - ``rsl_sc_engine_start``
@@ -1433,8 +1455,8 @@ A first pass keeps its mother-code buffer, because the second pass reads it
 again. The frame hands it back with the winner of a first pass that passed,
 and in a second pass after its last top-stage read, as in any decode. An
 abort or a deadline expiry in either pass or in the restart frees the frame
-as in any decode, and the start logic releases the buffer that the frame
-still owns.
+as in any decode, and rate recovery frees the buffer that the frame still
+owns.
 
 Restart
 ~~~~~~~
