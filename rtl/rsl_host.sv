@@ -118,6 +118,7 @@ module rsl_host
 
   typedef enum logic [1:0] {
     RESET_IDLE,
+    RESET_START,
     RESET_DRAIN,
     RESET_FINISH
   } reset_state_e;
@@ -192,8 +193,11 @@ module rsl_host
     reset_state_nxt = reset_state_r;
     unique case (reset_state_r)
       RESET_IDLE: begin
-        if (soft_reset_start) reset_state_nxt = RESET_DRAIN;
+        if (soft_reset_start) reset_state_nxt = RESET_START;
       end
+      // The units take the clear a cycle after us, so their busy and idle
+      // flags count only from the next cycle
+      RESET_START: reset_state_nxt = RESET_DRAIN;
       RESET_DRAIN: begin
         if (job_idle && res_idle && !ar_valid_r && (pay_outstanding_r == '0) && !i_uplink_busy) begin
           reset_state_nxt = RESET_FINISH;
