@@ -120,6 +120,7 @@ module rsl_gather_read
 
   logic drop;
   logic take_job;
+  logic header_fire;
   logic [LLR_COUNT_W-1:0] job_e;
   logic same_parity;
   logic two;
@@ -238,7 +239,7 @@ module rsl_gather_read
           if (take_job) state_r <= GATHER_HEADER;
         end
         GATHER_HEADER: begin
-          if (i_core_job_ready) state_r <= GATHER_READ;
+          if (header_fire) state_r <= GATHER_READ;
         end
         GATHER_READ: begin
           if (issue && use_now != DATA_HOLD && last_chunk) state_r <= GATHER_DRAIN;
@@ -327,9 +328,10 @@ module rsl_gather_read
       ((LLR_COUNT_W'(count_r) << 2) >= ((out_left_r < LLR_COUNT_W'(GATHER_LLRS)) ?
                                         out_left_r : LLR_COUNT_W'(GATHER_LLRS)));
   assign o_llr_last = out_left_r <= LLR_COUNT_W'(GATHER_LLRS);
-  assign o_llr_valid = out_valid && !drop;
+  assign o_llr_valid = out_valid;
 
-  // The packer ignores a drop here, because a drop empties it anyway
+  // A beat taken in the cycle of a drop is discarded by the core. The packer
+  // ignores the drop here, because a drop empties it anyway.
   assign out_fire = out_valid && i_llr_ready;
 
   always_comb begin
@@ -371,7 +373,10 @@ module rsl_gather_read
     end
   end
 
-  assign o_core_job_valid = (state_r == GATHER_HEADER) && !drop;
+  // No header passes in a cycle with any abort, whatever its slot context,
+  // because the core takes no job then
+  assign o_core_job_valid = (state_r == GATHER_HEADER);
+  assign header_fire = o_core_job_valid && i_core_job_ready && !i_abort_valid && !i_clear;
   assign o_core_job = job_r;
 
   assign o_read_own = issue && read_own;
@@ -389,18 +394,18 @@ module rsl_gather_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_bank_read & i_bank_busy) == '0)
   else $error("rsl_gather_read: read of a bank a stream writes");
 
-  // The sampled reset in the antecedent keeps a reset of one edge, which
-  // the disable sees released already, from starting a check
+  // The sampled reset and drop in the antecedent keep a reset or an abort of
+  // one edge, which the disable sees released already, from starting a check
   a_llr_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
-      i_rst_n && o_llr_valid && !i_llr_ready |=> o_llr_valid && $stable(
+      i_rst_n && !drop && o_llr_valid && !i_llr_ready |=> o_llr_valid && $stable(
       {o_llr, o_llr_last}
   ))
   else $error("rsl_gather_read: LLR beat changed while waiting");
 
   a_header_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || drop)
-      i_rst_n && o_core_job_valid && !i_core_job_ready |=> o_core_job_valid && $stable(
+      i_rst_n && !drop && o_core_job_valid && !header_fire |=> o_core_job_valid && $stable(
       o_core_job
   ))
   else $error("rsl_gather_read: header changed while waiting");

@@ -67,6 +67,7 @@ module rsl_llr_gather
   localparam int ODD_DEPTH = PAIRS * (UNIT_BEATS / 2);
 
   logic active_r;
+  logic clear_r;
 
   // A new owner of the region with another tag stops a packet. A release does
   // not, because a packet in flight in a held region carries the holder's tag
@@ -147,6 +148,15 @@ module rsl_llr_gather
     end
   end
 
+  // Clear, registered so that no port follows i_clear in the same cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= 1'b0;
+    end else begin
+      clear_r <= i_clear;
+    end
+  end
+
   // Region register changes. The copy is loaded in every cycle, reset
   // included, so it matches the registers when reset ends.
   always_ff @(posedge i_clk) begin
@@ -169,7 +179,7 @@ module rsl_llr_gather
     ) u_stream (
         .i_clk             (i_clk),
         .i_rst_n           (i_rst_n),
-        .i_clear           (i_clear),
+        .i_clear           (clear_r),
         .i_active          (active_r),
         .i_region_base     (i_region_base),
         .i_region_count    (i_region_count),
@@ -252,8 +262,8 @@ module rsl_llr_gather
   end
 
   // Stream 1 waits when stream 0 uses its bank, and both wait for the gather
-  assign go[0] = !i_clear && !gather_priority;
-  assign go[1] = !i_clear && !gather_priority &&
+  assign go[0] = !clear_r && !gather_priority;
+  assign go[1] = !clear_r && !gather_priority &&
       !(beat_valid[0] && (stream_bank[0] == stream_bank[1]));
 
   always_comb begin
@@ -300,7 +310,7 @@ module rsl_llr_gather
 
   // Unit valid bits, tags and regions
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || clear_r) begin
       valid_r <= '0;
     end else begin
       for (int u = 0; u < LLR_UNITS; u++) begin
@@ -331,7 +341,7 @@ module rsl_llr_gather
 
   // Held regions
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear) begin
+    if (!i_rst_n || clear_r) begin
       held_r <= '0;
     end else begin
       for (int r = 0; r < REGIONS; r++) begin
@@ -378,7 +388,7 @@ module rsl_llr_gather
   ) u_read (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_clear            (i_clear),
+      .i_clear            (clear_r),
       .i_active           (active_r),
       .i_job_valid        (i_job_valid),
       .o_job_ready        (o_job_ready),
@@ -462,7 +472,7 @@ module rsl_llr_gather
   endfunction
 
   a_valid_unit_in_region :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) units_in_regions())
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r) units_in_regions())
   else $error("rsl_llr_gather: valid unit outside the region it was written through");
 
   a_no_write_while_priority :

@@ -102,6 +102,9 @@ module rsl_rate_recover
   logic                              abort_beat;
   logic                              abort_write;
   logic         [      BUFFER_W-1:0] free_buffer;
+  logic                              clear_r;
+  logic         [MOTHER_BUFFERS-1:0] release_full;
+  logic                              report_valid_r;
   logic                              construct_start_r;
   logic                              construct_start_nxt;
 
@@ -204,14 +207,23 @@ module rsl_rate_recover
     end
   end
 
-  // Handshakes
-  assign o_job_ready = (state_r == ST_IDLE) && !(&owned_r) && !i_abort_valid && !i_clear;
-  // The LLR ready waits for no clear or abort, to keep them off the path
-  // into gather's read pipeline. A beat handed over in such a cycle is
-  // discarded if it belongs to the aborted fill, as gather drops the rest.
+  // Clear, registered so that no port follows i_clear in the same cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= 1'b0;
+    end else begin
+      clear_r <= i_clear;
+    end
+  end
+
+  // Handshakes. Both readies come from registers. A header offered in a
+  // cycle with any abort is void, and gather keeps it by the same rule. A
+  // beat of an aborted fill or one offered in a clear is discarded, as
+  // gather drops its job in that cycle.
+  assign o_job_ready = (state_r == ST_IDLE) && !(&owned_r) && !clear_r;
   assign o_llr_ready = state_r == ST_FILL;
-  assign job_take = i_job_valid && o_job_ready;
-  assign beat_take = i_llr_valid && o_llr_ready && !i_clear && !abort_fill;
+  assign job_take = i_job_valid && o_job_ready && !i_abort_valid;
+  assign beat_take = i_llr_valid && o_llr_ready && !clear_r && !abort_fill;
 
   always_comb begin
     for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
@@ -225,6 +237,11 @@ module rsl_rate_recover
   function automatic logic [MOTHER_BUFFERS-1:0] buffer_mask(input logic [BUFFER_W-1:0] buffer);
     return MOTHER_BUFFERS'(1) << buffer;
   endfunction
+
+  // Releases count for full buffers only. A release may come a cycle after
+  // an abort or a clear has freed its buffer, and by then the next header
+  // can own that buffer again.
+  assign release_full = i_release & full_r;
 
   assign abort_fill  = |(abort_free & buffer_mask(buffer_r));
   assign abort_beat  = |(abort_free & buffer_mask(beat_buffer_r));
@@ -280,7 +297,7 @@ module rsl_rate_recover
     endcase
 
     if (state_r != ST_IDLE && abort_fill) state_nxt = ST_IDLE;
-    if (i_clear) begin
+    if (clear_r) begin
       state_nxt = ST_IDLE;
       construct_start_nxt = 1'b0;
     end
@@ -310,7 +327,7 @@ module rsl_rate_recover
   // Map stage: y position to mother-code index
   always_comb begin
     logic [POSITION_W-1:0] position;
-    map_valid_nxt = beat_valid_r && !abort_beat && !i_clear;
+    map_valid_nxt = beat_valid_r && !abort_beat && !clear_r;
     for (int slot = 0; slot < LANES; slot++) begin
       position = {beat_base_r[POSITION_W-1:LANE_W], LANE_W'(slot)};
       if (LANE_W'(slot) < beat_base_r[LANE_W-1:0]) position = position + POSITION_W'(LANES);
@@ -319,7 +336,7 @@ module rsl_rate_recover
   end
 
   // Buffers: initialise, accumulate, release and abort
-  assign write_last  = map_valid_r && map_last_r && !abort_write && !i_clear;
+  assign write_last  = map_valid_r && map_last_r && !abort_write && !clear_r;
   assign history_job = job_r.hist.keep || (job_r.hist.combine_mask != '0);
   assign pass_start  = write_last && map_history_r;
   assign pass_abort  = (state_r == ST_PASS) && abort_fill;
@@ -343,7 +360,7 @@ module rsl_rate_recover
   ) u_history (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_clear     (i_clear),
+      .i_clear     (clear_r),
       .i_start     (pass_start),
       .i_request   (job_r.hist),
       .i_tag       (job_r.tag),
@@ -360,7 +377,17 @@ module rsl_rate_recover
       .o_report    (o_hist_report)
   );
 
-  assign o_hist_report_valid = pass_done;
+  // The report leaves a cycle after the pass ends, together with the full
+  // flag, because the end of a pass depends on this cycle's abort
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_valid_r <= 1'b0;
+    end else begin
+      report_valid_r <= pass_done;
+    end
+  end
+
+  assign o_hist_report_valid = report_valid_r;
 
   always_comb begin
     logic                        hit;
@@ -422,9 +449,9 @@ module rsl_rate_recover
       end
     end
 
-    owned_nxt = owned_nxt & ~i_release & ~abort_free;
-    full_nxt  = full_nxt & ~i_release & ~abort_free;
-    if (i_clear) begin
+    owned_nxt = owned_nxt & ~release_full & ~abort_free;
+    full_nxt  = full_nxt & ~release_full & ~abort_free;
+    if (clear_r) begin
       owned_nxt = '0;
       full_nxt  = '0;
     end
@@ -511,8 +538,17 @@ module rsl_rate_recover
   assert property (p_header_needs_free_buffer)
   else $error("job header accepted without a free buffer");
 
+  // A release of a buffer that is not full follows its abort or clear
+  logic [MOTHER_BUFFERS-1:0] freed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) freed_r <= '0;
+    else freed_r <= abort_free | {MOTHER_BUFFERS{clear_r}};
+  end
+
   property p_release_full;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear) |i_release |-> (i_release & ~full_r) == '0;
+    @(posedge i_clk) disable iff (!i_rst_n || clear_r)
+      |i_release |-> (i_release & ~full_r & ~freed_r) == '0;
   endproperty
   a_release_full :
   assert property (p_release_full)
@@ -535,7 +571,7 @@ module rsl_rate_recover
   else $error("LLR write into a full or unowned buffer");
 
   property p_last_beat_count;
-    @(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    @(posedge i_clk) disable iff (!i_rst_n || clear_r)
       beat_take |-> (count_r < job_r.e) &&
                     (i_llr_last == ((count_r + E_W'(LANES)) >= job_r.e));
   endproperty
@@ -546,7 +582,7 @@ module rsl_rate_recover
   for (genvar buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin : g_full_checks
     property p_full_stays;
       @(posedge i_clk) disable iff (!i_rst_n)
-        full_r[buffer] && !i_release[buffer] && !abort_free[buffer] && !i_clear |-> full_nxt[buffer];
+        full_r[buffer] && !release_full[buffer] && !abort_free[buffer] && !clear_r |-> full_nxt[buffer];
     endproperty
     a_full_stays :
     assert property (p_full_stays)
@@ -574,7 +610,7 @@ module rsl_rate_recover
   else $error("history pass started outside the pass state");
 
   a_job_tag_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
                    job_take |=> owned_r[buffer_r] && buffer_job_r[buffer_r] === job_r)
   else $error("job header not recorded in its buffer");
 `endif

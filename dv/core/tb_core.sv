@@ -706,14 +706,15 @@ module tb_core;
     end
   endtask
 
-  // Soft reset of the core: no ready while it is held, idle afterwards
+  // Soft reset of the core: no ready from the cycle after it rises, since
+  // rate recovery registers the clear, and idle afterwards
   task automatic clear_core(input int length);
     ready_percent = 0;
     @(negedge clk);
     clear = 1'b1;
-    repeat (length) begin
+    for (int index = 0; index < length; index++) begin
       @(posedge clk);
-      if ((job_ready || llr_ready) !== 1'b0) begin
+      if (index > 0 && (job_ready || llr_ready) !== 1'b0) begin
         $display("FAIL tb_core: ready asserted during a clear");
         errors++;
       end

@@ -80,11 +80,11 @@ bind rsl_rate_recover cover_rate u_cover (
     .i_rst_n(i_rst_n),
     .job_take(job_take),
     .job(i_job),
-    .fill_done(state_r == ST_FILL && beat_take && i_llr_last && !abort_fill && !i_clear),
+    .fill_done(state_r == ST_FILL && beat_take && i_llr_last && !abort_fill && !clear_r),
     .fill_kind(job_r.kind),
     .fill_n_log2(n_log2_r),
     .fill_mode(mode_r),
-    .abort_fill(state_r != ST_IDLE && abort_fill && !i_clear),
+    .abort_fill(state_r != ST_IDLE && abort_fill && !clear_r),
     .history_waiting(state_r == ST_PASS && i_job_valid &&
                      (i_job.hist.keep || i_job.hist.combine_mask != '0))
 );

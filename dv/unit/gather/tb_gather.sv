@@ -355,9 +355,18 @@ module tb_gather;
   int first_beat_cycle;
   int last_beat_cycle;
 
+  // The core's view of the transfers. The gather registers the clear. A
+  // header is void in an abort cycle of either slot context, and a beat in
+  // an abort of its own job's context or in a clear.
+  logic clear_r = 1'b0;
+  logic abort_own;
+
+  assign abort_own = abort_valid && (abort_slot_ctx == core_job.tag.slot_ctx);
+
   always @(posedge clk) begin
-    if (core_job_valid && core_job_ready) headers.push_back(core_job);
-    if (llr_valid && llr_ready) begin
+    clear_r <= clear && rst_n;
+    if (core_job_valid && core_job_ready && !abort_valid && !clear_r) headers.push_back(core_job);
+    if (llr_valid && llr_ready && !abort_own && !clear_r) begin
       if (beats_out.size() == 0) first_beat_cycle = cycle;
       last_beat_cycle = cycle;
       for (int i = 0; i < GATHER_LLRS; i++) beats_out.push_back($signed(llr[i]));
@@ -772,10 +781,12 @@ module tb_gather;
     // One-cycle aborts on a stalled beat and a stalled header. They are driven
     // at the clock edge, as the sequencer's register drives them, so the
     // disable has already let go when the check of the next edge starts.
-    for (int stage = 0; stage < 2; stage++) begin
+    // Stages 2 and 3 raise the core's ready in the abort cycle: a beat offered
+    // then is void, and a header is void in an abort of the other context too.
+    for (int stage = 0; stage < 4; stage++) begin
       dec_job_t value;
       int waited;
-      core_ready_percent = (stage == 0) ? 100 : 0;
+      core_ready_percent = (stage == 1 || stage == 2) ? 0 : 100;
       llr_ready_percent = 0;
       value = make_job(24, 16, 1'b0, 0, 0, 1'b0);
       headers.delete();
@@ -783,22 +794,39 @@ module tb_gather;
       lasts_out.delete();
       send_job(value);
       waited = 0;
-      while (!((stage == 0) ? llr_valid : core_job_valid) && waited < 200) begin
+      while (!((stage == 0 || stage == 3) ? llr_valid : core_job_valid) && waited < 200) begin
         @(negedge clk);
         waited++;
       end
       if (waited == 200) fail($sformatf("abort pulse %0d: nothing offered to stall", stage));
       repeat (3) @(negedge clk);
       @(posedge clk);
-      abort_slot_ctx <= 1'b0;
+      abort_slot_ctx <= (stage == 2);
       abort_valid <= 1'b1;
+      if (stage == 2) core_ready_percent = 100;
+      if (stage >= 2) llr_ready_percent = 100;
       @(posedge clk);
       abort_valid <= 1'b0;
+      if (stage == 2) begin
+        #0.2;
+        if (core_job_valid !== 1'b1 || headers.size() != 0)
+          fail("header taken in an abort of the other context");
+        waited = 0;
+        while (lasts_out.size() < 108 && waited < 1000) begin
+          @(negedge clk);
+          waited++;
+        end
+        repeat (10) @(negedge clk);
+        if (headers.size() != 1 || lasts_out.size() != 108 || !lasts_out[107])
+          fail($sformatf("abort pulse 2: %0d headers and %0d beats after the abort",
+                         headers.size(), lasts_out.size()));
+        continue;
+      end
       repeat (10) @(negedge clk);
       if (llr_valid !== 1'b0 || core_job_valid !== 1'b0)
         fail($sformatf("abort pulse %0d: job still offered", stage));
       if (job_ready !== 1'b1) fail($sformatf("abort pulse %0d: gather not idle", stage));
-      if (lasts_out.size() != 0 || headers.size() != 1 - stage)
+      if (lasts_out.size() != 0 || headers.size() != ((stage == 1) ? 0 : 1))
         fail($sformatf("abort pulse %0d: %0d headers and %0d beats taken", stage,
                        headers.size(), lasts_out.size()));
     end

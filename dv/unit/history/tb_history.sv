@@ -448,6 +448,8 @@ module tb_history;
           if (!steps[index].done)
             fail($sformatf("step %0d: buffer full after a stopped pass", index));
           check_buffer(buffer, index);
+          if (report_seen.exists(index) && report_seen[index] != cycle)
+            fail($sformatf("step %0d: report and full flag in different cycles", index));
           if (history_job(steps[index].job) != report_seen.exists(index)) begin
             fail($sformatf(
                  "step %0d: report %0d for a job with history %0d",

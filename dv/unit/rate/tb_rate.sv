@@ -206,6 +206,12 @@ module tb_rate;
     logic llr_transfer;
     int early_aborts;
     int early_abort_cycle;
+    int header_aborts;
+    int abort_beats;
+    int late_releases;
+    logic withdraw_header;
+    logic withdraw_beat;
+    logic [MOTHER_BUFFERS-1:0] late_release;
     int buffer_fills[MOTHER_BUFFERS];
     int all_full_cycles;
     bit busy;
@@ -235,6 +241,12 @@ module tb_rate;
     first_beat_latency = 0;
     early_aborts = 0;
     early_abort_cycle = -10;
+    header_aborts = 0;
+    abort_beats = 0;
+    late_releases = 0;
+    withdraw_header = 1'b0;
+    withdraw_beat = 1'b0;
+    late_release = '0;
     for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
       owner[buffer] = -1;
       owner_ctx[buffer] = 1'b0;
@@ -256,10 +268,12 @@ module tb_rate;
         $display("tb_rate: stuck with %0d of %0d cases checked, %0d queued, driver %s, %0d owned",
                  checked_count, case_a.size(), queue.size(), state.name(), owned_count(owner));
       end
-      job_transfer = job_valid && job_ready;
+      // A header offered in an abort cycle is void, whatever the slot context
+      job_transfer = job_valid && job_ready && !abort_valid;
       llr_transfer = llr_valid && llr_ready;
       abort_valid <= 1'b0;
-      release_buffer <= '0;
+      release_buffer <= late_release;
+      late_release = '0;
       clear <= 1'b0;
 
       // Constructor start names the buffer of the header just taken
@@ -358,6 +372,22 @@ module tb_rate;
           next_job_at = cycle + (($urandom_range(0, 1) == 0) ? 0 : $urandom_range(1, 30));
         end
       end
+
+      // Header or beat withdrawn after the abort cycle of its own slot context.
+      // A beat offered in that cycle is discarded by the design.
+      if (withdraw_header) begin
+        withdraw_header = 1'b0;
+        job_valid <= 1'b0;
+        queue.push_back(current);
+        no_abort[current] = 1'b1;
+        state = D_IDLE;
+        next_job_at = cycle + 2;
+      end
+      if (withdraw_beat) begin
+        withdraw_beat = 1'b0;
+        if (llr_transfer) abort_beats++;
+        llr_valid <= 1'b0;
+      end
       if (state == D_WAIT_START && cycle - header_cycle > FILL_CYCLES_LIMIT) begin
         $error("job %0d: no constructor start", send);
         $fatal(1);
@@ -371,12 +401,20 @@ module tb_rate;
         job_valid <= 1'b0;
         llr_valid <= 1'b0;
         state = D_IDLE;
+        // The design registers the clear, so its flags fall a cycle later
+        // than after an abort
         for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
           if (owner[buffer] >= 0 && !full[buffer]) queue.push_back(send_case[owner[buffer]%SENDS]);
+          if (full[buffer] && $urandom_range(0, 1) == 0) begin
+            late_release[buffer] = 1'b1;
+            late_releases++;
+          end
           owner[buffer] = -1;
           full[buffer]  = 1'b0;
-          grace[buffer] = 2;
+          grace[buffer] = 3;
         end
+        withdraw_header = 1'b0;
+        withdraw_beat = 1'b0;
         next_job_at = cycle + 2;
         continue;
       end
@@ -392,6 +430,10 @@ module tb_rate;
         for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
           if (owner[buffer] >= 0 && owner_ctx[buffer] == send_job[send%SENDS].tag.slot_ctx) begin
             if (!full[buffer]) queue.push_back(send_case[owner[buffer]%SENDS]);
+            if (full[buffer] && $urandom_range(0, 1) == 0) begin
+              late_release[buffer] = 1'b1;
+              late_releases++;
+            end
             owner[buffer] = -1;
             full[buffer]  = 1'b0;
             grace[buffer] = 2;
@@ -423,13 +465,21 @@ module tb_rate;
               queue.push_back(send_case[owner[buffer]%SENDS]);
               no_abort[send_case[owner[buffer]%SENDS]] = 1'b1;
             end
+            if (full[buffer] && $urandom_range(0, 1) == 0) begin
+              late_release[buffer] = 1'b1;
+              late_releases++;
+            end
             owner[buffer] = -1;
             full[buffer]  = 1'b0;
             grace[buffer] = 2;
           end
         end
         if (ctx == send_job[send%SENDS].tag.slot_ctx) begin
-          llr_valid <= 1'b0;
+          // The next beat is still offered in the abort cycle, as gather does
+          llr <= '0;
+          llr_last <= (beat == beats - 1);
+          llr_valid <= 1'b1;
+          withdraw_beat = 1'b1;
           state = D_IDLE;
           next_job_at = cycle + 2;
         end
@@ -459,9 +509,43 @@ module tb_rate;
         beats = (case_e[current] + GATHER_LLRS - 1) / GATHER_LLRS;
         abort_beat = -1;
         if (!no_abort[current] && $urandom_range(0, 99) < ABORT_PERCENT) begin
-          abort_beat = ($urandom_range(0, 4) == 0) ? -2 : $urandom_range(0, beats - 1);
+          case ($urandom_range(0, 5))
+            0: abort_beat = -2;
+            1, 2: abort_beat = -3;
+            default: abort_beat = $urandom_range(0, beats - 1);
+          endcase
         end
         state = D_HEADER;
+
+        // Abort in the first cycle of the header, of either slot context
+        if (abort_beat == -3) begin
+          logic ctx;
+          ctx = 1'($urandom_range(0, 1));
+          abort_valid <= 1'b1;
+          abort_slot_ctx <= ctx;
+          abort_beat = -1;
+          aborts++;
+          header_aborts++;
+          // A full buffer aborted here is released again in the next cycle,
+          // when a header of the other slot context can take it
+          for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
+            if (owner[buffer] >= 0 && owner_ctx[buffer] == ctx) begin
+              if (!full[buffer]) begin
+                queue.push_back(send_case[owner[buffer]%SENDS]);
+                no_abort[send_case[owner[buffer]%SENDS]] = 1'b1;
+              end
+              if (full[buffer]) begin
+                late_release[buffer] = 1'b1;
+                late_releases++;
+              end
+              owner[buffer] = -1;
+              full[buffer]  = 1'b0;
+              grace[buffer] = 2;
+            end
+          end
+          if (ctx == send_job[send%SENDS].tag.slot_ctx) withdraw_header = 1'b1;
+          else foreign_aborts++;
+        end
       end
 
       // Next beat, unless one is still waiting for ready
@@ -497,6 +581,8 @@ module tb_rate;
     $display(
         "tb_rate: %0d cases, %0d fills, %0d aborts (%0d of the other slot, %0d right after the header), %0d soft resets",
         case_a.size(), fills, aborts, foreign_aborts, early_aborts, clears);
+    $display("tb_rate: %0d aborts with a header offered, %0d beats discarded in an abort, %0d late releases",
+             header_aborts, abort_beats, late_releases);
     $display("tb_rate: first beat taken %0d cycles after the header", first_beat_latency);
     $display("tb_rate: every buffer full in %0d cycles", all_full_cycles);
     for (int buffer = 0; buffer < MOTHER_BUFFERS; buffer++) begin
