@@ -31,9 +31,10 @@ Core ports
    * - ``i_clear``
      - in
      - logic
-     - soft reset: while high, every unit drops its work and returns to
-       idle. No ready is asserted but ``o_llr_ready``, and a beat taken
-       then is discarded. A busy frame stays busy
+     - soft reset. Every unit takes it through one register, so it drops its
+       work and returns to idle from the cycle after ``i_clear`` rises until
+       the cycle after it falls. No ready is asserted then but
+       ``o_llr_ready``, and a beat taken then is discarded. A busy frame stays busy
        (``o_frames_busy``) in the cycle ``i_clear`` rises and for at most
        five cycles after it, however long ``i_clear`` is held
    * - ``i_job_valid``, ``o_job_ready``, ``i_job``
@@ -81,12 +82,20 @@ Gather sends a job's header before its first LLR beat and then every beat
 of the job, unless the job's slot context is aborted. An abort drops the job
 in gather at once, whether the core has taken its header or not, and no
 further beat of it is sent. Rate recovery drops a partly filled buffer of
-that context in the same cycle, so a cut job never reaches the engine. No
-header is handed over in the cycle of an abort, because the core holds
-``o_job_ready`` low then. ``o_llr_ready`` stays up, so that neither the
-abort nor the clear reaches gather's read pipeline, and a beat handed over
-in that cycle is discarded if its job has the aborted slot context. Beats
-of a job of the other context are taken as usual.
+that context in the same cycle, so a cut job never reaches the engine.
+
+Gather's valids and the core's readies come from registers only, so
+neither the abort nor the clear reaches them in the same cycle. Both sides
+instead apply the same rules to the transfer they see:
+
+- A header is void in a cycle with an abort of either slot context, or
+  while the registered clear is high. Gather keeps offering it after an
+  abort of the other context, and the core takes it in a later cycle.
+- A beat offered in the cycle of an abort of its job's slot context, or
+  while the registered clear is high, is discarded by rate recovery, and
+  gather drops the job in that cycle.
+
+Beats of a job of the other context are taken as usual.
 
 Units and their interfaces
 --------------------------
@@ -101,7 +110,10 @@ Rate recovery (``rsl_rate_recover``)
    buffer and the oldest full buffer (``o_buffer_older``). The engine pulses
    ``i_release[b]`` after the last cycle of the last top-stage read. An
    abort frees a buffer only if its job has the aborted slot context, and a
-   buffer is never written while it is full.
+   buffer is never written while it is full. A release counts only for a
+   full buffer. A release that comes in the cycle after an abort or the
+   clear has freed its buffer therefore does nothing, even when the next
+   header has taken that buffer in the meantime.
 
 Code constructor (``rsl_code_construct``)
    ``i_start``, ``i_entry`` (buffer index) and the job's A, E and kind start
@@ -409,9 +421,12 @@ accumulate, so the fill path's last mux level is unchanged. The fill never
 writes a buffer during its pass anyway.
 
 At the end of the pass the keep entry, if written, becomes valid with the
-keep tag, the report is given for one cycle (``o_hist_report_valid``) and
-the buffer is full in the next cycle. An abort of the candidate's slot
-context or ``i_clear`` during the pass stops it at once. Rate recovery frees
+keep tag. In the next cycle the buffer is full and the report is given for
+one cycle (``o_hist_report_valid``). The report waits for that cycle
+because the end of the pass depends on an abort in the same cycle, and no
+port of rate recovery may follow an input combinationally. An abort of the
+candidate's slot context during the pass stops it at once, and ``i_clear``
+one cycle after it rises. Rate recovery frees
 the buffer as for any abort, no report is given, and a keep entry that was
 being written stays invalid, because its valid bit was cleared at the
 start. Code words still in flight in ``rsl_pbch_code`` after a stop are
@@ -423,7 +438,7 @@ therefore pass one at a time in dispatch order, and every pass sees the
 entries as the passes before it left them.
 
 .. list-table:: Pass length in cycles, from the last LLR written to the
-   report (the buffer is full one cycle later)
+   report and the full flag, as ``rate_history`` prints them (``make test``)
    :header-rows: 1
 
    * - Combined entries
@@ -433,16 +448,16 @@ entries as the passes before it left them.
      - 3
      - 4
    * - without a keep write
-     - 2
-     - 25
-     - 42
-     - 59
-     - 76
+     - 3
+     - 26
+     - 43
+     - 60
+     - 77
    * - with a keep write
-     - 19
-     - 40
-     - 57
-     - 74
+     - 20
+     - 41
+     - 58
+     - 75
      -
 
 Each row takes one cycle per access, so a pass of c combined entries that
@@ -465,7 +480,8 @@ burst takes at least 54 beats.
    * - ``o_hist_report_valid``
      - out
      - logic
-     - one-cycle pulse at the end of every completed pass
+     - one-cycle pulse in the cycle after every completed pass, when the
+       buffer shows full
    * - ``o_hist_report_tag``
      - out
      - ``dec_tag_t``
@@ -489,7 +505,8 @@ bits and report above.
 ``rate_history`` (with two more seeds) runs 89 steps from
 ``dv/unit/history/gen_cases.py`` through rate recovery and checks every
 buffer, report and valid bit against the combining model
-(``dv/model/pbch_combine.py``), with the real PBCH code unit in place.
+(``dv/model/pbch_combine.py``), with the real PBCH code unit in place. It
+also checks that each report comes in the cycle its buffer shows full.
 The steps cover entries
 pinned at ±127 in three entry orders, invalid and mistagged entries, a keep
 into an entry already held, aborts and soft resets in a pass, an abort of

@@ -1897,15 +1897,16 @@ The reset is not the only term that a disable reads unsampled. Any term
 that a register holds high from one edge to the next is seen at the second
 edge as high by the check, which samples it, and as low by the disable. We
 went through the gather's ``drop`` and the UCI back end's ``stop`` for this
-case and changed neither, for the reasons below.
+case, as below.
 
-In ``rsl_gather_read``, ``drop`` is the clear or an abort of the job's slot
-context. ``a_llr_stable`` and ``a_header_stable`` start on a waiting
-``o_llr_valid`` or ``o_core_job_valid``, and both valids are gated by
-``!drop``. In the cycle of a pulse both are low, so the check that the
-next edge would start has a false antecedent. The check started at the
-edge where the pulse rises is disabled at once. A pulse therefore cannot
-start either check.
+In ``rsl_gather_read``, ``drop`` is the registered clear or an abort of the
+job's slot context. ``a_llr_stable`` and ``a_header_stable`` start on a
+waiting ``o_llr_valid`` or ``o_core_job_valid``. Both valids come from
+registers and stay high in a drop, so both checks also sample ``!drop`` in
+their antecedent. In the cycle of a pulse the check that the next edge
+would start has a false antecedent, and the check started at the edge
+where the pulse rises is disabled at once. A pulse therefore cannot start
+either check.
 
 In ``rsl_uci_back``, ``stop`` is the clear or ``stopping_r``, which holds
 the stop until a started packet has ended. ``a_done_stable`` starts on
@@ -1921,18 +1922,21 @@ cycle holds no write, no completion and no packet end.
 Two directed cases drive these pulses at the clock edge, as the
 sequencer's and the host's registers drive them. ``gather_unit`` and its
 seeds abort for one cycle on a stalled LLR beat and on a stalled header,
+and on a beat and a header that the core would take in the abort cycle,
 and ``uci_resets`` and its seeds clear for one cycle on a stalled
 completion and on a packet stalled on TREADY. Both pass on the RTL of this
 release in the simulator and in Verilator. The earlier abort cases of
 ``gather_unit`` are driven between edges, where the disable is still high
 at the next edge, so they never reached this case.
 
-The argument rests on the gated valids, and two mutants take the gating
-away. m941 offers the gather's LLR beat during a drop and m942 the back
-end's completion during a stop. The new cases kill both, through
-``a_llr_stable`` for m941 and through ``a_done_stable`` and the testbench's
-completion check for m942, and the testbenches before them pass both
-mutants (``make mutants MUTANT_IDS='m941 m942'``, in the simulator).
+For the back end the argument rests on the gated valid, and m942 takes the
+gating away by offering the completion during a stop. The new cases kill it
+through ``a_done_stable`` and the testbench's completion check, and the
+testbench before them passes it (``make mutants MUTANT_IDS='m942'``, in
+the simulator). The gather's checks rest on the sampled ``!drop`` instead.
+Its row m941 lets a header pass in an abort of the other slot context,
+which the core refuses, and ``gather_unit`` kills it at the header that the
+core would take in the abort cycle.
 
 Not examined for this case are the checks of ``rsl_uci_walk``, which take
 the same ``stop`` as ``i_stop``, the clear of ``rsl_gather_stream`` and of
