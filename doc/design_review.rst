@@ -885,21 +885,25 @@ timing of the paths between units in scope.
        side. The host's ring check and the result writer's store read
        formed another such path. The reset reached every unit with the
        same budgets and was false-pathed in the whole block's synthesis.
+       Other crossings had logic on both sides, and handshakes whose
+       ready followed the other side's valid chained three units.
      - high
-     - The sequencer takes the outcome into a register and reads the
-       outcome port's slot context for its reuse check through one, the
-       result writer refills its record register only when it is empty,
-       the region claim no longer follows the staging grant, and rate
-       recovery's LLR ready waits for no clear or abort. The whole block's
-       synthesis times the reset and the clear with their buffer trees.
-       Other crossings with logic on both sides remain (Known issues). One
-       arrival time per signal, tried in layout, did not close, because
-       paths from an input to an output pay the unit's clock spread twice
-       and the staging and UCI completion handshakes chain three units.
-     - ``make pnr`` and ``make equiv`` of the sequencer, result writer,
-       gather and rate recovery, ``make synth TOP=rsl_top``,
-       ``top_release_in_flight`` and the other top-level tests for the
-       behaviour
+     - Every signal between units has one arrival time in the SDC, from
+       which the source's output delay and the sink's input delay are
+       taken, so the two add up to the period plus the wire. No unit has a
+       path from an input to an output any more (the host's paths between
+       pins and units aside): every unit takes the soft reset's clear into
+       a register, the writer's readies come from a turn register, the
+       sequencer's descriptor ready, counts and hand-off are registered,
+       the gather and rate recovery void a header or beat in an abort on
+       both sides instead of gating the port, and the engine's releases
+       are registered. The sequencer also takes the outcome into a
+       register. The whole block's synthesis times the reset and the clear
+       with their buffer trees.
+     - ``make lint`` (the port budget checks of every unit and of the
+       table), ``make pnr`` and ``make equiv`` of every unit, ``make synth
+       TOP=rsl_top``, and the unit and top-level tests for the behaviour
+
 Review of the fast-node plan
 ----------------------------
 

@@ -817,7 +817,10 @@ indices, the halts, ``IRQ_STATUS``,
 ``ERR_CAUSE`` and the counters, and ``SOFT_RESET`` reads 0 again. ``CTRL``'s
 other bits, ``IRQ_ENABLE``, ring bases and sizes and the region registers
 keep their values. During a soft reset the demodulator ports hold ``TREADY``
-low, and APB accesses work as usual.
+low, and APB accesses work as usual. Every unit takes the soft reset through a register of its
+own, so the units enter and leave it together, one cycle after the host,
+and the host looks for drained units only from the cycle after they have
+entered it.
 
 Where requests meet
 -------------------
