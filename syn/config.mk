@@ -28,6 +28,17 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # took up to 14 ps of hold slack at the fast corner
 export HOLD_SLACK_MARGIN ?= 20
 
+# Rate recovery lost 20.6 ps of hold in routing after a repair to 20 ps, so
+# it repairs to 30. The gather's repair to 20 ps put hold buffers on paths of
+# its read pipeline that were short of setup (-184 ps at the slow corner), so
+# it repairs to 10.
+ifeq ($(DESIGN_NAME),rsl_rate_recover)
+export HOLD_SLACK_MARGIN = 30
+endif
+ifeq ($(DESIGN_NAME),rsl_llr_gather)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # Setup and hold are repaired after the clock tree by our own hook, once the
 # port clock has the tree's latency
 export SKIP_CTS_REPAIR_TIMING = 1
