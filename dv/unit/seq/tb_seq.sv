@@ -313,6 +313,9 @@ module tb_seq #(
   engine_job_t presented;
   bit presented_valid = 0;
   bit presented_stale = 0;
+  // Outcome in the sequencer's outcome register
+  engine_job_t held;
+  bit held_valid = 0;
   int stale_taken = 0;
   int abort_busy_until = 0;
   int jobs_in_flight = 0;
@@ -1867,6 +1870,7 @@ module tb_seq #(
         engine_q.delete();
         report_q.delete();
         presented_valid = 0;
+        held_valid = 0;
         jobs_in_flight  = 0;
         uci_q.delete();
         uci_expected.delete();
@@ -2261,12 +2265,18 @@ module tb_seq #(
         last_progress = cycle;
       end
 
+      // The table takes the held outcome in the first cycle after its handshake
+      // in which the port is ready again, and only an outcome taken by the
+      // expiry cycle counts. A merge backlog can hold it past the expiry.
+      if (held_valid && outcome_ready) begin
+        if ((held.slot_id >= 0) && (longint'(cycle) <= slots[held.slot_id].expiry_cycle))
+          on_outcome_accepted(held);
+        held_valid = 0;
+      end
+
       if (outcome_valid && outcome_ready) begin
-        int slot_id;
-        slot_id = presented.slot_id;
-        if (slot_id >= 0) begin
-          if (longint'(cycle) <= slots[slot_id].expiry_cycle) on_outcome_accepted(presented);
-        end
+        held = presented;
+        held_valid = 1;
         presented_valid = 0;
         if (presented_stale) stale_taken++;
         else jobs_in_flight--;
