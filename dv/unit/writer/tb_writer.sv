@@ -385,6 +385,24 @@ module tb_writer;
     end
   endtask
 
+  // Offers one staging command from the next falling edge until it is taken or
+  // 20 cycles have passed
+  task automatic offer_stage(input stage_cmd_t c, input longint time_base, output int waited);
+    @(negedge clk);
+    time_now = TIME_W'(time_base + longint'(cycle));
+    stage = c;
+    stage_valid = 1;
+    waited = 0;
+    forever begin
+      #0.1;
+      observe();
+      waited++;
+      if (stage_ready || waited >= 20) break;
+      @(negedge clk);
+      time_now = TIME_W'(time_base + longint'(cycle));
+    end
+  endtask
+
   initial begin
     int sent;
     int rec_percent;
@@ -579,19 +597,7 @@ module tb_writer;
       // Every command must be taken within three cycles although no record leaves
       records_before = records;
       foreach (plan[i]) begin
-        @(negedge clk);
-        time_now = TIME_W'(time_base + longint'(cycle));
-        stage = plan[i];
-        stage_valid = 1;
-        waited = 0;
-        forever begin
-          #0.1;
-          observe();
-          waited++;
-          if (stage_ready || waited >= 20) break;
-          @(negedge clk);
-          time_now = TIME_W'(time_base + longint'(cycle));
-        end
+        offer_stage(plan[i], time_base, waited);
         if (!stage_ready) begin
           fail($sformatf("full ring: command %0d (op %0d) not taken", i, plan[i].op));
         end else begin
@@ -843,19 +849,7 @@ module tb_writer;
 
       rec_ready = 0;
       foreach (plan[i]) begin
-        @(negedge clk);
-        time_now = TIME_W'(time_base + longint'(cycle));
-        stage = plan[i];
-        stage_valid = 1;
-        waited = 0;
-        forever begin
-          #0.1;
-          observe();
-          waited++;
-          if (stage_ready || waited >= 20) break;
-          @(negedge clk);
-          time_now = TIME_W'(time_base + longint'(cycle));
-        end
+        offer_stage(plan[i], time_base, waited);
         if (!stage_ready) fail($sformatf("clear: command %0d not taken", i));
         else apply(plan[i]);
       end
