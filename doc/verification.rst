@@ -2532,6 +2532,13 @@ needs the second pass misses its target too, in standard mode on every
 frame and in fast mode on three of four, because the record's cycles field
 counts the list-2 pass and then the whole list-8 decode.
 
+Because ``top_slot48_et_adaptive`` is a known issue, its failure never
+fails ``make test``, however far the mean moves.
+``top_slot48_et_adaptive_listed`` runs the same case and seed with
+``+bound=slot48-early-termination-mean:15638`` and is not listed, so it
+fails when the adaptive fast mean rises above 15,638 cycles, the figure at
+which the miss was first listed.
+
 PBCH history pass
 -----------------
 

@@ -273,12 +273,28 @@ module tb_top;
   int history_written = 0;
   int kept_with_late = 0;
   string case_path;
+  string bound_label = "";
+  longint bound_cycles = 0;
+  bit bound_met = 1'b0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
   function automatic void fail(input string text);
     $display("FAIL at cycle %0d: %s", cycle, text);
     errors++;
+  endfunction
+
+  // +bound=LABEL:CYCLES
+  function automatic bit parse_bound(input string text);
+    int colon = -1;
+    for (int i = 0; i < text.len(); i++)
+      if (text[i] == ":") colon = i;
+    if (colon < 1 || colon == text.len() - 1) return 1'b0;
+    for (int i = colon + 1; i < text.len(); i++)
+      if (text[i] < "0" || text[i] > "9") return 1'b0;
+    bound_label = text.substr(0, colon - 1);
+    bound_cycles = text.substr(colon + 1, text.len() - 1).atoi();
+    return 1'b1;
   endfunction
 
   function automatic string record_text(input logic [255:0] value);
@@ -1426,8 +1442,15 @@ module tb_top;
           limit = read_int();
           void'($fscanf(file, "%s", label));
           mean = group_count[group] ? group_sum[group] / group_count[group] : 0;
+          if (label == bound_label) bound_met = 1'b1;
           if (group_sum[group] >= (64'd1 << 40)) begin
             fail($sformatf("%s: a slot never resolved, no figure", label));
+          end else if (label == bound_label) begin
+            $display("%s = %0d cycles (%0d slots, listed figure %0d, target under %0d)", label,
+                     mean, group_count[group], bound_cycles, limit);
+            if (group_count[group] == 0 || mean > bound_cycles)
+              fail($sformatf("%s is worse than its listed figure of %0d cycles", label,
+                             bound_cycles));
           end else begin
             $display("%s = %0d cycles (%0d slots, target under %0d)", label, mean,
                      group_count[group], limit);
@@ -1441,11 +1464,14 @@ module tb_top;
   endtask
 
   initial begin
+    string bound_text;
     foreach (group_sum[i]) begin
       group_sum[i] = 0;
       group_count[i] = 0;
     end
     if (!$value$plusargs("case=%s", case_path)) $fatal(1, "FAIL no +case= given");
+    if ($value$plusargs("bound=%s", bound_text) && !parse_bound(bound_text))
+      $fatal(1, "FAIL +bound=%s is not LABEL:CYCLES", bound_text);
     file = $fopen(case_path, "r");
     if (file == 0) $fatal(1, "FAIL cannot open %s", case_path);
     rst_n = 1'b0;
@@ -1454,6 +1480,8 @@ module tb_top;
     @(posedge clk);
     run_case();
     $fclose(file);
+    if (bound_label != "" && !bound_met)
+      fail($sformatf("no target step is named %s, so +bound= was never checked", bound_label));
     close_epoch();
     errors += u_mem.errors + u_demod0.errors + u_demod1.errors + u_uplink.errors;
     if (u_mem.writes_after_error > 0)
