@@ -211,13 +211,13 @@ module rsl_seq_ready
       i_commit |-> !i_busy[i_commit_entry])
   else $error("rsl_seq_ready: ready bits cleared under a busy entry");
 
-  // The sampled reset in the antecedent keeps a reset of one edge, which
-  // the disable sees released already, from starting a check
+  // The sampled reset and clear in the antecedent keep a reset or clear of
+  // one edge, which the disable sees released already, from starting a check
   for (genvar i = 0; i < ENTRIES; i++) begin : g_ready_check
     for (genvar p = 0; p < 2; p++) begin : g_part
       a_ready_kept :
       assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-          (i_rst_n && ready_r[i][p] && !(i_commit && (i_commit_entry == INDEX_W'(i)))) |=>
+          (i_rst_n && !i_clear && ready_r[i][p] && !(i_commit && (i_commit_entry == INDEX_W'(i)))) |=>
           ready_r[i][p])
       else $error("rsl_seq_ready: ready bit of entry %0d part %0d lost", i, p);
     end

@@ -1,8 +1,8 @@
 // Slot sequencer: admission, slot contexts, deadlines and the staging channel
 //
-// We look at the head descriptor without taking it, check it, and take it
-// only once it is committed, so a descriptor that cannot be admitted stays in
-// the ring. Candidates go into rsl_seq_table, which deduplicates, dispatches
+// We look at the head descriptor without taking it, check it, and pop it
+// only once its admission is certain, so a descriptor that cannot be admitted
+// stays in the ring. Candidates go into rsl_seq_table, which deduplicates, dispatches
 // and merges outcomes. Every record-related command leaves on one staging
 // channel to the result writer in a fixed priority (merge, complete,
 // slot_done, admission), which keeps each slot's slot_done behind its records.
@@ -184,6 +184,7 @@ module rsl_slot_seq
   stage_cmd_t                                             admit_cmd;
   logic                                                   admit_grant;
   logic                                                   admit_take;
+  logic                                                   desc_pop;
   logic                                                   desc_ready_r;
 
   // Hand-off register
@@ -428,12 +429,17 @@ module rsl_slot_seq
   assign uci_push = (admit_state_r == ADMIT_DECIDE) && (action_r == ACTION_UCI) && entry_room &&
       uci_in_ready;
 
+  // A candidate with decodes is popped when deduplication starts, because
+  // nothing stops its commit from then on. The host then shows the next
+  // descriptor by the commit, which captures it. Every other descriptor is
+  // popped in the cycle after its take.
   always_comb begin
     admit_state_nxt = admit_state_r;
     admit_take = 1'b0;
+    desc_pop = 1'b0;
     blocked_nxt = 1'b0;
     case (admit_state_r)
-      // The host pops a taken descriptor in the cycle after the take, while
+      // The host pops a descriptor in the cycle after desc_pop, while
       // desc_ready_r is high, so that cycle still shows it and is skipped.
       ADMIT_IDLE: begin
         if (i_desc_valid && !desc_ready_r) admit_state_nxt = ADMIT_CHECK;
@@ -460,13 +466,14 @@ module rsl_slot_seq
           end
         endcase
         if (admit_take) admit_state_nxt = ADMIT_IDLE;
+        desc_pop = admit_take || dedup_start;
       end
       ADMIT_DEDUP: begin
         if (dedup_done) admit_state_nxt = ADMIT_COMMIT;
       end
       ADMIT_COMMIT: begin
         admit_take = admit_grant;
-        if (admit_grant) admit_state_nxt = ADMIT_IDLE;
+        if (admit_grant) admit_state_nxt = i_desc_valid ? ADMIT_CHECK : ADMIT_IDLE;
       end
       default: admit_state_nxt = ADMIT_IDLE;
     endcase
@@ -474,7 +481,7 @@ module rsl_slot_seq
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || clear_r) desc_ready_r <= 1'b0;
-    else desc_ready_r <= admit_take;
+    else desc_ready_r <= desc_pop;
   end
 
   assign o_desc_ready = desc_ready_r && !clear_r;
@@ -740,7 +747,7 @@ module rsl_slot_seq
     slot_r        <= slot_nxt;
     close_index_r <= close_index_nxt;
     close_tag_r   <= close_tag_nxt;
-    if (admit_state_r == ADMIT_IDLE) begin
+    if ((admit_state_r == ADMIT_IDLE) || ((admit_state_r == ADMIT_COMMIT) && admit_grant)) begin
       desc_r       <= i_desc;
       desc_index_r <= i_desc_index;
     end
@@ -784,15 +791,34 @@ module rsl_slot_seq
 
   // Assertions
 `ifndef SYNTHESIS
+  // The host shows the descriptor under admission until the cycle of its pop
+  logic desc_shown;
+
+  assign desc_shown = (admit_state_r == ADMIT_CHECK) || (admit_state_r == ADMIT_DECIDE) ||
+      ((admit_state_r == ADMIT_DEDUP) && desc_ready_r);
+
   a_desc_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
-      (admit_state_r != ADMIT_IDLE) && !i_desc_valid |=> clear_r)
+      desc_shown && !i_desc_valid |=> clear_r)
   else $error("rsl_slot_seq: descriptor withdrawn before it was taken");
 
   a_desc_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
-      (admit_state_r != ADMIT_IDLE) && i_desc_valid |-> (i_desc == desc_r))
+      desc_shown && i_desc_valid |-> (i_desc == desc_r))
   else $error("rsl_slot_seq: descriptor changed while it was checked");
+
+  // A descriptor popped when deduplication starts is committed, and the host
+  // has popped it by the commit
+  a_popped_commits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
+      ((admit_state_r == ADMIT_DEDUP) || (admit_state_r == ADMIT_COMMIT)) && !admit_take |=>
+      (admit_state_r == ADMIT_DEDUP) || (admit_state_r == ADMIT_COMMIT))
+  else $error("rsl_slot_seq: popped descriptor left admission without its commit");
+
+  a_commit_after_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
+      (admit_state_r == ADMIT_COMMIT) |-> !desc_ready_r)
+  else $error("rsl_slot_seq: commit in the cycle of its own pop");
 
   // A reset of one edge is seen released by the disable, so these checks
   // start only in a cycle sampled out of reset
