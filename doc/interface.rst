@@ -119,8 +119,8 @@ Rings
 A ring is a base address (32-byte aligned), a size in entries (2 to 65,535)
 and a producer and a consumer index. The job ring is empty when ``JOB_PROD``
 equals ``JOB_CONS``. The block reads descriptors in order from ``JOB_CONS``
-and advances ``JOB_CONS`` when a descriptor is admitted, so firmware may
-reuse that entry. The result ring is full when ``RES_PROD`` + 1 equals
+and advances ``JOB_CONS`` once a descriptor's admission is certain, so
+firmware may reuse that entry. The result ring is full when ``RES_PROD`` + 1 equals
 ``RES_CONS`` modulo the size, so it holds size - 1 records. ``RES_PROD``
 advances only after the write response of the record, and the block never
 writes a record while the ring is full. Indices wrap to 0 at the size.

@@ -10,8 +10,9 @@ writer while the result ring is full, and the writer tells the sequencer
 when each record has been taken by the host.
 
 The sequencer has three parts. Admission looks at the head descriptor,
-checks it and takes it only in the cycle it is committed, so a descriptor
-that cannot be admitted stays in the ring and ``JOB_CONS`` does not move.
+checks it and pops it from the ring only once its admission is certain, so
+a descriptor that cannot be admitted stays in the ring and ``JOB_CONS``
+does not move.
 The checks of the descriptor are in ``rsl_seq_check``.
 The candidate table (``rsl_seq_table``) holds every admitted candidate with
 its decodes, dispatches and merges outcomes. Its parts are in modules of
@@ -32,13 +33,24 @@ candidate with decodes, a five-cycle deduplication before the commit. The
 take is decided in the decide or commit step, and everything the
 descriptor does (the region claim, the close, the table commit, the
 staging command, the UCI push) happens in that cycle. ``o_desc_ready``
-comes from a register one cycle later, and the host pops the descriptor on
-it. In that cycle the host still shows the descriptor, so admission stays
-idle and captures the next one in the cycle after. A ``dci`` or ``pbch``
-therefore takes about ten cycles from ``desc_valid`` to its handshake, and
-a ``slot_open`` or ``slot_close`` four. For example, a ``slot_close``
-shown in cycle 0 is checked in cycle 1, taken in cycle 2 and popped in
-cycle 3, and the next descriptor is captured in cycle 4.
+comes from a register, and the host pops the descriptor on it.
+
+A candidate with decodes is popped when its deduplication starts, because
+from then on nothing but a soft reset stops its commit. The commit may
+still wait for the staging channel, so ``JOB_CONS`` can pass a candidate a
+few cycles before its command is staged. The host shows the next
+descriptor from the second deduplication cycle, and the commit cycle
+captures it, so back-to-back candidates are admitted every eight cycles.
+For example, a ``dci`` captured in cycle 0 is checked in cycle 1, starts
+deduplication in cycle 2 (its ``o_desc_ready`` is high in cycle 3), is
+committed in cycle 8, and the next ``dci`` is checked in cycle 9.
+
+Every other descriptor is popped in the cycle after its take. In that
+cycle the host still shows it, so admission stays idle and captures the
+next one in the cycle after. A ``slot_open`` or ``slot_close`` therefore
+takes four cycles. For example, a ``slot_close`` shown in cycle 0 is
+checked in cycle 1, taken in cycle 2 and popped in cycle 3, and the next
+descriptor is captured in cycle 4.
 
 In the decide step the descriptor waits while it cannot be admitted:
 
@@ -387,7 +399,8 @@ Ports
      - in/out/in/in
      - 1, 1, 256, 16
      - head descriptor of the job ring and its ring index (``o_desc_ready``
-       is registered, one cycle after the take)
+       is registered, one cycle after the take, or for a candidate with
+       decodes after the start of its deduplication)
    * - ``i_job_halted``, ``i_early_term``, ``i_fast_nodes``,
        ``i_adaptive_list``
      - in
