@@ -1684,14 +1684,14 @@ on the current RTL.
    * - 48 candidates, early termination off, last LLR write to
        ``slot_done``
      - 24,000 cycles
-     - 10,595
-     - 14,116
+     - 10,499
+     - 14,020
      - ``top_slot48``, ``top_slot48_standard``
    * - the same with noise in 46 candidates and early termination on, mean
        of ten seeds
      - under 12,000 cycles
-     - 9,567
-     - 11,517
+     - 9,471
+     - 11,421
      - ``top_slot48_et``, ``top_slot48_et_standard``
 
 The fast target tests measure the same standard figures in their second run.
@@ -2513,17 +2513,17 @@ figures come from the ``_standard`` target tests.
      - ``top_level16_retry_adaptive``,
        ``top_level16_retry_adaptive_standard``
    * - 48-candidate slot, early termination off (target 24,000)
-     - 8,664
-     - 10,595
+     - 8,568
+     - 10,499
      -
-     - 14,116
+     - 14,020
      - ``top_slot48_adaptive``
    * - 48-candidate slot, noise in 46, early termination on, mean of ten
        seeds (target 12,000)
-     - 15,688
-     - 9,567
-     - 20,313
-     - 11,517
+     - 15,592
+     - 9,471
+     - 20,217
+     - 11,421
      - ``top_slot48_et_adaptive``, ``top_slot48_et_adaptive_standard``
 
 The noise slot misses its target in both adaptive modes because every noise
@@ -2746,7 +2746,7 @@ found entry 3 every time. The figures below come from one run of
      - 38
    * - four-hypothesis search, last LLR write to ``slot_done``, combining
        one, two and three entries
-     - 1,095, 1,121 and 1,153
+     - 1,087, 1,113 and 1,145
 
 The keep alone adds nothing to the record's cycles field, and a combine of
 three entries adds 38 cycles, which is below the plan's estimate of about 70
