@@ -374,7 +374,7 @@ one cycle after the host drops it, like every other unit. While
 and the counter pulses low. A job or a range query can still be shown in
 the first cycle of ``clear_r``, when gather clears as well. The host hides
 its descriptor from the first cycle of its clear, so a descriptor whose
-take was decided in the cycle before is never popped and the clear drops
+pop was decided in the cycle before is never popped and the clear drops
 what was done with it.
 
 No output port depends combinationally on an input port. The readies and
