@@ -1179,6 +1179,33 @@ Tests
        drop their work one cycle later, as the units do. No record of a
        dropped candidate may appear, and the sequencer must be idle in the
        second cycle after the clear falls.
+   * - ``seq_commit_wait``, ``seq_commit_wait_seed2``
+     - the host takes no record while the candidates of a slot that has
+       already expired are answered with ``late``, until the writer takes
+       no more commands and one more ``late`` record waits for it. The first
+       candidate of the next slot is then popped at the start of its
+       deduplication, and its commit waits for the staging channel.
+       Firmware rewrites the popped entry at once, so the descriptor bus
+       shows another tag, geometry, size and RNTI (with valid low) and then
+       the next candidate, whose key and RNTIs let it share the decode.
+       After 200 to 600 cycles of this the host takes records again. The
+       record must match the descriptor as it was popped and the next
+       candidate must share its decode. Every ``dci`` that is not malformed
+       must be popped before its command is offered, and the next
+       descriptor only after that. The run fails unless a popped candidate
+       waited that long with its command not yet offered. Against the
+       sequencer before the pop moved to the start of deduplication, both
+       seeds fail.
+   * - ``seq_commit_clear``, ``seq_commit_clear_seed2``
+     - four rounds as in ``seq_commit_wait``, each ended by a soft reset of
+       one to four cycles while the popped candidate waits. No record of
+       that candidate or of the records held back may appear. Firmware
+       then starts over from ring index 0 with a slot holding the rewritten
+       entry, the original descriptor and a malformed one, and each of them
+       must get its record. Both seeds fail in the simulator, where the
+       soft reset of one cycle fires ``a_popped_commits``, and are listed as
+       known issues. Verilator reports nothing, and the testbench's own
+       checks pass in both simulators.
    * - ``seq_full_random``, ``seq_full_expiry``
      - 30 slots at the full table size of 64.
    * - ``seq_history``, ``seq_history_seed2``, ``seq_full_history``

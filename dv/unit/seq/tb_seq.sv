@@ -24,6 +24,15 @@ module tb_seq #(
   localparam int REVERSE_LEAD = 300;
   localparam int REVERSE_GAP_MAX = 12;
   localparam int SWEEP_LIMIT = 2 * TABLE;
+  // Program markers of the commit tests: late candidates until the writer's
+  // intake stops, where firmware starts over after its soft reset, and the
+  // start of a round once every record of the last one is out
+  localparam int FILL_MARK = -1000000;
+  localparam int RESUME_MARK = -1000001;
+  localparam int ROUND_MARK = -1000002;
+  localparam int FILL_LIMIT = 24;
+  localparam int HOLD_LIMIT = 20000;
+  localparam int CLEAR_ROUNDS = 4;
 
   // Test knobs
   string mode;
@@ -45,6 +54,8 @@ module tb_seq #(
   bit gather_stalls;
   bit history_mode;
   bit uci_limits;
+  bit commit_wait;
+  bit wait_clear;
   int gather_stall_until = 0;
   int jobs_waiting_at_expiry = 0;
 
@@ -386,13 +397,45 @@ module tb_seq #(
   int last_dispatch_ring[int];
   int last_dispatch_size[int];
   int ring_next = 0;
+  // Ring count of index 0, which moves when firmware starts over after a soft reset
+  int ring_base = 0;
   int records_seen = 0;
   int slot_done_seen = 0;
   int program_done_cycle = -1;
 
+  // Commit tests: candidates popped at the start of deduplication whose open
+  // or record command has not been offered yet, by ring, and the one left
+  // waiting with the result ring full
+  int uncommitted[int];
+  bit offered_index[int];
+  int last_offer = 0;
+  bit filled = 0;
+  int round_fills = 0;
+  int rounds = 1;
+  int round = 0;
+  int hold_since = 0;
+  int held_rounds = 0;
+  bit rewrite_shown[int];
+  bit hold_records = 0;
+  int commit_hold = 0;
+  int held_ring = -1;
+  int held_wait = -1;
+  bit clear_request = 0;
+  int cleared_before_commit = 0;
+  int fills = 0;
+
   // Helpers
   function automatic string key_of(int slot_id, geometry_t g, int a);
     return $sformatf("%0d:%0h:%0d", slot_id, g, a);
+  endfunction
+
+  function automatic logic [RING_INDEX_W-1:0] index_of(int ring);
+    return RING_INDEX_W'(ring - ring_base);
+  endfunction
+
+  // The latest ring count with this index
+  function automatic int ring_of(logic [RING_INDEX_W-1:0] index);
+    return (ring_next - 1) - int'(RING_INDEX_W'(ring_next - 1 - ring_base - int'(index)));
   endfunction
 
   function automatic int effective_e(int e, int al);
@@ -794,6 +837,151 @@ module tb_seq #(
       slot_number++;
     end
   endtask
+
+  // What firmware writes into a popped dci's ring entry: another tag,
+  // geometry, size and RNTI in the same region
+  function automatic logic [DESC_W-1:0] rewritten(logic [DESC_W-1:0] bits);
+    dci_desc_t d;
+    d = dci_desc_t'(bits);
+    d.tag = ~d.tag;
+    d.first_unit = 8'((int'(d.first_unit) + 8) % REGION_UNITS);
+    d.al = 5'd4;
+    d.e = '0;
+    d.a0 = 8'd20;
+    d.a1 = '0;
+    d.link_en = 1'b0;
+    d.link_region = '0;
+    d.link_unit = '0;
+    d.rnti_count = 3'd1;
+    d.rnti0 = 16'hFFFE;
+    return DESC_W'(d);
+  endfunction
+
+  task automatic add_commit_truths(input int s, input dci_desc_t d);
+    truth_t t;
+    t.rnti_a = 16'h1234;
+    t.rnti_b = 16'h4321;
+    t.metric = PM_W'($urandom_range(0, 1023));
+    t.payload = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    t.first_pass = 1'(mode_random(2));
+    truth[key_of(s, geometry_of(DESC_W'(d)), int'(d.a0))] = t;
+    t.metric = PM_W'($urandom_range(0, 1023));
+    t.payload = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    truth[key_of(s, geometry_of(DESC_W'(d)), int'(d.a1))] = t;
+    t.rnti_a = 16'hFFFE;
+    t.rnti_b = 16'hFFFE;
+    t.payload = {$urandom, $urandom, $urandom, $urandom, $urandom};
+    truth[key_of(s, geometry_of(rewritten(DESC_W'(d))), 20)] = t;
+  endtask
+
+  // Commit tests. In each round the first slot expires at once and its
+  // candidates fill the writer's direct queue with late records while the
+  // host takes none, so the first candidate of the second slot is popped and
+  // then waits for the staging channel. The next one shares its decode. With
+  // the soft reset, firmware starts over after it with a third slot, which
+  // holds the rewritten entry.
+  task automatic build_commit_program();
+    program_t p;
+    dci_desc_t first;
+    dci_desc_t d;
+    logic [REGIONS-1:0] masks[2] = '{8'h0F, 8'hF0};
+    int slot_id;
+    int slot_number;
+
+    slot_id = 0;
+    slot_number = 200;
+    for (int r = 0; r < rounds; r++) begin
+      if (r > 0) begin
+        p.bits = '0;
+        p.slot_id = ROUND_MARK;
+        program_q.push_back(p);
+      end
+      p.bits = DESC_W'(random_dci(8'hFF, 0));
+      p.slot_id = -1;
+      program_q.push_back(p);
+
+      p.bits = make_open(slot_number, 20, masks[0]);
+      p.slot_id = slot_id;
+      program_q.push_back(p);
+      p.bits = '0;
+      p.slot_id = -2 - 60;
+      program_q.push_back(p);
+      p.bits = DESC_W'(random_dci(masks[0], 0));
+      p.slot_id = FILL_MARK;
+      program_q.push_back(p);
+      p.bits = make_close(slot_number, slot_number + 1);
+      p.slot_id = slot_id;
+      program_q.push_back(p);
+      slot_id++;
+      slot_number++;
+
+      p.bits = make_open(slot_number, deadline_min, masks[1]);
+      p.slot_id = slot_id;
+      program_q.push_back(p);
+      first = random_dci(masks[1], 0);
+      first.al = 5'd8;
+      first.e = '0;
+      first.first_unit = 8'(8 * $urandom_range(0, REGION_UNITS / 8 - 1));
+      first.a0 = 8'd57;
+      first.a1 = 8'd39;
+      first.link_en = 1'b0;
+      first.link_region = '0;
+      first.link_unit = '0;
+      first.rnti_count = 3'd2;
+      first.rnti0 = 16'h4321;
+      first.rnti1 = 16'h1234;
+      p.bits = DESC_W'(first);
+      program_q.push_back(p);
+      p.bits = '0;
+      p.slot_id = -2 - $urandom_range(20, 150);
+      program_q.push_back(p);
+      d = first;
+      d.tag = first.tag + 8'd1;
+      d.rnti1 = 16'hFFFF;
+      p.bits = DESC_W'(d);
+      p.slot_id = slot_id;
+      program_q.push_back(p);
+      for (int c = 0; c < 4; c++) begin
+        p.bits = DESC_W'(random_dci(masks[1], 0));
+        program_q.push_back(p);
+      end
+      p.bits = make_close(slot_number, slot_number + 1);
+      program_q.push_back(p);
+      add_commit_truths(slot_id, first);
+      slot_id++;
+      slot_number++;
+      if (!wait_clear) continue;
+
+      p.bits = '0;
+      p.slot_id = RESUME_MARK;
+      program_q.push_back(p);
+      p.bits = make_open(slot_number, deadline_min, masks[1]);
+      p.slot_id = slot_id;
+      program_q.push_back(p);
+      p.bits = rewritten(DESC_W'(first));
+      program_q.push_back(p);
+      d = first;
+      d.tag = first.tag + 8'd2;
+      p.bits = DESC_W'(d);
+      program_q.push_back(p);
+      p.bits = DESC_W'(corrupt(random_dci(masks[1], 0), masks[1]));
+      program_q.push_back(p);
+      p.bits = DESC_W'(random_dci(masks[1], 0));
+      program_q.push_back(p);
+      p.bits = make_close(slot_number, slot_number + 1);
+      program_q.push_back(p);
+      add_commit_truths(slot_id, first);
+      slot_id++;
+      slot_number++;
+    end
+  endtask
+
+  // Every admitted descriptor answered or dropped and every slot done
+  function automatic bit all_answered();
+    foreach (admitted[ring]) if (!admitted[ring].recorded && !admitted[ring].dropped) return 0;
+    foreach (slots[k]) if (!slots[k].done) return 0;
+    return 1;
+  endfunction
 
   function automatic geometry_t geometry_of(logic [DESC_W-1:0] bits);
     dci_desc_t  d;
@@ -1284,11 +1472,13 @@ module tb_seq #(
         truth_t best;
         bit all_finished;
         longint expiry;
-        if ($isunknown(r.ring_index) || !admitted.exists(int'(r.ring_index))) begin
+        int ring;
+        ring = $isunknown(r.ring_index) ? -1 : ring_of(r.ring_index);
+        if (!admitted.exists(ring)) begin
           fail($sformatf("result for ring index %0d that was never admitted", r.ring_index));
           return;
         end
-        a = admitted[int'(r.ring_index)];
+        a = admitted[ring];
         if (a.dropped) begin
           fail($sformatf("record for ring %0d that a soft reset dropped", r.ring_index));
           return;
@@ -1297,7 +1487,7 @@ module tb_seq #(
           fail($sformatf("second record for ring index %0d", r.ring_index));
           return;
         end
-        admitted[int'(r.ring_index)].recorded = 1;
+        admitted[ring].recorded = 1;
         if (r.tag !== a.tag) fail($sformatf("ring %0d tag %0h, expected %0h", a.ring, r.tag, a.tag));
         if (r.fast_nodes !== 1'((a.slot_id >= 0) && slots[a.slot_id].fast)) begin
           fail($sformatf("ring %0d mode flag %0b", a.ring, r.fast_nodes));
@@ -1424,7 +1614,7 @@ module tb_seq #(
         if (sd.adaptive_list !== slots[id].adaptive) begin
           fail($sformatf("slot_done of slot %0d adaptive flag %0b", sd.slot, sd.adaptive_list));
         end
-        if ((sd.ring_index !== 16'(slots[id].close_ring)) || (sd.tag !== slots[id].close_tag)) begin
+        if ((sd.ring_index !== index_of(slots[id].close_ring)) || (sd.tag !== slots[id].close_tag)) begin
           fail($sformatf("slot_done of slot %0d ring %0d tag %0h", sd.slot, sd.ring_index, sd.tag));
         end
         if ((sd.ok_count !== 8'(slots[id].counts[0])) || (sd.nodci_count !== 8'(slots[id].counts[1])) ||
@@ -1447,13 +1637,15 @@ module tb_seq #(
 
       REC_UCI_DONE: begin
         admitted_t a;
-        if ($isunknown(ud.ring_index) || !admitted.exists(int'(ud.ring_index))) begin
+        int ring;
+        ring = $isunknown(ud.ring_index) ? -1 : ring_of(ud.ring_index);
+        if (!admitted.exists(ring)) begin
           fail($sformatf("uci_done for ring %0d never admitted", ud.ring_index));
           return;
         end
-        a = admitted[int'(ud.ring_index)];
+        a = admitted[ring];
         if (a.recorded) fail($sformatf("second uci_done for ring %0d", ud.ring_index));
-        admitted[int'(ud.ring_index)].recorded = 1;
+        admitted[ring].recorded = 1;
         if (ud.status == STATUS_ERROR) uci_errors++;
         if ((a.kind != DESC_UCI) || (ud.tag !== a.tag) ||
             (ud.status !== (a.error ? STATUS_ERROR : STATUS_OK))) begin
@@ -1795,6 +1987,14 @@ module tb_seq #(
     // UCI jobs at the admission limits ahead of a few plain slots
     uci_limits = (mode == "uci_limits");
     if (uci_limits) slots_to_run = 3;
+    // A popped candidate waits for its commit while the host takes no record
+    commit_wait = (mode == "commit_wait") || (mode == "commit_clear");
+    wait_clear = (mode == "commit_clear");
+    if (commit_wait) begin
+      hold_records = 1;
+      commit_hold = $urandom_range(200, 600);
+      if (wait_clear) rounds = CLEAR_ROUNDS;
+    end
     if (history_mode) begin
       deadline_min = 1500;
       deadline_span = 4000;
@@ -1809,7 +2009,8 @@ module tb_seq #(
     end
     for (int u = 0; u < LLR_UNITS; u++) unit_valid_cycle[u] = -1;
 
-    build_program();
+    if (commit_wait) build_commit_program();
+    else build_program();
 
     desc_valid = 0;
     desc = '0;
@@ -1860,8 +2061,28 @@ module tb_seq #(
         clear = 1;
         clears++;
       end
+      // The commit tests clear while the held candidate waits, one cycle
+      // longer in each round, and firmware then starts over from ring index 0
+      if (clear_request && !clear) begin
+        clear_request = 0;
+        clear_length = round;
+        clear_until = cycle + clear_length;
+        clear = 1;
+        clears++;
+        if (uncommitted.exists(held_ring)) cleared_before_commit++;
+        hold_records = 0;
+        ring_base = ring_next;
+        desc_valid = 0;
+        desc_live = 0;
+        desc_taken = 0;
+        while (program_index < program_q.size() && program_q[program_index].slot_id != RESUME_MARK)
+          program_index++;
+        pause_until = clear_until + 3;
+      end
       if (unit_clear && (cycle - 1 == clear_until - clear_length)) begin
         foreach (admitted[ring]) if (!admitted[ring].recorded) admitted[ring].dropped = 1;
+        uncommitted.delete();
+        offered_index.delete();
         foreach (slots[k]) begin
           slots[k].done = 1;
           slots[k].released = 1;
@@ -1911,14 +2132,56 @@ module tb_seq #(
         desc_valid = 0;
         desc_live  = 0;
         desc_taken = 0;
+        // Firmware rewrites the entry of a popped candidate at once, and the
+        // bus shows it until the next descriptor
+        if (uncommitted.exists(ring_next - 1)) begin
+          desc = rewritten(desc);
+          rewrite_shown[ring_next-1] = 1;
+        end
       end
-      if (!desc_live && program_index < program_q.size() && cycle >= pause_until) begin
+      // Late candidates until the writer's intake stops, and one more whose
+      // record then waits in front of it. The writer's ready is looked at
+      // three cycles after the last record command was offered.
+      if (!desc_live && program_index < program_q.size() && cycle >= pause_until &&
+          program_q[program_index].slot_id == FILL_MARK && uncommitted.num() == 0 &&
+          cycle >= last_offer + 3) begin
+        if (filled || round_fills >= FILL_LIMIT) begin
+          program_index++;
+        end else begin
+          program_t filler;
+          dci_desc_t d;
+          filled = (stage_ready === 1'b0);
+          d = dci_desc_t'(program_q[program_index].bits);
+          d.tag = 8'(fills);
+          filler.bits = DESC_W'(d);
+          filler.slot_id = 0;
+          program_q.insert(program_index, filler);
+          fills++;
+          round_fills++;
+        end
+      end
+      if (!desc_live && program_index < program_q.size() &&
+          program_q[program_index].slot_id == RESUME_MARK)
+        program_index++;
+      if (!desc_live && program_index < program_q.size() &&
+          program_q[program_index].slot_id == ROUND_MARK && all_answered()) begin
+        program_index++;
+        round++;
+        hold_records = 1;
+        hold_since = cycle;
+        held_ring = -1;
+        filled = 0;
+        round_fills = 0;
+      end
+      if (!desc_live && program_index < program_q.size() && cycle >= pause_until &&
+          program_q[program_index].slot_id != FILL_MARK &&
+          program_q[program_index].slot_id != ROUND_MARK) begin
         if (program_q[program_index].slot_id <= -2) begin
           pause_until = cycle + (-2 - program_q[program_index].slot_id);
           program_index++;
         end else begin
           desc = program_q[program_index].bits;
-          desc_index = 16'(ring_next);
+          desc_index = index_of(ring_next);
           desc_valid = 1;
           desc_live = 1;
           head_ctrl = {adaptive_list, fast_nodes};
@@ -1993,6 +2256,8 @@ module tb_seq #(
       if (cycle <= gather_stall_until) job_ready = 0;
       rec_ready = ($urandom_range(0, 99) >= stall_percent) && !clear && !unit_clear;
       if (mode == "result_full" && cycle < RING_STALL_CYCLES) rec_ready = 0;
+      if (hold_records && cycle >= hold_since + HOLD_LIMIT) hold_records = 0;
+      if (hold_records) rec_ready = 0;
       if (mode == "result_full" && cycle == RING_STALL_CYCLES && entries_used < 4) begin
         fail($sformatf("only %0d entries held when the host resumed", entries_used));
       end
@@ -2045,9 +2310,39 @@ module tb_seq #(
         end
       end
 
+      // Commits of popped candidates. The command is offered from the cycle
+      // after the commit until the writer takes it, and a late one is a record
+      // command.
+      if (commit_wait && stage_valid && !clear &&
+          ((stage.op == STAGE_OPEN) || (stage.op == STAGE_RECORD))) begin
+        int ring;
+        offered_index[int'(stage.ring_index)] = 1;
+        ring = ring_of(stage.ring_index);
+        if (uncommitted.exists(ring)) begin
+          if (ring == held_ring) held_wait = cycle - uncommitted[ring];
+          uncommitted.delete(ring);
+          last_offer = cycle;
+        end
+      end
+
       // Handshakes of this cycle
       if (desc_shown && desc_ready) begin
+        // The next descriptor is captured in the commit cycle of the one before
+        if (commit_wait) begin
+          foreach (uncommitted[ring]) begin
+            fail($sformatf("ring %0d popped before the commit of ring %0d", ring_next, ring));
+          end
+        end
         on_admit(desc, ring_next);
+        // A candidate of an expired slot is deduplicated too, and answered
+        // with late at its commit
+        if (commit_wait && admitted.exists(ring_next) &&
+            (admitted[ring_next].kind == DESC_DCI || admitted[ring_next].kind == DESC_PBCH) &&
+            !admitted[ring_next].error) begin
+          if (offered_index.exists(int'(index_of(ring_next))))
+            fail($sformatf("ring %0d popped after its commit", ring_next));
+          else uncommitted[ring_next] = cycle;
+        end
         ring_next++;
         program_index++;
         desc_taken = 1;
@@ -2057,7 +2352,7 @@ module tb_seq #(
       // command gives only the low 16 bits of the ring count.
       if (stage_valid && (stage.op == STAGE_OPEN) && !clear) begin
         int ring;
-        ring = (ring_next - 1) - int'(16'(ring_next - 1 - int'(stage.ring_index)));
+        ring = ring_of(stage.ring_index);
         if (!admitted.exists(ring)) fail($sformatf("entry %0d given to ring %0d", stage.entry, ring));
         entry_ring[int'(stage.entry)] = ring;
       end
@@ -2310,7 +2605,7 @@ module tb_seq #(
         end else begin
           uci_desc_t u;
           u = uci_expected[0].desc;
-          if (uci.ring_index !== 16'(uci_expected[0].ring)) begin
+          if (uci.ring_index !== index_of(uci_expected[0].ring)) begin
             fail($sformatf("uci job ring %0d, expected %0d", uci.ring_index, uci_expected[0].ring));
           end
           if ((uci.tag !== u.tag) || (uci.a !== u.a) || (uci.e !== u.e) ||
@@ -2336,6 +2631,21 @@ module tb_seq #(
       if (rec_valid && rec_ready) on_record(rec);
 
       if (history_mode) note_cross_waits();
+
+      // One popped candidate is left waiting with the rewritten entry on the
+      // bus and the writer's intake stopped, then the host takes records again
+      // or clears
+      if (commit_wait && held_ring < 0) begin
+        foreach (uncommitted[ring]) begin
+          if (held_ring < 0 && rewrite_shown.exists(ring) && stage_ready === 1'b0 &&
+              cycle - uncommitted[ring] >= commit_hold) begin
+            held_ring = ring;
+            held_rounds++;
+            if (wait_clear) clear_request = 1;
+            else hold_records = 0;
+          end
+        end
+      end
 
       // The dispatch order is checked only where nothing else could have held a pick
       if (jobs_in_flight >= IN_FLIGHT_MAX - 1 || (desc_valid && (head_open.kind == DESC_DCI))) begin
@@ -2363,6 +2673,22 @@ module tb_seq #(
           if (mode == "uci_stall" && decoded_early == 0)
             fail("no candidate decoded while the uplink stalled");
           if (mode == "clear" && clears == 0) fail("no soft reset happened");
+          if (commit_wait) begin
+            if (held_rounds != rounds) begin
+              fail($sformatf("a popped candidate waited %0d cycles for the staging channel in %0d of %0d rounds (%0d late candidates)",
+                             commit_hold, held_rounds, rounds, fills));
+            end else if (wait_clear && (clears != rounds || cleared_before_commit != rounds)) begin
+              fail($sformatf("%0d soft resets, %0d of them before the commit of the waiting candidate",
+                             clears, cleared_before_commit));
+            end
+            if (wait_clear) begin
+              $display("tb_seq %s: %0d rounds, %0d late candidates, each held candidate left waiting %0d cycles for its commit, soft resets of 1 to %0d cycles",
+                       mode, rounds, fills, commit_hold, rounds);
+            end else begin
+              $display("tb_seq %s: %0d late candidates, ring %0d committed %0d cycles after its pop",
+                       mode, fills, held_ring, held_wait);
+            end
+          end
           if (uci_limits) begin
             if (uci_two_admitted == 0 || uci_two_refused == 0)
               fail("no two-segment job admitted or none refused");
@@ -2394,7 +2720,7 @@ module tb_seq #(
                 "tb_seq reverse: %0d dispatches checked, %0d passed an older decode not yet seen, ready seen at most %0d cycles after its units",
                 order_checks, unseen_passes, max_seen_delay);
           end
-          if (mode != "clear") begin
+          if (mode != "clear" && !wait_clear) begin
             if (late_pulses != status_counts[STATUS_LATE]) begin
               fail($sformatf(
                    "%0d late pulses for %0d late records", late_pulses, status_counts[STATUS_LATE]
