@@ -593,13 +593,17 @@ module rsl_result_writer
       format_valid_r |-> !rec_valid_r)
   else $error("rsl_result_writer: record formatted over a waiting one");
 
+  // The queues refuse a push under the clear, which drops it anyway. The
+  // sampled clear keeps a clear of one edge, which the disable sees released
+  // already, out of these checks.
   a_token_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r) token_push |-> token_in_ready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
+      !clear_r && token_push |-> token_in_ready)
   else $error("rsl_result_writer: record queue overflow");
 
   a_direct_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
-      direct_push |-> direct_in_ready)
+      !clear_r && direct_push |-> direct_in_ready)
   else $error("rsl_result_writer: direct record queue overflow");
 
   a_direct_order :

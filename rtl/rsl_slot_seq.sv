@@ -808,11 +808,13 @@ module rsl_slot_seq
   else $error("rsl_slot_seq: descriptor changed while it was checked");
 
   // A descriptor popped when deduplication starts is committed, and the host
-  // has popped it by the commit
+  // has popped it by the commit. The sampled clear in the antecedent keeps a
+  // clear of one edge, which the disable sees released already, from starting
+  // a check.
   a_popped_commits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || clear_r)
-      ((admit_state_r == ADMIT_DEDUP) || (admit_state_r == ADMIT_COMMIT)) && !admit_take |=>
-      (admit_state_r == ADMIT_DEDUP) || (admit_state_r == ADMIT_COMMIT))
+      !clear_r && ((admit_state_r == ADMIT_DEDUP) || (admit_state_r == ADMIT_COMMIT)) &&
+      !admit_take |=> (admit_state_r == ADMIT_DEDUP) || (admit_state_r == ADMIT_COMMIT))
   else $error("rsl_slot_seq: popped descriptor left admission without its commit");
 
   a_commit_after_pop :
