@@ -37,8 +37,9 @@ comes from a register, and the host pops the descriptor on it.
 
 A candidate with decodes is popped when its deduplication starts, because
 from then on nothing but a soft reset stops its commit. The commit may
-still wait for the staging channel, so ``JOB_CONS`` can pass a candidate a
-few cycles before its command is staged. The host shows the next
+still wait for the staging channel, for as long as the writer's queues are
+full behind a full result ring, so ``JOB_CONS`` can pass a candidate
+hundreds of cycles before its command is staged. The host shows the next
 descriptor from the second deduplication cycle, and the commit cycle
 captures it, so back-to-back candidates are admitted every eight cycles.
 For example, a ``dci`` captured in cycle 0 is checked in cycle 1, starts
