@@ -1179,6 +1179,13 @@ Tests
        drop their work one cycle later, as the units do. No record of a
        dropped candidate may appear, and the sequencer must be idle in the
        second cycle after the clear falls.
+   * - ``seq_clear_pop``, ``seq_clear_pop_seed2``
+     - as ``seq_clear``, but every clear lasts one cycle and is placed at
+       the pop of a ``dci`` or ``pbch``. Turns alternate between a clear in
+       the cycle that shows ``o_desc_ready``, so the host never pops the
+       descriptor, and a clear in the cycle after the pop of a candidate
+       with decodes, so ``clear_r`` reaches the sequencer during its
+       deduplication. Each kind must happen at least once.
    * - ``seq_full_random``, ``seq_full_expiry``
      - 30 slots at the full table size of 64.
    * - ``seq_history``, ``seq_history_seed2``, ``seq_full_history``

@@ -45,6 +45,8 @@ module tb_seq #(
   bit gather_stalls;
   bit history_mode;
   bit uci_limits;
+  bit clear_mode;
+  bit clear_pop;
   int gather_stall_until = 0;
   int jobs_waiting_at_expiry = 0;
 
@@ -301,6 +303,10 @@ module tb_seq #(
   int report_serial = 0;
   bit report_done[int];
   int stale_reports_sent = 0;
+  int pops_cancelled = 0;
+  int dedup_clears = 0;
+  int dedup_clear_cycle = -1;
+  int next_pop_clear = 0;
   int history_errors = 0;
   int solo_refused = 0;
   int cross_waits = 0;
@@ -1794,6 +1800,11 @@ module tb_seq #(
     history_mode = (mode == "history");
     // UCI jobs at the admission limits ahead of a few plain slots
     uci_limits = (mode == "uci_limits");
+    // One-cycle clears placed at the pop of a candidate, either in the cycle
+    // the pop is shown (the host then never pops it) or in the cycle after
+    // (the clear then reaches the sequencer during deduplication)
+    clear_pop = (mode == "clear_pop");
+    clear_mode = (mode == "clear") || clear_pop;
     if (uci_limits) slots_to_run = 3;
     if (history_mode) begin
       deadline_min = 1500;
@@ -1859,6 +1870,19 @@ module tb_seq #(
         clear_until = cycle + clear_length;
         clear = 1;
         clears++;
+      end
+      if (clear_pop && !clear && cycle > 500 && cycle >= next_pop_clear) begin
+        head_open = slot_open_desc_t'(desc);
+        if ((cycle == dedup_clear_cycle) || ((pops_cancelled <= dedup_clears) && desc_ready &&
+            desc_valid && ((head_open.kind == DESC_DCI) || (head_open.kind == DESC_PBCH)))) begin
+          if (cycle == dedup_clear_cycle) dedup_clears++;
+          else pops_cancelled++;
+          clear_length = 0;
+          clear_until = cycle;
+          clear = 1;
+          clears++;
+          next_pop_clear = cycle + $urandom_range(800, 2000);
+        end
       end
       if (unit_clear && (cycle - 1 == clear_until - clear_length)) begin
         foreach (admitted[ring]) if (!admitted[ring].recorded) admitted[ring].dropped = 1;
@@ -2048,6 +2072,12 @@ module tb_seq #(
       // Handshakes of this cycle
       if (desc_shown && desc_ready) begin
         on_admit(desc, ring_next);
+        if (clear_pop && (pops_cancelled > dedup_clears) && cycle + 1 >= next_pop_clear &&
+            admitted.exists(ring_next) && admitted[ring_next].slot_id >= 0 &&
+            (admitted[ring_next].kind == DESC_DCI || admitted[ring_next].kind == DESC_PBCH) &&
+            !admitted[ring_next].error && !admitted[ring_next].late_at_once) begin
+          dedup_clear_cycle = cycle + 1;
+        end
         ring_next++;
         program_index++;
         desc_taken = 1;
@@ -2362,7 +2392,11 @@ module tb_seq #(
             fail("late record although every decode finished before the deadline");
           if (mode == "uci_stall" && decoded_early == 0)
             fail("no candidate decoded while the uplink stalled");
-          if (mode == "clear" && clears == 0) fail("no soft reset happened");
+          if (clear_mode && clears == 0) fail("no soft reset happened");
+          if (clear_pop && (pops_cancelled == 0 || dedup_clears == 0)) begin
+            fail($sformatf("%0d pops cancelled and %0d clears during deduplication",
+                           pops_cancelled, dedup_clears));
+          end
           if (uci_limits) begin
             if (uci_two_admitted == 0 || uci_two_refused == 0)
               fail("no two-segment job admitted or none refused");
@@ -2382,6 +2416,10 @@ module tb_seq #(
                 history_starts, history_errors, solo_refused, cross_waits, expiry_releases,
                 stale_reports_sent, history_records);
           end
+          if (clear_pop) begin
+            $display("tb_seq clear_pop: %0d pops cancelled, %0d clears during deduplication",
+                     pops_cancelled, dedup_clears);
+          end
           if (mode == "order") begin
             $display("tb_seq order: %0d starts of a key that an older candidate owns a decode of",
                      second_decodes);
@@ -2394,7 +2432,7 @@ module tb_seq #(
                 "tb_seq reverse: %0d dispatches checked, %0d passed an older decode not yet seen, ready seen at most %0d cycles after its units",
                 order_checks, unseen_passes, max_seen_delay);
           end
-          if (mode != "clear") begin
+          if (!clear_mode) begin
             if (late_pulses != status_counts[STATUS_LATE]) begin
               fail($sformatf(
                    "%0d late pulses for %0d late records", late_pulses, status_counts[STATUS_LATE]
