@@ -1194,19 +1194,21 @@ Tests
        candidate must share its decode. Every ``dci`` that is not malformed
        must be popped before its command is offered, and the next
        descriptor only after that. The run fails unless a popped candidate
-       waited that long with its command not yet offered. Against the
-       sequencer before the pop moved to the start of deduplication, both
-       seeds fail.
+       waited that long with its command not yet offered.
    * - ``seq_commit_clear``, ``seq_commit_clear_seed2``
      - four rounds as in ``seq_commit_wait``, each ended by a soft reset of
        one to four cycles while the popped candidate waits. No record of
        that candidate or of the records held back may appear. Firmware
        then starts over from ring index 0 with a slot holding the rewritten
        entry, the original descriptor and a malformed one, and each of them
-       must get its record. Both seeds fail in the simulator, where the
-       soft reset of one cycle fires ``a_popped_commits``, and are listed as
-       known issues. Verilator reports nothing, and the testbench's own
-       checks pass in both simulators.
+       must get its record.
+   * - ``seq_clear_pop``, ``seq_clear_pop_seed2``
+     - as ``seq_clear``, but every clear lasts one cycle and is placed at
+       the pop of a ``dci`` or ``pbch``. Turns alternate between a clear in
+       the cycle that shows ``o_desc_ready``, so the host never pops the
+       descriptor, and a clear in the cycle after the pop of a candidate
+       with decodes, so ``clear_r`` reaches the sequencer during its
+       deduplication. Each kind must happen at least once.
    * - ``seq_full_random``, ``seq_full_expiry``
      - 30 slots at the full table size of 64.
    * - ``seq_history``, ``seq_history_seed2``, ``seq_full_history``

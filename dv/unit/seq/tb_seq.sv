@@ -56,6 +56,8 @@ module tb_seq #(
   bit uci_limits;
   bit commit_wait;
   bit wait_clear;
+  bit clear_mode;
+  bit clear_pop;
   int gather_stall_until = 0;
   int jobs_waiting_at_expiry = 0;
 
@@ -312,6 +314,10 @@ module tb_seq #(
   int report_serial = 0;
   bit report_done[int];
   int stale_reports_sent = 0;
+  int pops_cancelled = 0;
+  int dedup_clears = 0;
+  int dedup_clear_cycle = -1;
+  int next_pop_clear = 0;
   int history_errors = 0;
   int solo_refused = 0;
   int cross_waits = 0;
@@ -1986,6 +1992,11 @@ module tb_seq #(
     history_mode = (mode == "history");
     // UCI jobs at the admission limits ahead of a few plain slots
     uci_limits = (mode == "uci_limits");
+    // One-cycle clears placed at the pop of a candidate, either in the cycle
+    // the pop is shown (the host then never pops it) or in the cycle after
+    // (the clear then reaches the sequencer during deduplication)
+    clear_pop = (mode == "clear_pop");
+    clear_mode = (mode == "clear") || clear_pop;
     if (uci_limits) slots_to_run = 3;
     // A popped candidate waits for its commit while the host takes no record
     commit_wait = (mode == "commit_wait") || (mode == "commit_clear");
@@ -2078,6 +2089,19 @@ module tb_seq #(
         while (program_index < program_q.size() && program_q[program_index].slot_id != RESUME_MARK)
           program_index++;
         pause_until = clear_until + 3;
+      end
+      if (clear_pop && !clear && cycle > 500 && cycle >= next_pop_clear) begin
+        head_open = slot_open_desc_t'(desc);
+        if ((cycle == dedup_clear_cycle) || ((pops_cancelled <= dedup_clears) && desc_ready &&
+            desc_valid && ((head_open.kind == DESC_DCI) || (head_open.kind == DESC_PBCH)))) begin
+          if (cycle == dedup_clear_cycle) dedup_clears++;
+          else pops_cancelled++;
+          clear_length = 0;
+          clear_until = cycle;
+          clear = 1;
+          clears++;
+          next_pop_clear = cycle + $urandom_range(800, 2000);
+        end
       end
       if (unit_clear && (cycle - 1 == clear_until - clear_length)) begin
         foreach (admitted[ring]) if (!admitted[ring].recorded) admitted[ring].dropped = 1;
@@ -2342,6 +2366,12 @@ module tb_seq #(
           if (offered_index.exists(int'(index_of(ring_next))))
             fail($sformatf("ring %0d popped after its commit", ring_next));
           else uncommitted[ring_next] = cycle;
+        end
+        if (clear_pop && (pops_cancelled > dedup_clears) && cycle + 1 >= next_pop_clear &&
+            admitted.exists(ring_next) && admitted[ring_next].slot_id >= 0 &&
+            (admitted[ring_next].kind == DESC_DCI || admitted[ring_next].kind == DESC_PBCH) &&
+            !admitted[ring_next].error && !admitted[ring_next].late_at_once) begin
+          dedup_clear_cycle = cycle + 1;
         end
         ring_next++;
         program_index++;
@@ -2672,7 +2702,7 @@ module tb_seq #(
             fail("late record although every decode finished before the deadline");
           if (mode == "uci_stall" && decoded_early == 0)
             fail("no candidate decoded while the uplink stalled");
-          if (mode == "clear" && clears == 0) fail("no soft reset happened");
+          if (clear_mode && clears == 0) fail("no soft reset happened");
           if (commit_wait) begin
             if (held_rounds != rounds) begin
               fail($sformatf("a popped candidate waited %0d cycles for the staging channel in %0d of %0d rounds (%0d late candidates)",
@@ -2688,6 +2718,10 @@ module tb_seq #(
               $display("tb_seq %s: %0d late candidates, ring %0d committed %0d cycles after its pop",
                        mode, fills, held_ring, held_wait);
             end
+          end
+          if (clear_pop && (pops_cancelled == 0 || dedup_clears == 0)) begin
+            fail($sformatf("%0d pops cancelled and %0d clears during deduplication",
+                           pops_cancelled, dedup_clears));
           end
           if (uci_limits) begin
             if (uci_two_admitted == 0 || uci_two_refused == 0)
@@ -2708,6 +2742,10 @@ module tb_seq #(
                 history_starts, history_errors, solo_refused, cross_waits, expiry_releases,
                 stale_reports_sent, history_records);
           end
+          if (clear_pop) begin
+            $display("tb_seq clear_pop: %0d pops cancelled, %0d clears during deduplication",
+                     pops_cancelled, dedup_clears);
+          end
           if (mode == "order") begin
             $display("tb_seq order: %0d starts of a key that an older candidate owns a decode of",
                      second_decodes);
@@ -2720,7 +2758,7 @@ module tb_seq #(
                 "tb_seq reverse: %0d dispatches checked, %0d passed an older decode not yet seen, ready seen at most %0d cycles after its units",
                 order_checks, unseen_passes, max_seen_delay);
           end
-          if (mode != "clear" && !wait_clear) begin
+          if (!clear_mode && !wait_clear) begin
             if (late_pulses != status_counts[STATUS_LATE]) begin
               fail($sformatf(
                    "%0d late pulses for %0d late records", late_pulses, status_counts[STATUS_LATE]
