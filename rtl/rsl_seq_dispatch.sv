@@ -236,11 +236,11 @@ module rsl_seq_dispatch
       in_flight_total <= (IN_FLIGHT_W + 1)'(IN_FLIGHT_MAX))
   else $error("rsl_seq_dispatch: more than three decodes in flight");
 
-  // A reset of one edge is seen released by the disable, so this check
-  // starts only in a cycle sampled out of reset
+  // A reset or clear of one edge is seen released by the disable, so this
+  // check starts only in a cycle sampled out of both
   a_job_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
-      (i_rst_n && o_job_valid && !i_job_ready && !i_expire[o_job.tag.slot_ctx]) |=>
+      (i_rst_n && !i_clear && o_job_valid && !i_job_ready && !i_expire[o_job.tag.slot_ctx]) |=>
       (o_job_valid && $stable(
       o_job
   )))
