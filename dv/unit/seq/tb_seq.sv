@@ -1364,7 +1364,10 @@ module tb_seq #(
           end else begin
             a.error = dci_error(d, slots[current_slot].regions);
           end
-          // The commit was a cycle before the handshake
+          // A candidate is committed five or more cycles after its handshake,
+          // so one whose slot expires in between is answered late at once but
+          // counted as attached here, and expects its late record from the
+          // expiry instead.
           a.late_at_once = !a.error && (longint'(cycle) - 1 >= slots[current_slot].expiry_cycle);
           slots[current_slot].members.push_back(ring);
         end
